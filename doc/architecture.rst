@@ -1,0 +1,224 @@
+Pocosin-MBIST architecture
+==========================
+
+The block is built from eleven units around two memory systems. The
+histogram banks are 34 memories of 1,024 x 55 bits behind one bank port
+router. The reference store is one 16,384 x 55-bit memory behind an arbiter.
+One clock and one synchronous reset serve everything. The top,
+``pcs_mbist``, has flat ports and connects the units through SystemVerilog
+interfaces (``rtl/if``). Assertions sit in checker modules bound to each
+unit (``rtl/sva``).
+
+.. code-block:: text
+
+   events ──► pcs_accum[c] ──bank──►┌─────────────────┐
+                 ▲   │slot           │                 │
+                 │   ▼               │ pcs_bank_router ├──► 34 x pcs_ram_1r1w
+            pcs_bank_map ──role────► │  (CAM, inject)  │
+              │  ▲  │job             └─────────────────┘
+              │  │  ▼                   ▲         ▲
+              │  │ pcs_readout ──bank───┘         │
+              │  │     │ref     └──► AXI4-Stream  │
+              │ test   ▼                          │
+              └─► pcs_march ──bank────────────────┘
+                   pcs_ref_store ◄── pcs_regs (APB), pcs_tte, pcs_scrub
+   every unit ──err──► pcs_err_log ──► fault_o, irq_o
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - module
+     - job
+   * - register block
+     - ``pcs_regs``
+     - APB4 registers, shadow copies and commit, fault-injection controls,
+       reference-store window
+   * - accumulate engine
+     - ``pcs_accum`` (one per channel)
+     - event acceptance, read, decode, correct, increment, encode, write
+   * - bank map
+     - ``pcs_bank_map``
+     - role table, boundaries, drain, overrun, readout jobs, arming,
+       exchange, test start and result, retirement
+   * - bank port router
+     - ``pcs_bank_router``
+     - connects each bank to the engine its role names, initialization
+       clear, write and read injection, CAM substitution
+   * - readout engine
+     - ``pcs_readout``
+     - AXI4-Stream packets with reference bins, clear behind the read
+   * - march engine
+     - ``pcs_march``
+     - microcoded destructive march on one testing bank at a time
+   * - transparent test engine
+     - ``pcs_tte``
+     - content-preserving march of one 64-word reference segment (not built)
+   * - patrol scrubber
+     - ``pcs_scrub``
+     - corrects reference words by write-back (not built)
+   * - reference store
+     - ``pcs_ref_store``
+     - memory, arbiter, read decoder, initialization clear
+   * - repair CAM
+     - ``pcs_repair``
+     - 16 word-repair entries (not built)
+   * - error logger
+     - ``pcs_err_log``
+     - counters, fail-address FIFO, alarms, ``fault_o``, ``irq_o``
+
+Shared leaf modules are the SECDED encoder, syndrome and correction stages
+(``pcs_secded_*``), the RAM wrapper ``pcs_ram_1r1w``, which places arrays
+over 4,096 bits in the memory cell ``pcs_sram_cell`` and smaller ones in
+flops, and the FIFO ``pcs_fifo``. The package ``pcs_pkg`` holds every width,
+type and constant.
+
+Bank port
+---------
+
+An engine drives ``pcs_bank_if`` from its own flops with the physical bank
+number on every request. There is no backpressure.
+
+* A read issued in cycle t returns ``rd_data`` with ``rd_valid`` in cycle
+  t+3 (``BankReadLatency``).
+* A write issued in cycle t is visible to a read issued in cycle t+1 or later
+  (``BankWriteLatency``).
+* A read and a write of the same word issued in the same cycle return
+  undefined read data. The memory model returns random data there, so every
+  engine must discard such a read.
+* A request for a bank that the role table does not give to the engine is
+  dropped by the router and flagged by its checker.
+
+The router registers requests next to the bank (cycle t+1 at the memory),
+the memory returns data in cycle t+2, and the router registers read data
+next to the engine. Bank-side logic in cycle t+1 applies write injection and,
+once built, the CAM lookup.
+
+Ownership follows the role table alone:
+
+.. list-table::
+   :header-rows: 1
+
+   * - bank state
+     - read and write port belong to
+   * - accumulate, or readout with ``draining`` set
+     - ``pcs_accum`` of the owner channel
+   * - readout, not draining
+     - ``pcs_readout``
+   * - testing
+     - ``pcs_march``
+   * - ready, retired
+     - nobody
+   * - any bank not in testing, during initialization
+     - the router's clear
+
+Reference port
+--------------
+
+A client drives ``pcs_ref_if``. A read request (``rd_req``, ``rd_addr``) is
+held until ``rd_gnt``. The response (``rsp_valid`` with the raw word, the
+decoded data, the state and the syndrome) follows exactly four cycles after
+the grant (``RefReadLatency``), in grant order. A write request
+(``wr_req``, ``wr_addr``, ``wr_word``, ``wr_cond``) is held until
+``wr_gnt``. Clients encode their own words with ``pcs_secded_enc`` and the
+word address. A write is visible to every read granted after the cycle of its
+grant. ``wr_drop`` comes with the grant of a conditional write that was
+dropped.
+
+The arbiter grants at most one read and one write per cycle. Readout and APB
+reads share the top priority in round-robin, and the scrubber and transparent
+test engine use the remaining cycles. A read that has waited 32 cycles is
+granted next, so no read waits more than 64 cycles. A read is not granted
+while a write to its word is waiting or has been granted less than the write
+latency before. Writes are ordered APB, transparent test, scrubber, then the
+initialization clear. The store reports ``ref_ce`` and ``ref_ue`` for the reads
+it serves to the readout, APB and scrubber clients. The transparent test
+engine logs its own reads.
+
+Slot interface
+--------------
+
+Each accumulate engine registers its channel's event and slot start in its
+input stage (S0). ``pcs_slot_if`` carries, per channel:
+
+* ``boundary`` (engine to map): S0 holds a slot start and initialization is
+  done;
+* ``in_slot``, ``enable``, ``length``, ``bank_valid`` and ``bank`` (map to
+  engine): the context of the event in S0 in this cycle. In a boundary cycle
+  this is the new slot's context, which the map precomputes in flops, so the
+  path is one multiplexer deep;
+* ``drained`` (engine to map): a one-cycle pulse, exactly one per boundary,
+  within 16 cycles of it, in the first cycle in which every write tagged with
+  the previous bank is visible.
+
+The map updates the role table at the end of the boundary cycle. The old
+accumulate bank becomes a readout bank with ``draining`` set, which keeps its
+ports on the engine until ``drained``.
+
+Accumulate pipeline
+-------------------
+
+The engine takes one event per cycle with no stall. The stages are: S0 input
+register and acceptance, S1 read issue, read data three cycles later,
+syndrome, correction, increment with forwarding, encode, write issue. Every
+operation carries its bank, word, lane and word state. The increment stage
+takes its source word from the youngest older operation in flight to the
+same bank and word whose write is not yet visible to this operation's read,
+and from the corrected memory word otherwise. A forwarded source carries its
+own word state, and the status of the replaced read is ignored. The
+increment with its forwarding select is the only single-cycle loop.
+
+Jobs and readout
+----------------
+
+The map pushes a readout job (channel, bank, length, slot sequence) on
+``pcs_job_if`` when a readout bank has drained, in boundary order and in
+increasing channel order within one cycle. The readout engine reads the
+words of the job's length, requests the matching reference words, sends one
+beat per word, writes the cleared word behind every word read and the words
+beyond the length, and pulses ``done`` with the bank once the last clearing
+write is visible.
+
+Test handshake
+--------------
+
+The map starts a test with ``start`` and ``bank`` on ``pcs_test_if`` while the
+march engine is not busy. The engine latches the program in force, runs it,
+clears a passing bank and pulses ``done`` with ``pass``, the fail count, the
+overflow flag and up to 16 distinct failing words, after its last write is
+visible. A failing bank is retired by the map. The repair allocator will sit
+between ``done`` and the map's decision.
+
+Errors
+------
+
+Every unit reports through its own ``pcs_err_if`` source, one report per
+cycle at most. The logger has one port per source: one per accumulate
+engine, then readout, reference store, bank map, march engine, transparent
+test, scrubber and repair CAM.
+
+Budgets
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - item
+     - figure
+   * - clock
+     - 425 MHz, 2.353 ns
+   * - cycles per slot at 200 us
+     - 85,000
+   * - default program on one bank with clear
+     - 71,680 + 1,024 cycles
+   * - rotation period
+     - every bank tested within 40 slots of 200 us or more
+   * - reference read wait
+     - at most 64 cycles per read
+   * - alarm latency
+     - at most 16 cycles to ``fault_o``
+   * - accumulate throughput
+     - one event per cycle per channel

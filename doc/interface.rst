@@ -1,0 +1,967 @@
+Pocosin-MBIST interface specification
+=====================================
+
+Pocosin-MBIST (top module ``pcs_mbist``) builds one histogram per channel and
+slot from the photon timestamps of up to 16 TDC channels, streams every
+finished histogram over AXI4-Stream, and tests, scrubs and repairs its
+memories while they are in use. This document specifies what is seen at the
+ports and registers. It is the reference for the testbench and the C model.
+Internal structure is described in the architecture document.
+
+Everything runs on one clock, ``clk_i``. A signal is said to be high "in cycle
+t" when it is sampled high at the rising edge that ends cycle t.
+
+Parameters
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - parameter
+     - default
+     - meaning
+   * - ``NumChannels``
+     - 16
+     - TDC channels, 16 or 4 (layout size)
+   * - ``NumSpares``
+     - 2
+     - spare banks
+
+Derived sizes:
+
+.. list-table::
+   :header-rows: 1
+
+   * - name
+     - value
+     - at 16 channels
+   * - banks
+     - ``2 * NumChannels + NumSpares``
+     - 34
+   * - bank words
+     - 1,024 words of 55 bits
+     -
+   * - reference words
+     - ``1024 * NumChannels`` words of 55 bits
+     - 16,384
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+     - meaning
+   * - ``clk_i``
+     - in
+     - 1
+     - clock, 425 MHz
+   * - ``rst_ni``
+     - in
+     - 1
+     - synchronous reset, active low
+   * - ``evt_valid_i``
+     - in
+     - ``NumChannels``
+     - event valid, one bit per channel
+   * - ``evt_bin_i``
+     - in
+     - ``NumChannels`` x 12
+     - bin index of the event, packed, channel c in bits ``12c+11:12c``
+   * - ``slot_start_i``
+     - in
+     - ``NumChannels``
+     - first cycle of a new slot, one bit per channel
+   * - ``m_axis_tvalid``
+     - out
+     - 1
+     - readout stream valid
+   * - ``m_axis_tready``
+     - in
+     - 1
+     - readout stream ready
+   * - ``m_axis_tdata``
+     - out
+     - 128
+     - readout beat
+   * - ``m_axis_tlast``
+     - out
+     - 1
+     - last beat of a packet
+   * - ``m_axis_tid``
+     - out
+     - 4
+     - channel of the packet
+   * - ``m_axis_tuser``
+     - out
+     - 17
+     - slot sequence and invalid-point flag
+   * - ``psel_i``
+     - in
+     - 1
+     - APB select
+   * - ``penable_i``
+     - in
+     - 1
+     - APB enable
+   * - ``pwrite_i``
+     - in
+     - 1
+     - APB write
+   * - ``paddr_i``
+     - in
+     - 12
+     - APB byte address, bits 1:0 ignored
+   * - ``pwdata_i``
+     - in
+     - 32
+     - APB write data
+   * - ``pstrb_i``
+     - in
+     - 4
+     - APB write strobes
+   * - ``pprot_i``
+     - in
+     - 3
+     - APB protection, ignored
+   * - ``prdata_o``
+     - out
+     - 32
+     - APB read data
+   * - ``pready_o``
+     - out
+     - 1
+     - APB ready
+   * - ``pslverr_o``
+     - out
+     - 1
+     - APB error
+   * - ``fault_o``
+     - out
+     - 2
+     - dual-rail fault output
+   * - ``irq_o``
+     - out
+     - 1
+     - interrupt, active high, level
+
+All outputs are driven from flops.
+
+Reset and initialization
+------------------------
+
+A cycle with ``rst_ni`` low resets the whole block. Reset must be held for at
+least two cycles. While in reset the block accepts no transfer:
+``pready_o`` and ``m_axis_tvalid`` are low, events and slot starts are
+ignored, ``fault_o`` shows the fault code and ``irq_o`` is low. Reset clears
+all configuration to its reset values, every counter, the fail-address FIFO,
+the alarm and interrupt bits, the retirement and repair state, and the bank
+roles, which return to their initial assignment:
+
+* channel ``c`` owns bank ``2c`` as accumulate bank and bank ``2c+1`` as
+  readout bank;
+* the last ``NumSpares`` banks are in testing.
+
+After reset the block initializes both memories. Every bank that is not in
+testing is cleared (1,024 cycles, all banks in parallel) and the reference
+store is cleared (one word per cycle, ``1024 * NumChannels`` cycles). A cleared
+reference word is the encoding of zero data at its own address, so it decodes
+clean. ``STATUS.init_done`` reads 1 once both are finished, at most
+``1024 * NumChannels + 32`` cycles after reset is released. Until then:
+
+* slot starts are ignored and events are rejected with reason "no slot";
+* APB register accesses work, but ``REF_CMD`` ends with ``pslverr_o`` and has
+  no effect;
+* ``fault_o`` shows the fault code.
+
+A slot start within four cycles of the cycle in which ``STATUS.init_done``
+would first read 1 may or may not be taken; the testbench waits for
+``STATUS.init_done`` before it drives the first slot start.
+
+Ports accept transfers from the first cycle after reset is released. An APB
+access, an event and ``m_axis_tready`` in that cycle are handled normally.
+
+Events and slots
+----------------
+
+Each channel receives at most one event per cycle. There is no
+backpressure. A channel's slot begins in a cycle with ``slot_start_i[c]``
+high (a boundary). The event in that same cycle belongs to the new slot and
+is judged with the new slot's configuration. Slot starts of one channel must
+be at least 64 cycles apart. Channels start slots independently, and any set
+of channels may start slots in the same cycle.
+
+Each slot has its own configuration, which is the channel's configuration in
+force at the slot's boundary: ``enable`` and histogram ``length`` (1,024,
+2,048 or 4,096 bins, that is 256, 512 or 1,024 words). Every slot of a channel
+also has a slot sequence number. The slot that begins at the channel's first
+boundary after initialization has number 0, and each later boundary adds one
+(modulo 65,536), also for slots that are disabled or dropped.
+
+An event in cycle t on channel c is accepted when all of the following hold,
+and is otherwise rejected and counted under the first reason that applies:
+
+.. list-table::
+   :header-rows: 1
+
+   * - order
+     - condition
+     - reject reason (counter)
+   * - 1
+     - initialization has finished and the channel has had a boundary since
+     - no slot (``CH_REJ_NOSLOT``)
+   * - 2
+     - the slot is enabled
+     - disabled (``CH_REJ_DISABLED``)
+   * - 3
+     - the slot has an accumulate bank (it is not dropped)
+     - no bank (``CH_REJ_NOBANK``)
+   * - 4
+     - ``evt_bin_i[c]`` is below the slot's length
+     - range (``CH_REJ_RANGE``)
+
+Every accepted event increments ``CH_ACCEPTED`` and is counted exactly once:
+either in bin ``evt_bin_i[c]`` of its slot's histogram, which saturates at
+4,095, or, when the word that holds the bin is uncorrectable or poisoned, in
+``CH_POISON_HITS``.
+
+Histogram words and word states
+-------------------------------
+
+A histogram word holds four 12-bit bins and seven check bits of the Hsiao
+(55,48) code of the ECC document. Bin ``b`` is in word ``b / 4``, lane
+``b mod 4``, and lane ``l`` occupies data bits ``12l+11:12l``. The cleared
+word is all zero. Reference words use the same layout, with the word address
+folded into the check bits.
+
+Every decoded word has one of four states:
+
+.. list-table::
+   :header-rows: 1
+
+   * - code
+     - state
+     - syndrome
+   * - 0
+     - clean
+     - zero
+   * - 1
+     - corrected
+     - equal to one column of the check matrix
+   * - 2
+     - uncorrectable
+     - any other value except 7'h7f
+   * - 3
+     - poisoned
+     - 7'h7f
+
+A poisoned word is the encoding of its data with all seven check bits
+inverted.
+
+When an accepted event hits a word:
+
+* clean: the bin is incremented and the word written back.
+* corrected: the corrected word is incremented and written back clean. The
+  error is logged once as class ``bank_ce``.
+* uncorrectable: the word is written back as the poison encoding of its data
+  bits as read, the bin is not incremented, the event is a poisoned hit and
+  the error is logged once as class ``bank_ue``, which raises the alarm.
+* poisoned: the word stays poisoned and unchanged, the event is a poisoned hit
+  and nothing is logged.
+
+Events close together on one word are counted exactly as if each had been
+applied in order. The state of a word seen by an event is the state left by
+the previous event on that word, so only the first event that meets a
+corrupted word logs it.
+
+Slot boundaries and banks
+-------------------------
+
+Each channel has an accumulate bank and a readout bank. At a boundary of
+channel c, the ending slot is handled first:
+
+* If the ending slot was enabled and had an accumulate bank A, A becomes a
+  readout bank and a readout packet for that slot will be sent.
+* Otherwise no packet is sent for the ending slot. If the channel had an
+  accumulate bank (the slot was disabled), the channel keeps it.
+
+Then, if the channel has no accumulate bank, it takes its oldest readout bank
+R if R has been read out and cleared, and otherwise stays without one. A slot
+that begins enabled without an accumulate bank is dropped. The
+channel reports an overrun: ``CH_OVERRUNS`` increments, a report of class
+``overrun`` is logged (memory = R, address = channel) and the overrun
+interrupt is raised. Every event of a dropped slot is rejected with reason
+"no bank". Two slots are never mixed in one bank. The decision uses the
+state of R as it stood in the cycle before the boundary, so R finishing in
+the boundary cycle itself still gives an overrun.
+
+Readout stream
+--------------
+
+Every slot that was enabled and had an accumulate bank produces exactly one
+packet. Packets are sent in the order of the boundaries that ended their
+slots, and for boundaries in the same cycle in increasing channel order. A
+packet of a slot with length L has L/4 beats, one per word, in increasing word
+order. The beat for word w of channel c carries histogram word w and
+reference word ``1024c + w``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - bits
+   * - histogram bins 0 to 3 of the word
+     - 47:0
+   * - reference bins 0 to 3
+     - 95:48
+   * - histogram word state
+     - 97:96
+   * - reference word state
+     - 99:98
+   * - word index w
+     - 109:100
+   * - zero
+     - 127:110
+
+The bins are the corrected data for clean and corrected words and the data
+bits as read for uncorrectable and poisoned words. ``m_axis_tid`` is the
+channel, ``m_axis_tuser[15:0]`` the slot sequence number on every beat, and
+``m_axis_tuser[16]`` the invalid-point flag, which is set on the last beat
+when any histogram or reference word of the packet was uncorrectable or
+poisoned, and is zero on every other beat. ``m_axis_tlast`` marks the last
+beat.
+
+The stream follows AXI4-Stream: once ``m_axis_tvalid`` is high it stays high
+and all other outputs stay stable until a cycle with ``m_axis_tready`` high.
+With ``m_axis_tready`` held high the engine sends one beat per cycle, except
+while it waits for a reference read (at most 64 cycles per read). A
+correctable or uncorrectable histogram word seen by the readout is logged as
+``bank_ce`` or ``bank_ue``, and a reference word as ``ref_ce`` or ``ref_ue``.
+Poisoned words are not logged again.
+
+A reference word written over APB while its packet is being sent may appear
+in the packet with its old or its new value.
+
+After the packet, the bank is cleared (all 1,024 words, also those beyond the
+slot's length). Only then is it "read out and cleared", which a later
+boundary needs to reuse it.
+
+Bank rotation
+-------------
+
+Besides the accumulate and readout banks, every bank has one of the roles
+testing, ready or retired. A bank has exactly one role at any time, and a
+bank in testing is accessed by the march engine alone. Roles are visible in
+``BANK_STATE``.
+
+While rotation is enabled (``TEST_CTRL.rotation``) and a bank is ready, the
+rotation controller arms an eligible bank. The eligible banks are the readout
+bank of every channel whose current slot is enabled and both banks of every
+channel whose current slot is disabled. It arms the eligible bank whose last
+completed test is oldest (lowest ``BANK_STATE.test_seq``, then lowest bank
+number), except that a bank that has had an uncorrectable error since its
+last test (``BANK_STATE.suspect``) goes first. The exchange takes place in
+the first cycle in which all of the following hold:
+
+* the armed bank is still eligible;
+* it is idle: not draining, read out and cleared, and no packet of it is
+  waiting or in progress;
+* its channel has no boundary in that cycle.
+
+In the exchange, a ready bank takes the armed bank's role and owner, and the
+armed bank goes to testing. At most one exchange takes place per cycle. A
+boundary of the armed bank's channel drops the arming, and a bank is armed
+again afterwards, possibly the same one.
+
+Banks in testing are tested one at a time, in the order in which they
+entered testing, with the march program in force when the test starts. A bank
+that passes is cleared and becomes ready, and its ``test_seq`` is set to the
+new value of ``ROT_STATUS.tests_done``. A bank that fails is logged as
+``march_fail`` and retired (``retire`` is logged). Word repair from the CAM is
+not built yet. When no bank is ready or in testing, rotation stops, the
+no-spare alarm is raised and ``no_spare`` is logged once, and histogramming
+continues on the remaining banks.
+
+Configuration and commit
+------------------------
+
+The per-channel configuration (``CH_CFG``) and the global test configuration
+(``TEST_CTRL``, ``SCRUB_INTERVAL``, ``MARCH_CTRL``, ``TTE_CTRL``,
+``MARCH_ELEM``, ``TTE_ELEM``) are shadow registers. Writing them changes
+nothing in operation until a commit. Writing ``COMMIT`` with a channel mask
+marks those channels pending (``COMMIT_PENDING``). Each pending channel takes
+its ``CH_CFG`` at its own next boundary, and the global values are put in
+force at the next boundary of the lowest channel in the mask. Engines latch
+the global values only between bank tests, segments or scrub reads.
+
+An APB write that completes in cycle c (``psel_i``, ``penable_i`` and
+``pready_o`` high) is seen by every boundary whose slot start is in cycle
+``c + 1`` or later, and by none before. This holds for the commit and for the
+shadow values: a boundary applies the shadow values as they stand after every
+write seen by it. A commit that no boundary has seen yet stays pending, and
+its bit in ``COMMIT_PENDING`` clears in the cycle after the boundary that
+applies it. Writing ``COMMIT`` for a channel that is already pending has no
+further effect. ``STATUS.global_pending`` shows a global commit that has not
+yet been applied. A new commit while one is pending replaces the global
+values that will be put in force and keeps the lowest channel of the first
+mask.
+
+Registers
+---------
+
+The register file is 32 bits wide at byte addresses with a 12-bit
+``paddr_i``. Accesses complete without wait states except ``REF_CMD``.
+``pstrb_i`` selects the bytes written; unselected bytes keep their value, and
+for command and clear registers they count as zero. Reads of write-only
+registers and of unused bits return zero. ``pslverr_o`` is raised, and the
+access has no effect, for:
+
+* an address that is not in the map below;
+* a write to a read-only register;
+* ``REF_CMD`` before initialization has finished, with both or neither command
+  bit set, or with ``REF_ADDR`` outside the reference store;
+* a ``CH_CFG`` write with length code 3;
+* a ``MARCH_ELEM`` or ``TTE_ELEM`` write of a non-pause element with an
+  operation count of 0 or 7.
+
+Access types: RO read-only, RW read-write, WO write-only, W1C write 1 to clear,
+SH a shadow register (RW, applied by a commit). Per-channel and per-bank
+registers exist only for channels and banks that exist in the build; the rest
+of their range is unmapped.
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - name
+     - type
+     - reset
+     - fields
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x50435331
+     - identification
+   * - 0x004
+     - ``BUILD``
+     - RO
+     - see fields
+     - [7:0] channels, [15:8] banks, [23:16] spares, [31:24] version 1
+   * - 0x008
+     - ``STATUS``
+     - RO
+     - 0
+     - [0] init_done, [1] no_spare, [2] global_pending, [11:8] ready banks,
+       [15:12] banks in testing, [21:16] retired banks
+   * - 0x00C
+     - ``TEST_CTRL``
+     - SH
+     - 0x1
+     - [0] rotation enable, [1] transparent test enable, [2] scrub enable
+   * - 0x010
+     - ``COMMIT``
+     - WO
+     - 0
+     - [NumChannels-1:0] channel mask
+   * - 0x014
+     - ``COMMIT_PENDING``
+     - RO
+     - 0
+     - [NumChannels-1:0] per channel
+   * - 0x018
+     - ``SCRUB_INTERVAL``
+     - SH
+     - 0x400
+     - [23:0] cycles between scrub reads, values below 16 act as 16
+   * - 0x01C
+     - ``MARCH_CTRL``
+     - SH
+     - 0x7F05
+     - [3:0] index of the last element, [14:8] background mask
+   * - 0x020
+     - ``TTE_CTRL``
+     - SH
+     - 0x4
+     - [3:0] index of the last element
+   * - 0x024
+     - ``ACTIVE_TEST_CTRL``
+     - RO
+     - 0x1
+     - ``TEST_CTRL`` in force
+   * - 0x028
+     - ``ACTIVE_MARCH_CTRL``
+     - RO
+     - 0x7F05
+     - ``MARCH_CTRL`` in force
+   * - 0x040 + 4c
+     - ``CH_CFG[c]``
+     - SH
+     - 0x5
+     - [0] enable, [2:1] length (0: 1,024, 1: 2,048, 2: 4,096 bins)
+   * - 0x100 + 4e
+     - ``MARCH_ELEM[e]``
+     - SH
+     - default program
+     - march element e, 0 to 15, format below
+   * - 0x140 + 4e
+     - ``TTE_ELEM[e]``
+     - SH
+     - default program
+     - transparent test element e, 0 to 15
+   * - 0x180
+     - ``REF_ADDR``
+     - RW
+     - 0
+     - [13:0] reference word address
+   * - 0x184
+     - ``REF_WDATA0``
+     - RW
+     - 0
+     - write data bits 31:0
+   * - 0x188
+     - ``REF_WDATA1``
+     - RW
+     - 0
+     - [15:0] write data bits 47:32
+   * - 0x18C
+     - ``REF_CMD``
+     - WO
+     - 0
+     - [0] write, [1] read; waits until done
+   * - 0x190
+     - ``REF_RDATA0``
+     - RO
+     - 0
+     - read data bits 31:0
+   * - 0x194
+     - ``REF_RDATA1``
+     - RO
+     - 0
+     - [15:0] read data bits 47:32, [22:16] check bits as stored
+   * - 0x198
+     - ``REF_RSTATUS``
+     - RO
+     - 0
+     - [1:0] word state, [14:8] syndrome
+   * - 0x200 + 4b
+     - ``BANK_STATE[b]``
+     - RO
+     - initial roles
+     - [2:0] role, [7:4] owner, [8] draining, [9] queued, [10] cleared,
+       [11] suspect, [12] armed, [31:16] test_seq
+   * - 0x300
+     - ``ROT_STATUS``
+     - RO
+     - 0
+     - [5:0] armed bank, [6] armed, [7] no_spare, [31:16] tests_done
+   * - 0x400 + 32c
+     - ``CH_ACCEPTED[c]``
+     - RO
+     - 0
+     - accepted events
+   * - 0x404 + 32c
+     - ``CH_REJ_NOSLOT[c]``
+     - RO
+     - 0
+     - events rejected, no slot
+   * - 0x408 + 32c
+     - ``CH_REJ_DISABLED[c]``
+     - RO
+     - 0
+     - events rejected, disabled
+   * - 0x40C + 32c
+     - ``CH_REJ_NOBANK[c]``
+     - RO
+     - 0
+     - events rejected, no bank
+   * - 0x410 + 32c
+     - ``CH_REJ_RANGE[c]``
+     - RO
+     - 0
+     - events rejected, bin out of range
+   * - 0x414 + 32c
+     - ``CH_POISON_HITS[c]``
+     - RO
+     - 0
+     - accepted events on uncorrectable or poisoned words
+   * - 0x418 + 32c
+     - ``CH_OVERRUNS[c]``
+     - RO
+     - 0
+     - dropped slots
+   * - 0x41C + 32c
+     - ``CH_STATE[c]``
+     - RO
+     - 0
+     - [0] in slot, [1] enable, [3:2] length, [4] has accumulate bank,
+       [13:8] accumulate bank, [31:16] slot sequence number
+   * - 0x600
+     - ``ALARM_STATUS``
+     - W1C
+     - 0
+     - sticky alarm bits, table below
+   * - 0x604
+     - ``ALARM_ENABLE``
+     - RW
+     - 0x7F
+     - alarm bits that drive ``fault_o``
+   * - 0x608
+     - ``IRQ_STATUS``
+     - W1C
+     - 0
+     - sticky interrupt bits, table below
+   * - 0x60C
+     - ``IRQ_ENABLE``
+     - RW
+     - 0
+     - interrupt bits that drive ``irq_o``
+   * - 0x610
+     - ``FAULT_FORCE``
+     - RW
+     - 0
+     - [0] sets the forced alarm bit every cycle while 1
+   * - 0x614
+     - ``FIFO_STATUS``
+     - RO
+     - 0x100
+     - [5:0] entries, [8] empty, [9] full
+   * - 0x618
+     - ``FIFO_LOST``
+     - RO
+     - 0
+     - reports lost, saturating
+   * - 0x61C
+     - ``FIFO_HEAD``
+     - RO
+     - 0
+     - [3:0] class, [9:4] memory, [23:10] word address, [30:24] syndrome,
+       [31] valid
+   * - 0x620
+     - ``FIFO_POP``
+     - WO
+     - 0
+     - [0] removes the head
+   * - 0x624
+     - ``COUNT_CLEAR``
+     - WO
+     - 0
+     - [15:0] clears the counters of these classes
+   * - 0x640 + 4k
+     - ``ERR_COUNT[k]``
+     - RO
+     - 0
+     - reports of class k, saturating, k 0 to 15
+   * - 0x680 + 4k
+     - ``ERR_THRESH[k]``
+     - RW
+     - 0
+     - [15:0] threshold of class k, 0 disables
+   * - 0x700
+     - ``FI_BANK_SEL``
+     - RW
+     - 0
+     - [5:0] bank, [25:16] word
+   * - 0x704
+     - ``FI_BANK_MASK0``
+     - RW
+     - 0
+     - bits 31:0 to flip
+   * - 0x708
+     - ``FI_BANK_MASK1``
+     - RW
+     - 0
+     - [22:0] bits 54:32 to flip
+   * - 0x70C
+     - ``FI_BANK_ARM``
+     - RW
+     - 0
+     - [0] write injection armed, [1] read injection armed
+   * - 0x710
+     - ``FI_REF_SEL``
+     - RW
+     - 0
+     - [13:0] reference word
+   * - 0x714
+     - ``FI_REF_MASK0``
+     - RW
+     - 0
+     - bits 31:0 to flip
+   * - 0x718
+     - ``FI_REF_MASK1``
+     - RW
+     - 0
+     - [22:0] bits 54:32 to flip
+   * - 0x71C
+     - ``FI_REF_ARM``
+     - RW
+     - 0
+     - [0] write injection armed, [1] read injection armed
+   * - 0x800 + 4k
+     - ``CAM_ENTRY[k]``
+     - RO
+     - 0
+     - [0] valid, [6:1] bank, [25:16] word, k 0 to 15
+   * - 0x840
+     - ``CAM_STATUS``
+     - RO
+     - 0x10
+     - [4:0] free entries
+
+Bank roles in ``BANK_STATE.role``: 0 accumulate, 1 readout, 2 testing,
+3 ready, 4 retired. ``BANK_STATE.owner`` is meaningful for accumulate and
+readout banks.
+
+Program elements
+----------------
+
+``MARCH_ELEM`` and ``TTE_ELEM`` share one format:
+
+.. list-table::
+   :header-rows: 1
+
+   * - bits
+     - field
+   * - 0
+     - address order: 0 up, 1 down
+   * - 1
+     - addressing: 0 fast column (consecutive words), 1 fast row
+   * - 2
+     - pause element
+   * - 3
+     - run in the first enabled background only
+   * - 6:4
+     - operation count, 1 to 6 (not a pause element)
+   * - 7 + 2i
+     - operation i: 1 write, 0 read
+   * - 8 + 2i
+     - operation i: 1 inverse of the background, 0 background
+   * - 31:7
+     - pause length in cycles (pause element)
+
+A word address holds the row in bits 9:5 and the column in bits 4:0. With
+fast column the element visits words 0, 1, 2 and so on. With fast row it
+visits the column-major order 0, 32, 64 and so on up to 992, then 1, 33, and
+so on. Down reverses either order.
+
+The march engine runs elements 0 to ``MARCH_CTRL`` last, once for each
+background enabled in the mask, in increasing background number. Background
+0 is solid zero, and background k (1 to 6) has bit i equal to bit k-1 of i,
+that is groups of 1, 2, 4, 8, 16 and 32 bits. Every operation applies to all
+55 bits with ECC bypassed. A read compares with the background or its
+inverse. At the end of a passing test the bank is cleared.
+
+In a transparent program the background is the word's own content: a write
+of the inverse writes the complement of the word as it was before the test,
+and a write of the background restores it.
+
+The default march program (the reset value) is March C- over all seven
+backgrounds:
+
+.. list-table::
+   :header-rows: 1
+
+   * - element
+     - value
+     - meaning
+   * - 0
+     - 0x00000090
+     - up, write background
+   * - 1
+     - 0x00000620
+     - up, read background, write inverse
+   * - 2
+     - 0x00000320
+     - up, read inverse, write background
+   * - 3
+     - 0x00000621
+     - down, read background, write inverse
+   * - 4
+     - 0x00000321
+     - down, read inverse, write background
+   * - 5
+     - 0x00000010
+     - up, read background
+   * - 6 to 15
+     - 0
+     - unused
+
+The default transparent program is elements 1 to 5 of this list, at
+``TTE_ELEM`` 0 to 4.
+
+Reference store access
+----------------------
+
+``REF_CMD`` accesses one reference word. A write stores
+``{REF_WDATA1[15:0], REF_WDATA0}`` encoded at ``REF_ADDR``, in one store
+operation. A read loads the decoded data into ``REF_RDATA0`` and
+``REF_RDATA1``, the stored check bits into ``REF_RDATA1[22:16]`` and the word
+state and syndrome into ``REF_RSTATUS``, and logs ``ref_ce`` or ``ref_ue`` if
+the word has an error. The access holds ``pready_o`` low until the store has
+taken it, at most 64 cycles for a read plus the read latency.
+
+Order on one reference word: every read returns the value of the last write
+to that word that was granted before the read was granted, and a read is
+never granted while a write to that word is waiting or in flight. An APB
+write and any other write to the same word in the same cycle are ordered APB
+first. A scrub write-back is dropped if any other write to its word was
+waiting or in flight when the scrubber read the word, or was granted after
+that read, so an APB write always wins over a scrub write-back. The
+transparent test and scrubber are not built yet. Their rules at the ports
+are: an APB write to a word of a segment under transparent test is never
+lost and is seen by every later read, and no reader ever sees a word in its
+inverted test state.
+
+Fault injection
+---------------
+
+``FI_BANK_ARM[0]`` arms a write injection: the next write by any engine to
+word ``FI_BANK_SEL.word`` of bank ``FI_BANK_SEL.bank`` is stored with the
+bits of the mask flipped, and the arm bit clears in the cycle after. The
+stored word carries the error wherever it is held, also in a repair CAM
+entry. ``FI_BANK_ARM[1]`` arms a read injection: the data of the next read of
+that word is delivered with the mask flipped, and the stored word is
+unchanged. The ``FI_REF_*`` registers do the same for reference word
+``FI_REF_SEL``. An access that starts within two cycles of the APB write
+that arms may or may not be the one that is injected.
+
+Errors, alarms and interrupts
+-----------------------------
+
+Every error is a report of one class, with a memory (bank number, or 63 for
+the reference store), a word address and a syndrome.
+
+.. list-table::
+   :header-rows: 1
+
+   * - class
+     - name
+     - source
+     - alarm bit
+   * - 0
+     - ``bank_ce``
+     - corrected bank word (accumulate or readout)
+     -
+   * - 1
+     - ``bank_ue``
+     - uncorrectable bank word
+     - 0
+   * - 2
+     - ``ref_ce``
+     - corrected reference word (readout, APB, scrubber)
+     -
+   * - 3
+     - ``ref_ue``
+     - uncorrectable reference word
+     - 1
+   * - 4
+     - ``march_fail``
+     - failed bank test (address = first failing word)
+     - 2
+   * - 5
+     - ``retire``
+     - bank retired
+     - 3
+   * - 6
+     - ``no_spare``
+     - rotation stopped, no bank ready or in testing
+     - 4
+   * - 7
+     - ``signature``
+     - transparent test signature mismatch
+     - 5
+   * - 8
+     - ``overrun``
+     - dropped slot (memory = late readout bank, address = channel)
+     -
+   * - 9
+     - ``repair``
+     - word repaired into the CAM
+     -
+   * - 10
+     - ``scrub_fix``
+     - scrubber wrote back a corrected word
+     -
+
+Alarm bit 6 is the forced fault (``FAULT_FORCE``). Every report increments
+its class counter, and the counters saturate at 0xFFFFFFFF. Reports in the
+same cycle are all counted. A ``COUNT_CLEAR`` in the same cycle as new
+reports leaves the counter at the number of that cycle's reports. When a
+counter reaches its nonzero threshold from below, the threshold interrupt is
+raised.
+
+Reports are also queued in the fail-address FIFO of 32 entries, one per
+cycle. Reports from different sources in the same cycle enter in an order
+that is free. A report that finds the FIFO full (or its source's holding
+stage still full) is lost, ``FIFO_LOST`` increments and the lost interrupt is
+raised. The alarm and counters do not depend on the FIFO.
+
+Interrupt bits in ``IRQ_STATUS``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - bit
+     - cause
+   * - 0
+     - an enabled alarm bit was set
+   * - 1
+     - overrun
+   * - 2
+     - a counter reached its threshold
+   * - 3
+     - a report entered the FIFO
+   * - 4
+     - a report was lost
+
+Alarm and interrupt bits are sticky. A W1C clear in the same cycle as a new
+cause leaves the bit set. ``irq_o`` is high while any bit of ``IRQ_STATUS``
+and ``IRQ_ENABLE`` are both set.
+
+``fault_o`` is dual-rail: 2'b01 means no fault and 2'b10 means fault. The
+values 2'b00 and 2'b11 are never driven. It shows fault during reset and
+initialization and while any bit of ``ALARM_STATUS`` and ``ALARM_ENABLE``
+are both set. An alarm reaches ``fault_o`` within 16 cycles of its cause:
+the corrupt read leaving the memory, the failing march compare, the
+retirement decision or the signature compare.
+
+Collisions
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - requests that meet
+     - outcome
+   * - events on one word in consecutive cycles
+     - each counted in order, as above
+   * - boundary and commit
+     - the commit is seen if it completed at least one cycle before the slot
+       start
+   * - boundary and exchange of a bank of that channel
+     - no exchange in that cycle, the arming is dropped
+   * - overrun and armed exchange
+     - the armed readout bank is not idle until read out and cleared, and the
+       boundary drops the arming
+   * - disable commit while the channel's readout is stalled
+     - the ending slot is still sent; its bank is exchanged only when idle
+   * - reference read and write on one word
+     - the read is held until the write is visible
+   * - scrub write-back and APB write on one word
+     - the APB write wins, the write-back is dropped
+   * - several error reports in one cycle
+     - all counted; FIFO order among them free
+   * - report while the FIFO is full
+     - lost and counted
+   * - counter at 0xFFFFFFFF
+     - stays there
+   * - W1C clear and new cause in one cycle
+     - the bit stays set
+   * - ``COUNT_CLEAR`` and new report in one cycle
+     - the counter holds the new reports
+   * - APB access while in reset
+     - not accepted (``pready_o`` low)
+   * - ``REF_CMD`` during initialization
+     - ``pslverr_o``, no effect

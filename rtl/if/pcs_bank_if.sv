@@ -1,0 +1,52 @@
+interface pcs_bank_if;
+  import pcs_pkg::*;
+
+  // request, driven from engine flops
+  logic       rd_en;
+  bank_id_t   rd_bank;
+  bank_addr_t rd_addr;
+  logic       wr_en;
+  bank_id_t   wr_bank;
+  bank_addr_t wr_addr;
+  word_t      wr_data;
+
+  // read return, BankReadLatency cycles after rd_en
+  logic       rd_valid;
+  word_t      rd_data;
+
+  modport engine(
+      output rd_en,
+      output rd_bank,
+      output rd_addr,
+      output wr_en,
+      output wr_bank,
+      output wr_addr,
+      output wr_data,
+      input rd_valid,
+      input rd_data
+  );
+
+  modport router(
+      input rd_en,
+      input rd_bank,
+      input rd_addr,
+      input wr_en,
+      input wr_bank,
+      input wr_addr,
+      input wr_data,
+      output rd_valid,
+      output rd_data
+  );
+
+  modport monitor(
+      input rd_en,
+      input rd_bank,
+      input rd_addr,
+      input wr_en,
+      input wr_bank,
+      input wr_addr,
+      input wr_data,
+      input rd_valid,
+      input rd_data
+  );
+endinterface

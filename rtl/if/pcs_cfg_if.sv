@@ -1,0 +1,57 @@
+interface pcs_cfg_if #(
+    parameter int unsigned NumChannels = 16
+);
+  import pcs_pkg::*;
+
+  // per-channel configuration that the next boundary applies, registered
+  logic [NumChannels-1:0]                     next_enable;
+  hist_len_e [NumChannels-1:0]                next_length;
+
+  // boundaries seen by the bank map
+  logic [NumChannels-1:0]                     boundary;
+
+  // global configuration in force
+  logic                                       rotation_enable;
+  logic                                       tte_enable;
+  logic                                       scrub_enable;
+  element_t [MaxElements-1:0]                 march_program;
+  logic [ElementIndexWidth-1:0]               march_last;
+  logic [NumBackgrounds-1:0]                  march_backgrounds;
+  element_t [MaxElements-1:0]                 tte_program;
+  logic [ElementIndexWidth-1:0]               tte_last;
+  logic [ScrubIntervalWidth-1:0]              scrub_interval;
+
+  modport regs(
+      output next_enable,
+      output next_length,
+      input boundary,
+      output rotation_enable,
+      output tte_enable,
+      output scrub_enable,
+      output march_program,
+      output march_last,
+      output march_backgrounds,
+      output tte_program,
+      output tte_last,
+      output scrub_interval
+  );
+
+  modport map(
+      input next_enable,
+      input next_length,
+      output boundary,
+      input rotation_enable
+  );
+
+  modport engine(
+      input rotation_enable,
+      input tte_enable,
+      input scrub_enable,
+      input march_program,
+      input march_last,
+      input march_backgrounds,
+      input tte_program,
+      input tte_last,
+      input scrub_interval
+  );
+endinterface

@@ -1,0 +1,72 @@
+interface pcs_role_if #(
+    parameter int unsigned NumBanks = 34,
+    parameter int unsigned NumChannels = 16
+);
+  import pcs_pkg::*;
+
+  // role table
+  bank_role_e [NumBanks-1:0]                      role;
+  channel_id_t [NumBanks-1:0]                     owner;
+  logic [NumBanks-1:0]                            draining;
+  logic [NumBanks-1:0]                            queued;
+  logic [NumBanks-1:0]                            cleared;
+  logic [NumBanks-1:0]                            suspect;
+  logic [NumBanks-1:0][TestSeqWidth-1:0]          test_seq;
+
+  // rotation state
+  logic                                           armed_valid;
+  bank_id_t                                       armed_bank;
+  logic                                           no_spare;
+  logic [TestSeqWidth-1:0]                        tests_done;
+
+  // per-channel slot state
+  logic [NumChannels-1:0]                         in_slot;
+  logic [NumChannels-1:0]                         enable;
+  hist_len_e [NumChannels-1:0]                    length;
+  logic [NumChannels-1:0]                         accum_valid;
+  bank_id_t [NumChannels-1:0]                     accum_bank;
+  logic [NumChannels-1:0][SlotSeqWidth-1:0]       slot_seq;
+  logic [NumChannels-1:0][31:0]                   overruns;
+
+  modport map(
+      output role,
+      output owner,
+      output draining,
+      output queued,
+      output cleared,
+      output suspect,
+      output test_seq,
+      output armed_valid,
+      output armed_bank,
+      output no_spare,
+      output tests_done,
+      output in_slot,
+      output enable,
+      output length,
+      output accum_valid,
+      output accum_bank,
+      output slot_seq,
+      output overruns
+  );
+
+  modport view(
+      input role,
+      input owner,
+      input draining,
+      input queued,
+      input cleared,
+      input suspect,
+      input test_seq,
+      input armed_valid,
+      input armed_bank,
+      input no_spare,
+      input tests_done,
+      input in_slot,
+      input enable,
+      input length,
+      input accum_valid,
+      input accum_bank,
+      input slot_seq,
+      input overruns
+  );
+endinterface

@@ -1,0 +1,45 @@
+interface pcs_test_if;
+  import pcs_pkg::*;
+
+  // bank map to march engine
+  logic                                     start;
+  bank_id_t                                 bank;
+
+  // march engine result, done is a one-cycle pulse
+  logic                                     busy;
+  logic                                     done;
+  logic                                     pass;
+  logic [FailCountWidth-1:0]                fail_count;
+  logic                                     fail_overflow;
+  logic [MaxFails-1:0][BankAddrWidth-1:0]   fail_word;
+
+  modport map(
+      output start,
+      output bank,
+      input busy,
+      input done,
+      input pass,
+      input fail_count,
+      input fail_overflow
+  );
+
+  modport march(
+      input start,
+      input bank,
+      output busy,
+      output done,
+      output pass,
+      output fail_count,
+      output fail_overflow,
+      output fail_word
+  );
+
+  modport allocator(
+      input bank,
+      input done,
+      input pass,
+      input fail_count,
+      input fail_overflow,
+      input fail_word
+  );
+endinterface

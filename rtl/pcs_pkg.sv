@@ -1,0 +1,217 @@
+package pcs_pkg;
+
+  // array sizes
+  localparam int unsigned MaxChannels = 16;
+  localparam int unsigned NumSpares = 2;
+  localparam int unsigned BankWords = 1024;
+  localparam int unsigned BankAddrWidth = 10;
+  localparam int unsigned RefWordsPerChannel = 1024;
+  localparam int unsigned RefAddrWidth = 14;
+  localparam int unsigned SegmentWords = 64;
+  localparam int unsigned SegmentAddrWidth = 6;
+  localparam int unsigned SegmentIdWidth = RefAddrWidth - SegmentAddrWidth;
+
+  // identifiers, fixed width for every build
+  localparam int unsigned ChannelIdWidth = 4;
+  localparam int unsigned BankIdWidth = 6;
+  localparam int unsigned MemIdWidth = 6;
+  localparam logic [MemIdWidth-1:0] MemIdRef = 6'h3f;
+
+  // word format
+  localparam int unsigned BinWidth = 12;
+  localparam int unsigned BinIndexWidth = 12;
+  localparam int unsigned Lanes = 4;
+  localparam int unsigned LaneWidth = 2;
+  localparam int unsigned DataWidth = 48;
+  localparam int unsigned CheckWidth = 7;
+  localparam int unsigned WordWidth = 55;
+  localparam logic [BinWidth-1:0] BinMax = 12'hfff;
+  localparam logic [CheckWidth-1:0] PoisonSyndrome = 7'h7f;
+
+  typedef logic [DataWidth-1:0] data_t;
+  typedef logic [CheckWidth-1:0] check_t;
+  typedef logic [WordWidth-1:0] word_t;
+  typedef logic [BankAddrWidth-1:0] bank_addr_t;
+  typedef logic [BankIdWidth-1:0] bank_id_t;
+  typedef logic [ChannelIdWidth-1:0] channel_id_t;
+  typedef logic [RefAddrWidth-1:0] ref_addr_t;
+  typedef logic [MemIdWidth-1:0] mem_id_t;
+
+  // bank port timing: read data returns BankReadLatency cycles after the request,
+  // and a write is visible to reads issued BankWriteLatency cycles after it or later
+  localparam int unsigned BankReadLatency = 3;
+  localparam int unsigned BankWriteLatency = 1;
+
+  // reference port timing: the response comes RefReadLatency cycles after the grant
+  localparam int unsigned RefReadLatency = 4;
+  localparam int unsigned RefReadWaitMax = 64;
+
+  // ecc word state
+  typedef enum logic [1:0] {
+    WsClean = 2'd0,
+    WsCorrected = 2'd1,
+    WsUncorrectable = 2'd2,
+    WsPoisoned = 2'd3
+  } word_state_e;
+
+  // bank roles
+  typedef enum logic [2:0] {
+    RoleAccum = 3'd0,
+    RoleReadout = 3'd1,
+    RoleTesting = 3'd2,
+    RoleReady = 3'd3,
+    RoleRetired = 3'd4
+  } bank_role_e;
+
+  // histogram length
+  typedef enum logic [1:0] {
+    Len1024 = 2'd0,
+    Len2048 = 2'd1,
+    Len4096 = 2'd2
+  } hist_len_e;
+
+  // error classes
+  localparam int unsigned ErrClassWidth = 4;
+  localparam int unsigned NumErrClasses = 16;
+  typedef enum logic [ErrClassWidth-1:0] {
+    ErrBankCe = 4'd0,
+    ErrBankUe = 4'd1,
+    ErrRefCe = 4'd2,
+    ErrRefUe = 4'd3,
+    ErrMarchFail = 4'd4,
+    ErrRetire = 4'd5,
+    ErrNoSpare = 4'd6,
+    ErrSignature = 4'd7,
+    ErrOverrun = 4'd8,
+    ErrRepair = 4'd9,
+    ErrScrubFix = 4'd10
+  } err_class_e;
+
+  // sticky alarm bits
+  localparam int unsigned NumAlarms = 7;
+  localparam int unsigned AlarmBankUe = 0;
+  localparam int unsigned AlarmRefUe = 1;
+  localparam int unsigned AlarmMarchFail = 2;
+  localparam int unsigned AlarmRetire = 3;
+  localparam int unsigned AlarmNoSpare = 4;
+  localparam int unsigned AlarmSignature = 5;
+  localparam int unsigned AlarmForced = 6;
+
+  // interrupt status bits
+  localparam int unsigned NumIrqs = 5;
+  localparam int unsigned IrqAlarm = 0;
+  localparam int unsigned IrqOverrun = 1;
+  localparam int unsigned IrqThreshold = 2;
+  localparam int unsigned IrqFifo = 3;
+  localparam int unsigned IrqLost = 4;
+
+  // fail-address fifo
+  localparam int unsigned FifoDepth = 32;
+  localparam int unsigned FifoCountWidth = 6;
+  localparam int unsigned CounterWidth = 32;
+  localparam int unsigned ThresholdWidth = 16;
+
+  // dual-rail fault output
+  localparam logic [1:0] FaultCodeOk = 2'b01;
+  localparam logic [1:0] FaultCodeFault = 2'b10;
+
+  // event reject reasons
+  localparam int unsigned NumRejectReasons = 4;
+  localparam int unsigned RejectNoSlot = 0;
+  localparam int unsigned RejectDisabled = 1;
+  localparam int unsigned RejectNoBank = 2;
+  localparam int unsigned RejectRange = 3;
+
+  // march and transparent program element
+  localparam int unsigned MaxElements = 16;
+  localparam int unsigned ElementIndexWidth = 4;
+  localparam int unsigned MaxOps = 6;
+  localparam int unsigned NumBackgrounds = 7;
+  localparam int unsigned PauseWidth = 25;
+  localparam int unsigned MaxFails = 16;
+  localparam int unsigned FailCountWidth = 5;
+  localparam int unsigned TestSeqWidth = 16;
+
+  typedef struct packed {
+    logic write;
+    logic invert;
+  } march_op_t;
+
+  typedef logic [31:0] element_t;
+
+  // field positions of an element word
+  localparam int unsigned ElemDownBit = 0;
+  localparam int unsigned ElemFastRowBit = 1;
+  localparam int unsigned ElemPauseBit = 2;
+  localparam int unsigned ElemFirstBgBit = 3;
+  localparam int unsigned ElemOpCountLsb = 4;
+  localparam int unsigned ElemOpsLsb = 7;
+  localparam int unsigned ElemPauseLsb = 7;
+
+  function automatic march_op_t element_op(element_t element, int unsigned index);
+    march_op_t op;
+    op.write = element[ElemOpsLsb+2*index];
+    op.invert = element[ElemOpsLsb+2*index+1];
+    return op;
+  endfunction
+
+  // background k repeats groups of 2**(k-1) ones and zeros, k = 0 is solid zero
+  function automatic word_t background(int unsigned index);
+    word_t pattern;
+    for (int unsigned bit_index = 0; bit_index < WordWidth; bit_index++) begin
+      pattern[bit_index] = (index == 0) ? 1'b0 : 1'((bit_index >> (index - 1)) & 1);
+    end
+    return pattern;
+  endfunction
+
+  // march address: row in the upper five bits, column in the lower five
+  localparam int unsigned RowWidth = 5;
+  localparam int unsigned ColumnWidth = 5;
+
+  // default march program, march c- over all backgrounds
+  localparam logic [ElementIndexWidth-1:0] DefaultMarchLast = 4'd5;
+  localparam logic [NumBackgrounds-1:0] DefaultMarchBackgrounds = 7'h7f;
+  localparam logic [ElementIndexWidth-1:0] DefaultTteLast = 4'd4;
+
+  function automatic element_t default_march_element(int unsigned index);
+    case (index)
+      0: return 32'h0000_0090;
+      1: return 32'h0000_0620;
+      2: return 32'h0000_0320;
+      3: return 32'h0000_0621;
+      4: return 32'h0000_0321;
+      5: return 32'h0000_0010;
+      default: return 32'h0;
+    endcase
+  endfunction
+
+  function automatic element_t default_tte_element(int unsigned index);
+    return (index < 5) ? default_march_element(index + 1) : 32'h0;
+  endfunction
+
+  // global configuration committed through the shadow registers
+  localparam int unsigned ScrubIntervalWidth = 24;
+  localparam int unsigned CamEntries = 16;
+
+  typedef struct packed {
+    logic rotation_enable;
+    logic tte_enable;
+    logic scrub_enable;
+    element_t [MaxElements-1:0] march_program;
+    logic [ElementIndexWidth-1:0] march_last;
+    logic [NumBackgrounds-1:0] march_backgrounds;
+    element_t [MaxElements-1:0] tte_program;
+    logic [ElementIndexWidth-1:0] tte_last;
+    logic [ScrubIntervalWidth-1:0] scrub_interval;
+  } global_cfg_t;
+  localparam int unsigned SlotSeqWidth = 16;
+
+  function automatic int unsigned hist_words(hist_len_e length);
+    case (length)
+      Len1024: return 256;
+      Len2048: return 512;
+      default: return 1024;
+    endcase
+  endfunction
+
+endpackage
