@@ -1,0 +1,6 @@
+rtl/pcs_pkg.sv
+rtl/common/pcs_secded_pkg.sv
+rtl/common/pcs_secded_enc.sv
+rtl/common/pcs_secded_syndrome.sv
+rtl/common/pcs_secded_correct.sv
+dv/unit/secded/tb_secded.sv
