@@ -1,0 +1,902 @@
+module tb_march;
+  import pcs_pkg::*;
+  import pcs_sram_fault_pkg::*;
+  import tb_march_model_pkg::*;
+
+  localparam mem_id_t MemIndex = '0;
+  localparam int unsigned NumBanks = 34;
+  localparam longint unsigned ProgramBudget = 80000;
+  localparam longint unsigned ClearOverheadMax = 32;
+  localparam longint unsigned ReportLatencyMax = 4;
+  localparam longint unsigned CycleLimit = 5_000_000;
+
+  // march c- as the interface specification gives it
+  localparam logic [31:0] SpecDefault[6] = '{
+      32'h0000_0090,
+      32'h0000_0620,
+      32'h0000_0320,
+      32'h0000_0621,
+      32'h0000_0321,
+      32'h0000_0010
+  };
+
+  logic clk;
+  logic rst_n;
+  longint unsigned cycle = 0;
+
+  pcs_cfg_if cfg ();
+  pcs_test_if test ();
+  pcs_bank_if bank ();
+  pcs_err_if err ();
+
+  pcs_march u_dut (
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .cfg(cfg),
+      .test(test),
+      .bank(bank),
+      .err(err)
+  );
+
+  // router model: requests registered next to the memory, read data next to the engine
+  logic       mem_rd_en;
+  logic       mem_wr_en;
+  bank_addr_t mem_rd_addr;
+  bank_addr_t mem_wr_addr;
+  word_t      mem_wr_data;
+  word_t      mem_rd_data;
+  logic       mem_rd_valid;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      mem_rd_en <= 1'b0;
+      mem_wr_en <= 1'b0;
+      mem_rd_valid <= 1'b0;
+      bank.rd_valid <= 1'b0;
+    end else begin
+      mem_rd_en <= bank.rd_en;
+      mem_wr_en <= bank.wr_en;
+      mem_rd_valid <= mem_rd_en;
+      bank.rd_valid <= mem_rd_valid;
+    end
+    mem_rd_addr  <= bank.rd_addr;
+    mem_wr_addr  <= bank.wr_addr;
+    mem_wr_data  <= bank.wr_data;
+    bank.rd_data <= mem_rd_data;
+  end
+
+  pcs_ram_1r1w #(
+      .Words(BankWords),
+      .Width(WordWidth),
+      .MemId(MemIndex)
+  ) u_ram (
+      .clk_i(clk),
+      .rd_en_i(mem_rd_en),
+      .rd_addr_i(mem_rd_addr),
+      .rd_data_o(mem_rd_data),
+      .wr_en_i(mem_wr_en),
+      .wr_addr_i(mem_wr_addr),
+      .wr_data_i(mem_wr_data)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = !clk;
+  end
+
+  // monitor records
+
+  typedef struct {
+    longint unsigned cycle;
+    bit              write;
+    int unsigned     addr;
+    word_t           data;
+  } request_t;
+
+  typedef struct {
+    longint unsigned cycle;
+    word_t           data;
+  } response_t;
+
+  typedef struct {
+    longint unsigned cycle;
+    err_class_e      err_class;
+    mem_id_t         mem;
+    ref_addr_t       addr;
+    check_t          syndrome;
+  } report_t;
+
+  typedef struct {
+    longint unsigned                        cycle;
+    bit                                     pass;
+    int unsigned                            count;
+    bit                                     overflow;
+    logic [MaxFails-1:0][BankAddrWidth-1:0] words;
+  } result_t;
+
+  request_t requests[$];
+  response_t responses[$];
+  report_t reports[$];
+  result_t results[$];
+  int unsigned errors;
+  int unsigned tests_run;
+  bank_id_t expected_bank;
+  bit in_reset_prev;
+  longint unsigned start_latency;
+  bit start_latency_known;
+
+  always_ff @(posedge clk) begin
+    cycle <= cycle + 1;
+  end
+
+  function automatic void fail(string message);
+    errors++;
+    $display("ERROR cycle %0d: %s", cycle, message);
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      if (in_reset_prev && (bank.rd_en || bank.wr_en || test.busy || test.done || err.valid)) begin
+        fail("engine active in reset");
+      end
+      in_reset_prev <= 1'b1;
+    end else begin
+      in_reset_prev <= 1'b0;
+      if (bank.rd_en) begin
+        requests.push_back('{cycle, 1'b0, int'(bank.rd_addr), '0});
+        if (bank.rd_bank !== expected_bank) begin
+          fail($sformatf("read for bank %0d, test runs on %0d", bank.rd_bank, expected_bank));
+        end
+      end
+      if (bank.wr_en) begin
+        requests.push_back('{cycle, 1'b1, int'(bank.wr_addr), bank.wr_data});
+        if (bank.wr_bank !== expected_bank) begin
+          fail($sformatf("write for bank %0d, test runs on %0d", bank.wr_bank, expected_bank));
+        end
+      end
+      if (bank.rd_en && bank.wr_en) begin
+        fail("read and write in one cycle");
+      end
+      if (bank.rd_valid) begin
+        responses.push_back('{cycle, bank.rd_data});
+      end
+      if (err.valid) begin
+        reports.push_back('{cycle, err.err_class, err.mem, err.addr, err.syndrome});
+      end
+      if (test.done) begin
+        results.push_back('{cycle, test.pass, int'(test.fail_count), test.fail_overflow,
+                          test.fail_word});
+      end
+    end
+  end
+
+  // stimulus helpers
+
+  function automatic logic [31:0] element(bit down, bit fast_row, bit first_only,
+                                          int unsigned count, bit writes[6], bit inverts[6]);
+    logic [31:0] word;
+    word = '0;
+    word[0] = down;
+    word[1] = fast_row;
+    word[3] = first_only;
+    word[6:4] = 3'(count);
+    for (int unsigned index = 0; index < count; index++) begin
+      word[7+2*index] = writes[index];
+      word[8+2*index] = inverts[index];
+    end
+    return word;
+  endfunction
+
+  // ops as a string: w0 w1 r0 r1, one letter pair per operation
+  function automatic logic [31:0] element_text(bit down, bit fast_row, bit first_only, string text);
+    bit writes[6];
+    bit inverts[6];
+    int unsigned count;
+    count = 0;
+    for (int unsigned index = 0; index + 1 < text.len(); index += 3) begin
+      writes[count]  = text[index] == "w";
+      inverts[count] = text[index+1] == "1";
+      count++;
+    end
+    return element(down, fast_row, first_only, count, writes, inverts);
+  endfunction
+
+  function automatic logic [31:0] pause(int unsigned length, bit first_only);
+    logic [31:0] word;
+    word = '0;
+    word[2] = 1'b1;
+    word[3] = first_only;
+    word[31:7] = 25'(length);
+    return word;
+  endfunction
+
+  // consistent random element: every read expects what the word holds, and a
+  // first-background-only element leaves the word as it found it
+  function automatic logic [31:0] random_element(ref int state, input bit first_word,
+                                                 input bit first_only, input bit consistent);
+    bit writes[6];
+    bit inverts[6];
+    int unsigned count;
+    int entry_state;
+    count = $urandom_range(1, MaxOps);
+    entry_state = state;
+    for (int unsigned index = 0; index < count; index++) begin
+      if (!consistent) begin
+        writes[index]  = $urandom_range(0, 1) == 1;
+        inverts[index] = $urandom_range(0, 1) == 1;
+      end else if (state < 0 || (first_word && index == 0) || $urandom_range(0, 1) == 1) begin
+        writes[index] = 1'b1;
+        inverts[index] = $urandom_range(0, 1) == 1;
+        state = int'(inverts[index]);
+      end else begin
+        writes[index]  = 1'b0;
+        inverts[index] = state == 1;
+      end
+    end
+    if (consistent && first_only && state != entry_state) begin
+      if (count < MaxOps) begin
+        count++;
+      end
+      writes[count-1] = 1'b1;
+      inverts[count-1] = entry_state == 1;
+      state = entry_state;
+    end
+    return element(
+        $urandom_range(0, 1) == 1, $urandom_range(0, 1) == 1, first_only, count, writes, inverts
+    );
+  endfunction
+
+  task automatic random_program(march_model model, bit consistent, int unsigned max_last);
+    int state;
+    model.last = $urandom_range(0, max_last);
+    state = -1;
+    for (int unsigned index = 0; index < MaxElements; index++) begin
+      model.program_words[index] = $urandom();
+    end
+    for (int unsigned index = 0; index <= model.last; index++) begin
+      int unsigned kind;
+      bit first_only;
+      kind = (index == 0) ? 0 : $urandom_range(0, 5);
+      first_only = (index != 0) && ($urandom_range(0, 3) == 0);
+      if (kind == 5) begin
+        model.program_words[index] =
+            pause($urandom_range(0, 3) == 0 ? 0 : $urandom_range(1, 300), first_only);
+      end else begin
+        model.program_words[index] = random_element(state, index == 0, first_only, consistent);
+      end
+    end
+  endtask
+
+  function automatic march_model new_model(int unsigned last, bit [6:0] mask);
+    march_model model;
+    model = new();
+    model.last = last;
+    model.bg_mask = mask;
+    return model;
+  endfunction
+
+  // memory contents and faults, the same in the memory cell and the model
+  task automatic prepare_memory(march_model model, sram_fault_t faults[$]);
+    sram_clear_faults(MemIndex);
+    model.faults.delete();
+    for (int unsigned addr = 0; addr < BankWords; addr++) begin
+      model_word_t word;
+      word = model_word_t'({$urandom(), $urandom()});
+      sram_poke(MemIndex, addr, sram_word_t'(word));
+      model.cells[addr] = word;
+    end
+    foreach (faults[index]) begin
+      if (!sram_add_fault(MemIndex, faults[index])) begin
+        fail($sformatf("fault refused: %s", sram_describe(faults[index])));
+      end
+      model.add_fault(faults[index]);
+    end
+  endtask
+
+  task automatic drive_program(march_model model);
+    for (int unsigned index = 0; index < MaxElements; index++) begin
+      cfg.march_program[index] <= model.program_words[index];
+    end
+    cfg.march_last <= 4'(model.last);
+    cfg.march_backgrounds <= model.bg_mask;
+  endtask
+
+  task automatic scramble_config();
+    for (int unsigned index = 0; index < MaxElements; index++) begin
+      cfg.march_program[index] <= $urandom();
+    end
+    cfg.march_last <= 4'($urandom());
+    cfg.march_backgrounds <= 7'($urandom());
+  endtask
+
+  // one test: start, wait for done, compare everything with the model
+  typedef struct {
+    int scramble_after;
+    int restart_after;
+    bit clean_memory;
+    bit print_gaps;
+    bit release_reset;
+  } options_t;
+
+  function automatic options_t default_options();
+    options_t options;
+    options.scramble_after = -1;
+    options.restart_after = -1;
+    options.clean_memory = 1'b1;
+    options.print_gaps = 1'b0;
+    options.release_reset = 1'b0;
+    return options;
+  endfunction
+
+  task automatic run_test(string name, march_model model, sram_fault_t faults[$], options_t options,
+                          output longint unsigned total);
+    longint unsigned start_cycle;
+    longint unsigned limit;
+    longint unsigned waited;
+    int unsigned reads;
+    int unsigned index;
+    int unsigned errors_before;
+    result_t result;
+    bit seen[];
+    string overflow_note;
+
+    errors_before = errors;
+    tests_run++;
+    while (test.busy) begin
+      @(posedge clk);
+    end
+    prepare_memory(model, faults);
+    model.run();
+    drive_program(model);
+    expected_bank = bank_id_t'($urandom_range(0, NumBanks - 1));
+    requests.delete();
+    responses.delete();
+    reports.delete();
+    results.delete();
+
+    test.bank  <= expected_bank;
+    test.start <= 1'b1;
+    if (options.release_reset) begin
+      rst_n <= 1'b1;
+    end
+    @(posedge clk);
+    start_cycle = cycle;
+    test.start <= 1'b0;
+    test.bank  <= '0;
+
+    limit  = model.program_cycles + longint'(BankWords) + 1000;
+    waited = 0;
+    while (results.size() == 0 && waited < limit) begin
+      if (options.scramble_after >= 0 && waited == longint'(options.scramble_after)) begin
+        scramble_config();
+      end
+      if (options.restart_after >= 0 && waited == longint'(options.restart_after)) begin
+        test.start <= 1'b1;
+        test.bank  <= expected_bank ^ 6'h01;
+      end else begin
+        test.start <= 1'b0;
+      end
+      @(posedge clk);
+      waited++;
+    end
+    test.start <= 1'b0;
+    if (results.size() == 0) begin
+      fail($sformatf("%s: no done within %0d cycles", name, limit));
+      return;
+    end
+    repeat (20) @(posedge clk);
+    result = results[0];
+    total  = result.cycle - start_cycle;
+
+    if (results.size() != 1) begin
+      fail($sformatf("%s: %0d done pulses", name, results.size()));
+    end
+
+    // program operations, in order and on time
+    if (requests.size() < model.program_ops) begin
+      fail($sformatf(
+           "%s: %0d requests, model has %0d program operations",
+           name,
+           requests.size(),
+           model.program_ops
+           ));
+      return;
+    end
+    if (model.program_ops > 0) begin
+      longint unsigned latency;
+      latency = requests[0].cycle - start_cycle - model.ops[0].offset;
+      if (!start_latency_known) begin
+        start_latency = latency;
+        start_latency_known = 1'b1;
+      end else if (latency != start_latency) begin
+        fail($sformatf(
+             "%s: first operation %0d cycles after start, %0d before", name, latency, start_latency
+             ));
+      end
+    end
+    for (index = 0; index < model.program_ops; index++) begin
+      request_t  seen_request;
+      model_op_t expected;
+      seen_request = requests[index];
+      expected = model.ops[index];
+      if (seen_request.write != expected.write || seen_request.addr != expected.addr ||
+          (expected.write && seen_request.data !== expected.data) ||
+          seen_request.cycle - requests[0].cycle != expected.offset - model.ops[0].offset) begin
+        fail($sformatf(
+             "%s: operation %0d is %s %0d at +%0d, model %s %0d at +%0d (element %0d, bg %0d)",
+             name,
+             index,
+             seen_request.write ? "write" : "read",
+             seen_request.addr,
+             seen_request.cycle - requests[0].cycle,
+             expected.write ? "write" : "read",
+             expected.addr,
+             expected.offset - model.ops[0].offset,
+             expected.element,
+             expected.bg
+             ));
+        break;
+      end
+    end
+
+    if (options.print_gaps) begin
+      for (index = 1; index < model.program_ops; index++) begin
+        if (requests[index].cycle - requests[index-1].cycle > 1) begin
+          $display("  %s: gap of %0d idle cycles before operation %0d (element %0d)", name,
+                   requests[index].cycle - requests[index-1].cycle - 1, index,
+                   model.ops[index].element);
+        end
+      end
+    end
+
+    // read returns against the model memory
+    reads = 0;
+    for (index = 0; index < model.program_ops; index++) begin
+      if (!model.ops[index].write) begin
+        if (reads >= responses.size()) begin
+          fail($sformatf("%s: read %0d never returned", name, reads));
+          break;
+        end
+        if (responses[reads].cycle != requests[index].cycle + longint'(BankReadLatency)) begin
+          fail($sformatf(
+               "%s: read %0d returned after %0d cycles",
+               name,
+               reads,
+               responses[reads].cycle - requests[index].cycle
+               ));
+        end
+        if (responses[reads].data !== model.read_value[reads]) begin
+          fail($sformatf(
+               "%s: read %0d of word %0d returned %h, model memory %h",
+               name,
+               reads,
+               model.ops[index].addr,
+               responses[reads].data,
+               model.read_value[reads]
+               ));
+          break;
+        end
+        reads++;
+      end
+    end
+    if (responses.size() != reads) begin
+      fail($sformatf("%s: %0d read returns for %0d reads", name, responses.size(), reads));
+    end
+
+    // clear of a passing bank, one zero write per word, in any order
+    if (model.pass) begin
+      seen = new[BankWords];
+      if (requests.size() != model.program_ops + BankWords) begin
+        fail($sformatf(
+             "%s: %0d requests after the program, 1024 expected",
+             name,
+             requests.size() - model.program_ops
+             ));
+      end else begin
+        for (index = model.program_ops; index < requests.size(); index++) begin
+          if (!requests[index].write || requests[index].data !== '0 ||
+              seen[requests[index].addr]) begin
+            fail($sformatf("%s: clear request %0d is not a fresh zero write", name, index));
+            break;
+          end
+          seen[requests[index].addr] = 1'b1;
+        end
+        if (result.cycle <= requests[$].cycle + longint'(BankWriteLatency) - 1) begin
+          fail($sformatf("%s: done before the last write is visible", name));
+        end
+        if (model.program_ops > 0) begin
+          $display("  %s: clear starts %0d cycles after the last program operation", name,
+                   requests[model.program_ops].cycle - requests[model.program_ops-1].cycle);
+        end
+      end
+      if (options.clean_memory) begin
+        for (int unsigned addr = 0; addr < BankWords; addr++) begin
+          if (sram_peek(MemIndex, addr) != '0) begin
+            fail($sformatf("%s: word %0d not cleared", name, addr));
+            break;
+          end
+        end
+      end
+    end else begin
+      if (requests.size() != model.program_ops) begin
+        fail($sformatf(
+             "%s: %0d requests after a failing program", name, requests.size() - model.program_ops
+             ));
+      end
+      if (responses.size() > 0 && result.cycle <= responses[$].cycle) begin
+        fail($sformatf("%s: done before the last read was compared", name));
+      end
+    end
+
+    // result and fail log
+    if (result.pass != model.pass) begin
+      fail($sformatf("%s: pass %0d, model %0d", name, result.pass, model.pass));
+    end
+    if (result.count != model.expected_count() || result.overflow != model.expected_overflow()) begin
+      fail($sformatf(
+           "%s: %0d failing words overflow %0d, model %0d words (%0d distinct)",
+           name,
+           result.count,
+           result.overflow,
+           model.expected_count(),
+           model.fail_words.size()
+           ));
+    end else begin
+      for (index = 0; index < result.count; index++) begin
+        bit found;
+        found = 1'b0;
+        for (int unsigned other = 0; other < result.count; other++) begin
+          if (int'(result.words[other]) == model.fail_words[index]) begin
+            found = 1'b1;
+          end
+        end
+        if (!found) begin
+          fail($sformatf("%s: failing word %0d missing from the log", name, model.fail_words[index]
+               ));
+        end
+      end
+    end
+
+    // march_fail report
+    if (model.pass) begin
+      if (reports.size() != 0) begin
+        fail($sformatf("%s: %0d reports from a passing test", name, reports.size()));
+      end
+    end else if (reports.size() != 1) begin
+      fail($sformatf("%s: %0d reports from a failing test", name, reports.size()));
+    end else begin
+      longint unsigned latency;
+      latency = reports[0].cycle - responses[model.first_fail_read].cycle;
+      if (reports[0].err_class != ErrMarchFail || reports[0].mem != mem_id_t'(expected_bank) ||
+          reports[0].syndrome != '0 ||
+          int'(reports[0].addr) != model.fail_words[0]) begin
+        fail($sformatf(
+             "%s: report class %0d mem %0d addr %0d, model word %0d",
+             name,
+             reports[0].err_class,
+             reports[0].mem,
+             reports[0].addr,
+             model.fail_words[0]
+             ));
+      end
+      if (latency > ReportLatencyMax) begin
+        fail($sformatf("%s: report %0d cycles after the failing compare", name, latency));
+      end
+      $display("  %s: march_fail for word %0d, %0d cycles after the failing read data", name,
+               reports[0].addr, latency);
+    end
+
+    // results held after done
+    if (test.busy || test.pass != result.pass || int'(test.fail_count) != result.count ||
+        test.fail_overflow != result.overflow || test.fail_word != result.words) begin
+      fail($sformatf("%s: result not held after done", name));
+    end
+
+    overflow_note = model.expected_overflow() ? " (overflow)" : "";
+    $display("%s %s: %0d operations, %0d cycles from start to done, %0d failing words%s, bank %0d",
+             (errors == errors_before) ? "ok  " : "BAD ", name, model.program_ops, total,
+             model.fail_words.size(), overflow_note, expected_bank);
+  endtask
+
+  // faults
+
+  function automatic sram_fault_t fault_at(sram_fault_kind_e kind, int unsigned addr,
+                                           int unsigned bit_index, bit value);
+    sram_fault_t fault;
+    fault = sram_fault(kind, addr, bit_index);
+    fault.value = value;
+    return fault;
+  endfunction
+
+  function automatic sram_fault_t coupling(sram_fault_kind_e kind, int unsigned addr,
+                                           int unsigned bit_index, int unsigned partner_addr,
+                                           int unsigned partner_bit, bit trigger, bit value);
+    sram_fault_t fault;
+    fault = sram_fault(kind, addr, bit_index);
+    fault.partner_addr = partner_addr;
+    fault.partner_bit = partner_bit;
+    fault.trigger = trigger;
+    fault.value = value;
+    return fault;
+  endfunction
+
+  // test list
+
+  task automatic test_default();
+    march_model model;
+    sram_fault_t none[$];
+    longint unsigned total;
+    model = new_model(5, 7'h7f);
+    foreach (SpecDefault[index]) begin
+      model.program_words[index] = SpecDefault[index];
+    end
+    run_test("default", model, none, default_options(), total);
+    $display(
+        "MEASURED default program with clear: %0d cycles (7 x 10 x 1024 = 71680 + 1024 clear + %0d)",
+        total, total - 71680 - 1024);
+    $display("MEASURED first operation %0d cycles after start", start_latency);
+    if (total > ProgramBudget || total > 71680 + 1024 + ClearOverheadMax) begin
+      fail($sformatf("default program takes %0d cycles", total));
+    end
+  endtask
+
+  task automatic test_backgrounds();
+    march_model model;
+    sram_fault_t none[$];
+    longint unsigned total;
+    for (int unsigned bg = 0; bg <= NumBackgrounds; bg++) begin
+      model = new_model(5, (bg == NumBackgrounds) ? 7'h7f : 7'(1 << bg));
+      model.program_words[0] = element_text(0, 0, 0, "w0");
+      model.program_words[1] = element_text(0, 1, 0, "r0 w1 r1");
+      model.program_words[2] = element_text(1, 0, 0, "r1 w0");
+      model.program_words[3] = element_text(1, 1, 0, "r0 w1 w0 r0");
+      model.program_words[4] = element_text(0, 0, 0, "r0 w1 r1 w0 r0");
+      model.program_words[5] = element_text(1, 0, 1, "r0 r0 w1 r1 w0 r0");
+      if (bg == NumBackgrounds) begin
+        model.program_words[3] = element_text(1, 1, 1, "r0 w1 w0 r0");
+      end
+      run_test($sformatf("background %0s", (bg == NumBackgrounds) ? "all" : $sformatf("%0d", bg)),
+               model, none, default_options(), total);
+    end
+  endtask
+
+  task automatic test_pauses();
+    march_model model;
+    sram_fault_t none[$];
+    options_t options;
+    longint unsigned total;
+    options = default_options();
+    options.print_gaps = 1'b1;
+    model = new_model(10, 7'h05);
+    model.program_words[0] = pause(3, 0);
+    model.program_words[1] = element_text(0, 0, 0, "w1");
+    model.program_words[2] = pause(1, 0);
+    model.program_words[3] = element_text(1, 1, 0, "r1 w0");
+    model.program_words[4] = pause(2, 0);
+    model.program_words[5] = pause(0, 0);
+    model.program_words[6] = element_text(0, 1, 0, "r0");
+    model.program_words[7] = pause(37, 1);
+    model.program_words[8] = pause(1000, 0);
+    model.program_words[9] = element_text(1, 0, 0, "r0 w1 r1");
+    model.program_words[10] = pause(5, 0);
+    run_test("pauses", model, none, options, total);
+  endtask
+
+  task automatic test_empty();
+    march_model model;
+    sram_fault_t none[$];
+    longint unsigned total;
+    model = new_model(5, 7'h00);
+    foreach (SpecDefault[index]) begin
+      model.program_words[index] = SpecDefault[index];
+    end
+    run_test("no background", model, none, default_options(), total);
+    model = new_model(2, 7'h7f);
+    model.program_words[0] = pause(0, 0);
+    model.program_words[1] = pause(0, 1);
+    model.program_words[2] = element_text(0, 0, 1, "w0");
+    model.program_words[3] = element_text(0, 0, 0, "r1");
+    run_test("empty later backgrounds", model, none, default_options(), total);
+    model = new_model(15, 7'h40);
+    for (int unsigned index = 0; index < MaxElements; index++) begin
+      model.program_words[index] = element_text(index[0], index[1], 0, "w1 r1");
+    end
+    run_test("sixteen elements", model, none, default_options(), total);
+  endtask
+
+  task automatic test_latch();
+    march_model model;
+    sram_fault_t none[$];
+    options_t options;
+    longint unsigned total;
+    options = default_options();
+    options.scramble_after = 0;
+    model = new_model(2, 7'h22);
+    model.program_words[0] = element_text(1, 1, 0, "w1");
+    model.program_words[1] = element_text(0, 1, 1, "r1 w0 r0 w1");
+    model.program_words[2] = element_text(1, 0, 0, "r1");
+    run_test("config changed at start", model, none, options, total);
+    options.scramble_after = 3000;
+    options.restart_after = 10;
+    model.bg_mask = 7'h41;
+    run_test("config changed mid-test, start while busy", model, none, options, total);
+  endtask
+
+  task automatic test_random(int unsigned count, bit consistent);
+    march_model model;
+    sram_fault_t none[$];
+    longint unsigned total;
+    for (int unsigned index = 0; index < count; index++) begin
+      bit [6:0] mask;
+      mask = 7'(1 << $urandom_range(0, NumBackgrounds - 1));
+      if ($urandom_range(0, 1) == 1) begin
+        mask |= 7'(1 << $urandom_range(0, NumBackgrounds - 1));
+      end
+      model = new_model(0, mask);
+      random_program(model, consistent, consistent ? 5 : 3);
+      run_test($sformatf("random %s %0d", consistent ? "pass" : "fail", index), model, none,
+               default_options(), total);
+    end
+  endtask
+
+  task automatic test_faults();
+    march_model model;
+    sram_fault_t faults[$];
+    options_t options;
+    longint unsigned total;
+    options = default_options();
+    options.clean_memory = 1'b0;
+
+    model = new_model(5, 7'h09);
+    foreach (SpecDefault[index]) begin
+      model.program_words[index] = SpecDefault[index];
+    end
+
+    faults = '{fault_at(FaultStuckAt, 517, 13, 1'b1)};
+    run_test("stuck-at 1", model, faults, options, total);
+    faults = '{fault_at(FaultStuckAt, 1023, 54, 1'b0)};
+    run_test("stuck-at 0", model, faults, options, total);
+    faults = '{fault_at(FaultTransition, 100, 40, 1'b1)};
+    run_test("transition up", model, faults, options, total);
+    faults = '{fault_at(FaultTransition, 0, 2, 1'b0)};
+    run_test("transition down", model, faults, options, total);
+    faults = '{coupling(FaultCouplingInversion, 300, 7, 301, 7, 1'b1, 1'b0)};
+    run_test("coupling inversion", model, faults, options, total);
+    faults = '{coupling(FaultCouplingIdempotent, 641, 20, 640, 20, 1'b1, 1'b0)};
+    run_test("coupling idempotent", model, faults, options, total);
+    faults = '{coupling(FaultCouplingIdempotent, 77, 30, 77, 31, 1'b0, 1'b1)};
+    run_test("coupling in one word", model, faults, options, total);
+    faults = '{coupling(FaultAddrOtherCell, 12, 0, 28, 0, 1'b0, 1'b0)};
+    run_test("address other cell", model, faults, options, total);
+    faults = '{coupling(FaultAddrMultiCell, 900, 0, 901, 0, 1'b0, 1'b0)};
+    run_test("address multi cell", model, faults, options, total);
+    faults = '{fault_at(FaultAddrNoCell, 640, 0, 1'b0)};
+    run_test("address no cell", model, faults, options, total);
+
+    // several failing reads of one word in a row
+    model = new_model(2, 7'h02);
+    model.program_words[0] = element_text(0, 1, 0, "w0");
+    model.program_words[1] = element_text(0, 1, 0, "r0 r0 r0 r0 r0 r0");
+    model.program_words[2] = element_text(1, 0, 0, "r0 w1 r1 r1 w0 r0");
+    faults = '{fault_at(FaultStuckAt, 33, 3, 1'b0), fault_at(FaultStuckAt, 34, 3, 1'b1)};
+    run_test("same word failing in a row", model, faults, options, total);
+
+    // the only failure is the last read of the program
+    model = new_model(1, 7'h01);
+    model.program_words[0] = element_text(0, 0, 0, "w0");
+    model.program_words[1] = element_text(1, 1, 0, "r0");
+    faults = '{fault_at(FaultStuckAt, 0, 9, 1'b1)};
+    run_test("failure in the last read", model, faults, options, total);
+
+    // retention: found only across a long enough pause
+    faults = '{fault_at(FaultRetention, 333, 0, 1'b1)};
+    faults[0].cycles = 2000;
+    model = new_model(2, 7'h01);
+    model.program_words[0] = element_text(0, 0, 0, "w1");
+    model.program_words[1] = pause(3000, 0);
+    model.program_words[2] = element_text(0, 0, 0, "r1");
+    run_test("retention, long pause", model, faults, options, total);
+    model.program_words[1] = pause(500, 0);
+    run_test("retention, short pause", model, faults, options, total);
+
+    // overflow: twenty stuck words
+    faults.delete();
+    for (int unsigned index = 0; index < 20; index++) begin
+      faults.push_back(fault_at(FaultStuckAt, 1000 - 37 * index, index, 1'b1));
+    end
+    model = new_model(5, 7'h01);
+    foreach (SpecDefault[index]) begin
+      model.program_words[index] = SpecDefault[index];
+    end
+    run_test("twenty stuck words", model, faults, options, total);
+  endtask
+
+  // reset in mid-test, then a start in the first cycle after reset
+  task automatic test_reset();
+    march_model model;
+    sram_fault_t none[$];
+    options_t options;
+    longint unsigned total;
+    model = new_model(1, 7'h7f);
+    model.program_words[0] = element_text(0, 0, 0, "w1");
+    model.program_words[1] = element_text(0, 0, 0, "r1");
+    drive_program(model);
+    expected_bank = 6'd5;
+    test.bank  <= expected_bank;
+    test.start <= 1'b1;
+    @(posedge clk);
+    test.start <= 1'b0;
+    repeat (5000) @(posedge clk);
+    if (!test.busy) begin
+      fail("reset test: engine not busy before the reset");
+    end
+    rst_n <= 1'b0;
+    test.start <= 1'b1;
+    repeat (3) @(posedge clk);
+    test.start <= 1'b0;
+    options = default_options();
+    options.release_reset = 1'b1;
+    model = new_model(2, 7'h10);
+    model.program_words[0] = element_text(1, 1, 0, "w0 r0 w1");
+    model.program_words[1] = pause(4, 0);
+    model.program_words[2] = element_text(0, 1, 0, "r1 w0 r0");
+    run_test("start right after reset", model, none, options, total);
+  endtask
+
+  initial begin
+    int unsigned seed;
+    // without +seed the simulator's own seed applies
+    if ($value$plusargs("seed=%d", seed)) begin
+      void'($urandom(seed));
+    end
+    errors = 0;
+    tests_run = 0;
+    start_latency_known = 1'b0;
+    expected_bank = '0;
+    rst_n = 1'b0;
+    test.start = 1'b0;
+    test.bank = '0;
+    cfg.next_enable = '0;
+    cfg.next_length = '{default: Len1024};
+    cfg.boundary = '0;
+    cfg.rotation_enable = 1'b0;
+    cfg.tte_enable = 1'b0;
+    cfg.scrub_enable = 1'b0;
+    cfg.march_program = '0;
+    cfg.march_last = '0;
+    cfg.march_backgrounds = '0;
+    cfg.tte_program = '0;
+    cfg.tte_last = '0;
+    cfg.scrub_interval = '0;
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+
+    test_default();
+    test_backgrounds();
+    test_pauses();
+    test_empty();
+    test_latch();
+    test_random(8, 1'b1);
+    test_random(3, 1'b0);
+    test_faults();
+    test_reset();
+
+    if (errors == 0) begin
+      $display("PASS tb_march: %0d tests", tests_run);
+    end else begin
+      $display("FAIL tb_march: %0d errors in %0d tests", errors, tests_run);
+      $fatal(1, "tb_march failed");
+    end
+    $finish;
+  end
+
+  // watchdog
+  always @(posedge clk) begin
+    if (cycle > CycleLimit) begin
+      $display("FAIL tb_march: watchdog at cycle %0d", cycle);
+      $fatal(1, "watchdog");
+    end
+  end
+
+endmodule

@@ -1,0 +1,275 @@
+package tb_march_model_pkg;
+
+  import pcs_sram_fault_pkg::*;
+
+  localparam int unsigned ModelWords = 1024;
+  localparam int unsigned ModelWidth = 55;
+  localparam int unsigned ModelElements = 16;
+  localparam int unsigned ModelBackgrounds = 7;
+  localparam int unsigned ModelLogSize = 16;
+
+  typedef logic [ModelWidth-1:0] model_word_t;
+
+  typedef struct {
+    bit              write;
+    int unsigned     addr;
+    model_word_t     data;
+    longint unsigned offset;
+    int unsigned     element;
+    int unsigned     bg;
+  } model_op_t;
+
+  // background k (1 to 6) has bit i equal to bit k-1 of i
+  function automatic model_word_t pattern(int unsigned bg);
+    model_word_t word;
+    for (int unsigned index = 0; index < ModelWidth; index++) begin
+      word[index] = (bg == 0) ? 1'b0 : 1'(((index / (1 << (bg - 1))) % 2) == 1);
+    end
+    return word;
+  endfunction
+
+  // word visited at position i of an element
+  function automatic int unsigned visit_addr(bit down, bit fast_row, int unsigned position);
+    int unsigned step;
+    step = down ? (ModelWords - 1 - position) : position;
+    if (fast_row) begin
+      return (step % 32) * 32 + step / 32;
+    end
+    return step;
+  endfunction
+
+  // operation sequence and outcome predicted from the program, the start
+  // contents of the memory and its faults
+  class march_model;
+    logic            [31:0] program_words   [ModelElements];
+    int unsigned            last;
+    bit              [ 6:0] bg_mask;
+
+    model_word_t            cells           [   ModelWords];
+    longint                 written         [   ModelWords];
+    sram_fault_t            faults          [            $];
+
+    model_op_t              ops             [            $];
+    model_word_t            read_value      [            $];
+    model_word_t            read_expected   [            $];
+    int unsigned            fail_words      [            $];
+    bit                     fail_seen       [   ModelWords];
+    int                     first_fail_read;
+    bit                     pass;
+    int unsigned            program_ops;
+    longint unsigned        program_cycles;
+
+    function new();
+      for (int unsigned index = 0; index < ModelElements; index++) begin
+        program_words[index] = '0;
+      end
+      last = 0;
+      bg_mask = '0;
+      for (int unsigned addr = 0; addr < ModelWords; addr++) begin
+        cells[addr]   = '0;
+        written[addr] = 0;
+      end
+    endfunction
+
+    // memory with faults
+
+    function bit has_bit(sram_fault_t fault, sram_fault_kind_e kind, int unsigned addr);
+      return fault.kind == kind && fault.addr == addr;
+    endfunction
+
+    function model_word_t apply_stuck(int unsigned addr, model_word_t word);
+      foreach (faults[index]) begin
+        if (has_bit(faults[index], FaultStuckAt, addr)) begin
+          word[faults[index].bit_index] = faults[index].value;
+        end
+      end
+      return word;
+    endfunction
+
+    function void add_fault(sram_fault_t fault);
+      faults.push_back(fault);
+      if (fault.kind == FaultStuckAt) begin
+        cells[fault.addr][fault.bit_index] = fault.value;
+      end
+    endfunction
+
+    // a retention cell loses its value once it has been held longer than its time
+    function model_word_t cell_get(int unsigned addr, longint now);
+      foreach (faults[index]) begin
+        if (has_bit(
+                faults[index], FaultRetention, addr
+            ) && now - written[addr] > longint'(faults[index].cycles) &&
+                cells[addr][faults[index].bit_index] == faults[index].value) begin
+          cells[addr][faults[index].bit_index] = !faults[index].value;
+          cells[addr] = apply_stuck(addr, cells[addr]);
+        end
+      end
+      return cells[addr];
+    endfunction
+
+    function void cell_put(int unsigned addr, model_word_t data, longint now);
+      model_word_t prior;
+      model_word_t stored;
+      prior  = cell_get(addr, now);
+      stored = data;
+      foreach (faults[index]) begin
+        if (has_bit(
+                faults[index], FaultTransition, addr
+            ) && prior[faults[index].bit_index] != faults[index].value &&
+                stored[faults[index].bit_index] == faults[index].value) begin
+          stored[faults[index].bit_index] = prior[faults[index].bit_index];
+        end
+      end
+      stored = apply_stuck(addr, stored);
+      cells[addr] = stored;
+      written[addr] = now;
+      foreach (faults[index]) begin
+        sram_fault_t fault;
+        model_word_t victim;
+        fault = faults[index];
+        if ((fault.kind == FaultCouplingInversion || fault.kind == FaultCouplingIdempotent) &&
+            fault.addr == addr && stored[fault.bit_index] != prior[fault.bit_index] &&
+            stored[fault.bit_index] == fault.trigger) begin
+          victim = cell_get(fault.partner_addr, now);
+          victim[fault.partner_bit] = (fault.kind == FaultCouplingInversion) ?
+              !victim[fault.partner_bit] : fault.value;
+          cells[fault.partner_addr] = apply_stuck(fault.partner_addr, victim);
+        end
+      end
+    endfunction
+
+    function int decoder_index(int unsigned addr);
+      foreach (faults[index]) begin
+        if (faults[index].addr == addr && (faults[index].kind == FaultAddrNoCell ||
+            faults[index].kind == FaultAddrOtherCell || faults[index].kind == FaultAddrMultiCell)) begin
+          return index;
+        end
+      end
+      return -1;
+    endfunction
+
+    function model_word_t mem_read(int unsigned addr, longint now);
+      int index;
+      index = decoder_index(addr);
+      if (index < 0) begin
+        return cell_get(addr, now);
+      end
+      case (faults[index].kind)
+        FaultAddrNoCell: return faults[index].value ? '1 : '0;
+        FaultAddrOtherCell: return cell_get(faults[index].partner_addr, now);
+        default: begin
+          if (faults[index].value) begin
+            return cell_get(addr, now) | cell_get(faults[index].partner_addr, now);
+          end
+          return cell_get(addr, now) & cell_get(faults[index].partner_addr, now);
+        end
+      endcase
+    endfunction
+
+    function void mem_write(int unsigned addr, model_word_t data, longint now);
+      int index;
+      index = decoder_index(addr);
+      if (index < 0) begin
+        cell_put(addr, data, now);
+      end else if (faults[index].kind == FaultAddrOtherCell) begin
+        cell_put(faults[index].partner_addr, data, now);
+      end else if (faults[index].kind == FaultAddrMultiCell) begin
+        cell_put(addr, data, now);
+        cell_put(faults[index].partner_addr, data, now);
+      end
+    endfunction
+
+    // operation sequence
+
+    function void push(bit write, int unsigned addr, model_word_t data, longint unsigned offset,
+                       int unsigned element, int unsigned bg);
+      model_op_t op;
+      op.write = write;
+      op.addr = addr;
+      op.data = data;
+      op.offset = offset;
+      op.element = element;
+      op.bg = bg;
+      ops.push_back(op);
+    endfunction
+
+    function void run();
+      longint unsigned offset;
+      bit first;
+      ops.delete();
+      read_value.delete();
+      read_expected.delete();
+      fail_words.delete();
+      foreach (fail_seen[addr]) begin
+        fail_seen[addr] = 0;
+      end
+      first_fail_read = -1;
+      offset = 0;
+      first = 1;
+
+      for (int unsigned bg = 0; bg < ModelBackgrounds; bg++) begin
+        if (!bg_mask[bg]) begin
+          continue;
+        end
+        for (int unsigned element = 0; element <= last; element++) begin
+          logic [31:0] word;
+          int unsigned count;
+          word = program_words[element];
+          if (word[3] && !first) begin
+            continue;
+          end
+          if (word[2]) begin
+            offset += longint'(word[31:7]);
+            continue;
+          end
+          count = int'(word[6:4]);
+          for (int unsigned position = 0; position < ModelWords; position++) begin
+            int unsigned addr;
+            addr = visit_addr(word[0], word[1], position);
+            for (int unsigned index = 0; index < count; index++) begin
+              model_word_t data;
+              data = pattern(bg) ^ (word[8+2*index] ? '1 : '0);
+              push(word[7+2*index], addr, data, offset, element, bg);
+              offset++;
+            end
+          end
+        end
+        first = 0;
+      end
+      program_ops = ops.size();
+      program_cycles = offset;
+
+      // apply to the memory and collect the failing words
+      foreach (ops[index]) begin
+        if (ops[index].write) begin
+          mem_write(ops[index].addr, ops[index].data, longint'(ops[index].offset));
+        end else begin
+          model_word_t value;
+          value = mem_read(ops[index].addr, longint'(ops[index].offset));
+          read_value.push_back(value);
+          read_expected.push_back(ops[index].data);
+          if (value !== ops[index].data) begin
+            if (first_fail_read < 0) begin
+              first_fail_read = read_value.size() - 1;
+            end
+            if (!fail_seen[ops[index].addr]) begin
+              fail_seen[ops[index].addr] = 1;
+              fail_words.push_back(ops[index].addr);
+            end
+          end
+        end
+      end
+      pass = fail_words.size() == 0;
+    endfunction
+
+    function int unsigned expected_count();
+      return (fail_words.size() > ModelLogSize) ? ModelLogSize : fail_words.size();
+    endfunction
+
+    function bit expected_overflow();
+      return fail_words.size() > ModelLogSize;
+    endfunction
+
+  endclass
+
+endpackage

@@ -1,0 +1,518 @@
+module pcs_march
+  import pcs_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    pcs_cfg_if.engine cfg,
+    pcs_test_if.march test,
+    pcs_bank_if.engine bank,
+    pcs_err_if.source err
+);
+
+  localparam int unsigned OpIndexWidth = $clog2(MaxOps);
+  localparam int unsigned OpCountWidth = 3;
+  localparam int unsigned BgIndexWidth = $clog2(NumBackgrounds);
+  localparam int unsigned FailIndexWidth = $clog2(MaxFails);
+
+  // decoded element as the issue stage uses it
+  typedef struct packed {
+    logic                    pause;
+    logic                    down;
+    logic                    fast_row;
+    logic [OpIndexWidth-1:0] last_op;
+    march_op_t [MaxOps-1:0]  ops;
+    logic [PauseWidth-1:0]   pause_length;
+    logic [BgIndexWidth-1:0] bg;
+  } step_t;
+
+  typedef enum logic [2:0] {
+    StIdle,
+    StRun,
+    StDrain,
+    StClear,
+    StFlush,
+    StDone
+  } state_e;
+
+  typedef word_t [NumBackgrounds-1:0] bg_table_t;
+
+  function automatic bg_table_t bg_table_init();
+    bg_table_t table_value;
+    for (int unsigned index = 0; index < NumBackgrounds; index++) begin
+      table_value[index] = background(index);
+    end
+    return table_value;
+  endfunction
+
+  localparam bg_table_t BgTable = bg_table_init();
+
+  function automatic step_t decode(element_t element, logic [BgIndexWidth-1:0] bg);
+    step_t step;
+    logic [OpCountWidth-1:0] count;
+    step.pause = element[ElemPauseBit];
+    step.down = element[ElemDownBit];
+    step.fast_row = element[ElemFastRowBit];
+    count = element[ElemOpCountLsb+:OpCountWidth];
+    // counts of 0 and 7 cannot be committed, clamp them anyway
+    if (count == '0) begin
+      step.last_op = '0;
+    end else if (count > OpCountWidth'(MaxOps)) begin
+      step.last_op = OpIndexWidth'(MaxOps - 1);
+    end else begin
+      step.last_op = OpIndexWidth'(count - 1'b1);
+    end
+    for (int unsigned index = 0; index < MaxOps; index++) begin
+      step.ops[index] = element_op(element, index);
+    end
+    step.pause_length = element[ElemPauseLsb+:PauseWidth];
+    step.bg = bg;
+    return step;
+  endfunction
+
+  function automatic logic [ElementIndexWidth-1:0] first_element(logic [MaxElements-1:0] mask);
+    logic [ElementIndexWidth-1:0] index;
+    index = '0;
+    for (int unsigned bit_index = MaxElements; bit_index > 0; bit_index--) begin
+      if (mask[bit_index-1]) begin
+        index = ElementIndexWidth'(bit_index - 1);
+      end
+    end
+    return index;
+  endfunction
+
+  function automatic logic [BgIndexWidth-1:0] first_bg(logic [NumBackgrounds-1:0] mask);
+    logic [BgIndexWidth-1:0] index;
+    index = '0;
+    for (int unsigned bit_index = NumBackgrounds; bit_index > 0; bit_index--) begin
+      if (mask[bit_index-1]) begin
+        index = BgIndexWidth'(bit_index - 1);
+      end
+    end
+    return index;
+  endfunction
+
+  // latched program
+  state_e                                               state_q;
+  logic                                                 busy_q;
+  logic                                                 done_q;
+  logic                                                 pass_q;
+  bank_id_t                                             bank_q;
+  element_t   [      MaxElements-1:0]                   program_q;
+  logic       [   NumBackgrounds-1:0]                   bg_mask_q;
+  logic       [      MaxElements-1:0]                   run_first_q;
+  logic       [      MaxElements-1:0]                   run_other_q;
+
+  // element pointer, pending element and issue stage
+  logic                                                 pointer_start_q;
+  logic                                                 pointer_valid_q;
+  logic                                                 pointer_first_q;
+  logic       [ElementIndexWidth-1:0]                   pointer_element_q;
+  logic       [     BgIndexWidth-1:0]                   pointer_bg_q;
+  logic                                                 pending_valid_q;
+  step_t                                                pending_q;
+  logic                                                 current_valid_q;
+  step_t                                                current_q;
+  logic       [    BankAddrWidth-1:0]                   current_word_q;
+  logic       [     OpIndexWidth-1:0]                   current_op_q;
+
+  // bank requests
+  logic                                                 request_rd_q;
+  logic                                                 request_wr_q;
+  bank_addr_t                                           request_addr_q;
+  word_t                                                request_data_q;
+  logic       [     BgIndexWidth-1:0]                   request_bg_q;
+  logic                                                 request_invert_q;
+
+  // read compare and fail log
+  logic       [  BankReadLatency-1:0]                   expect_valid_q;
+  bank_addr_t [  BankReadLatency-1:0]                   expect_addr_q;
+  logic       [  BankReadLatency-1:0][BgIndexWidth-1:0] expect_bg_q;
+  logic       [  BankReadLatency-1:0]                   expect_invert_q;
+  logic                                                 compare_fail_q;
+  bank_addr_t                                           compare_addr_q;
+  logic                                                 insert_valid_q;
+  logic                                                 insert_hit_q;
+  bank_addr_t                                           insert_addr_q;
+  logic       [         MaxFails-1:0]                   log_valid_q;
+  bank_addr_t [         MaxFails-1:0]                   log_word_q;
+  logic       [   FailCountWidth-1:0]                   log_count_q;
+  logic                                                 log_overflow_q;
+  logic                                                 failed_q;
+  logic                                                 reported_q;
+  logic                                                 err_valid_q;
+  bank_addr_t                                           err_addr_q;
+
+  logic                                                 accept;
+  logic       [      MaxElements-1:0]                   cfg_in_range;
+  logic       [      MaxElements-1:0]                   cfg_runs;
+  logic       [      MaxElements-1:0]                   cfg_first_only;
+
+  assign accept = test.start && !busy_q;
+
+  // a pause of zero cycles is left out of the run masks like an element past
+  // the last, so every element the issue stage takes lasts at least one cycle
+  always_comb begin
+    for (int unsigned index = 0; index < MaxElements; index++) begin
+      cfg_in_range[index] = ElementIndexWidth'(index) <= cfg.march_last;
+      cfg_runs[index] = !cfg.march_program[index][ElemPauseBit] ||
+          (cfg.march_program[index][ElemPauseLsb+:PauseWidth] != '0);
+      cfg_first_only[index] = cfg.march_program[index][ElemFirstBgBit];
+    end
+  end
+
+  // next element position
+  logic [      MaxElements-1:0] run_mask;
+  logic [      MaxElements-1:0] run_above;
+  logic [   NumBackgrounds-1:0] bg_above;
+  logic                         next_valid;
+  logic                         next_first;
+  logic [ElementIndexWidth-1:0] next_element;
+  logic [     BgIndexWidth-1:0] next_bg;
+
+  always_comb begin
+    run_mask = pointer_first_q ? run_first_q : run_other_q;
+    for (int unsigned index = 0; index < MaxElements; index++) begin
+      run_above[index] = run_mask[index] && (ElementIndexWidth'(index) > pointer_element_q);
+    end
+    for (int unsigned index = 0; index < NumBackgrounds; index++) begin
+      bg_above[index] = bg_mask_q[index] && (BgIndexWidth'(index) > pointer_bg_q);
+    end
+
+    if (pointer_start_q) begin
+      next_valid = (bg_mask_q != '0) && (run_first_q != '0);
+      next_first = 1'b1;
+      next_element = first_element(run_first_q);
+      next_bg = first_bg(bg_mask_q);
+    end else if (run_above != '0) begin
+      next_valid = 1'b1;
+      next_first = pointer_first_q;
+      next_element = first_element(run_above);
+      next_bg = pointer_bg_q;
+    end else begin
+      next_valid = (bg_above != '0) && (run_other_q != '0);
+      next_first = 1'b0;
+      next_element = first_element(run_other_q);
+      next_bg = first_bg(bg_above);
+    end
+  end
+
+  // issue stage
+  march_op_t                      op;
+  logic       [BankAddrWidth-1:0] visit;
+  bank_addr_t                     issue_addr;
+  logic                           issue_rd;
+  logic                           issue_wr;
+  logic                           word_last;
+  logic                           op_last;
+  logic                           current_finish;
+  logic                           current_load;
+  logic                           pending_load;
+  logic                           program_end;
+
+  always_comb begin
+    op = current_q.ops[current_op_q];
+    visit = current_q.down ? ~current_word_q : current_word_q;
+    if (current_q.fast_row) begin
+      issue_addr = {visit[RowWidth-1:0], visit[BankAddrWidth-1:RowWidth]};
+    end else begin
+      issue_addr = visit;
+    end
+    issue_rd  = current_valid_q && !current_q.pause && !op.write;
+    issue_wr  = current_valid_q && !current_q.pause && op.write;
+
+    word_last = &current_word_q;
+    op_last   = current_op_q == current_q.last_op;
+    if (current_q.pause) begin
+      current_finish = current_valid_q && (current_q.pause_length == PauseWidth'(1));
+    end else begin
+      current_finish = current_valid_q && word_last && op_last;
+    end
+
+    current_load = pending_valid_q && (!current_valid_q || current_finish);
+    pending_load = pointer_valid_q && (!pending_valid_q || current_load);
+    program_end = (state_q == StRun) && !pointer_start_q && !pointer_valid_q && !pending_valid_q &&
+        (!current_valid_q || current_finish);
+  end
+
+  // read pipeline empty
+  logic compare_idle;
+  assign compare_idle = !request_rd_q && (expect_valid_q == '0) && !compare_fail_q && !insert_valid_q;
+
+  // control
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      state_q <= StIdle;
+      busy_q <= 1'b0;
+      done_q <= 1'b0;
+      pass_q <= 1'b0;
+      bank_q <= '0;
+      bg_mask_q <= '0;
+      run_first_q <= '0;
+      run_other_q <= '0;
+    end else begin
+      done_q <= 1'b0;
+      case (state_q)
+        StIdle: begin
+          if (accept) begin
+            state_q <= StRun;
+            busy_q <= 1'b1;
+            pass_q <= 1'b0;
+            bank_q <= test.bank;
+            bg_mask_q <= cfg.march_backgrounds;
+            run_first_q <= cfg_in_range & cfg_runs;
+            run_other_q <= cfg_in_range & cfg_runs & ~cfg_first_only;
+          end
+        end
+        StRun: begin
+          if (program_end) begin
+            state_q <= StDrain;
+          end
+        end
+        StDrain: begin
+          if (compare_idle) begin
+            if (failed_q) begin
+              state_q <= StDone;
+              done_q  <= 1'b1;
+            end else begin
+              state_q <= StClear;
+            end
+          end
+        end
+        StClear: begin
+          if (current_finish) begin
+            state_q <= StFlush;
+          end
+        end
+        StFlush: begin
+          // the last clearing write is in the request flops now
+          state_q <= StDone;
+          done_q  <= 1'b1;
+          pass_q  <= 1'b1;
+        end
+        default: begin
+          state_q <= StIdle;
+          busy_q  <= 1'b0;
+        end
+      endcase
+    end
+  end
+
+  // program latch, data only
+  always_ff @(posedge clk_i) begin
+    if (accept) begin
+      program_q <= cfg.march_program;
+    end
+  end
+
+  // element pointer and pending element
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      pointer_start_q <= 1'b0;
+      pointer_valid_q <= 1'b0;
+      pointer_first_q <= 1'b0;
+      pointer_element_q <= '0;
+      pointer_bg_q <= '0;
+      pending_valid_q <= 1'b0;
+      pending_q <= '0;
+    end else if (accept) begin
+      pointer_start_q <= 1'b1;
+      pointer_valid_q <= 1'b0;
+      pending_valid_q <= 1'b0;
+    end else begin
+      if (pointer_start_q || pending_load) begin
+        pointer_start_q <= 1'b0;
+        pointer_valid_q <= next_valid;
+        pointer_first_q <= next_first;
+        pointer_element_q <= next_element;
+        pointer_bg_q <= next_bg;
+      end
+      if (pending_load) begin
+        pending_valid_q <= 1'b1;
+        pending_q <= decode(program_q[pointer_element_q], pointer_bg_q);
+      end else if (current_load) begin
+        pending_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  // issue stage state
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      current_valid_q <= 1'b0;
+      current_q <= '0;
+      current_word_q <= '0;
+      current_op_q <= '0;
+    end else if (state_q == StDrain && compare_idle && !failed_q) begin
+      // clear: one write of the zero background per word
+      current_valid_q <= 1'b1;
+      current_q <= '0;
+      current_q.ops[0].write <= 1'b1;
+      current_word_q <= '0;
+      current_op_q <= '0;
+    end else if (current_load) begin
+      current_valid_q <= 1'b1;
+      current_q <= pending_q;
+      current_word_q <= '0;
+      current_op_q <= '0;
+    end else if (current_finish) begin
+      current_valid_q <= 1'b0;
+    end else if (current_valid_q) begin
+      if (current_q.pause) begin
+        current_q.pause_length <= current_q.pause_length - 1'b1;
+      end else if (op_last) begin
+        current_op_q   <= '0;
+        current_word_q <= current_word_q + 1'b1;
+      end else begin
+        current_op_q <= current_op_q + 1'b1;
+      end
+    end
+  end
+
+  // bank request flops
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      request_rd_q <= 1'b0;
+      request_wr_q <= 1'b0;
+      request_addr_q <= '0;
+      request_data_q <= '0;
+      request_bg_q <= '0;
+      request_invert_q <= 1'b0;
+    end else begin
+      request_rd_q <= issue_rd;
+      request_wr_q <= issue_wr;
+      if (issue_rd || issue_wr) begin
+        request_addr_q <= issue_addr;
+        request_data_q <= BgTable[current_q.bg] ^ {WordWidth{op.invert}};
+        request_bg_q <= current_q.bg;
+        request_invert_q <= op.invert;
+      end
+    end
+  end
+
+  assign bank.rd_en   = request_rd_q;
+  assign bank.rd_bank = bank_q;
+  assign bank.rd_addr = request_addr_q;
+  assign bank.wr_en   = request_wr_q;
+  assign bank.wr_bank = bank_q;
+  assign bank.wr_addr = request_addr_q;
+  assign bank.wr_data = request_data_q;
+
+  // expected value delay line, aligned with the read return
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      expect_valid_q <= '0;
+      expect_addr_q <= '0;
+      expect_bg_q <= '0;
+      expect_invert_q <= '0;
+    end else begin
+      expect_valid_q <= {expect_valid_q[BankReadLatency-2:0], request_rd_q};
+      expect_addr_q <= {expect_addr_q[BankReadLatency-2:0], request_addr_q};
+      expect_bg_q <= {expect_bg_q[BankReadLatency-2:0], request_bg_q};
+      expect_invert_q <= {expect_invert_q[BankReadLatency-2:0], request_invert_q};
+    end
+  end
+
+  // compare, a missing return counts as a failure
+  word_t expected;
+  logic  mismatch;
+
+  always_comb begin
+    expected = BgTable[expect_bg_q[BankReadLatency-1]] ^ {WordWidth{expect_invert_q[BankReadLatency-1]}};
+    mismatch = expect_valid_q[BankReadLatency-1] && (!bank.rd_valid || (bank.rd_data != expected));
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      compare_fail_q <= 1'b0;
+      compare_addr_q <= '0;
+    end else begin
+      compare_fail_q <= mismatch;
+      compare_addr_q <= expect_addr_q[BankReadLatency-1];
+    end
+  end
+
+  // fail log lookup; the entry being inserted this cycle is not in the log yet,
+  // so a word failing in consecutive reads is matched against it directly
+  logic [MaxFails-1:0] log_match;
+  logic                insert_new;
+  logic                insert_match;
+
+  always_comb begin
+    for (int unsigned index = 0; index < MaxFails; index++) begin
+      log_match[index] = log_valid_q[index] && (log_word_q[index] == compare_addr_q);
+    end
+    insert_new   = insert_valid_q && !insert_hit_q;
+    insert_match = insert_new && (insert_addr_q == compare_addr_q);
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      insert_valid_q <= 1'b0;
+      insert_hit_q   <= 1'b0;
+      insert_addr_q  <= '0;
+    end else begin
+      insert_valid_q <= compare_fail_q;
+      insert_hit_q   <= (log_match != '0) || insert_match;
+      insert_addr_q  <= compare_addr_q;
+    end
+  end
+
+  // fail log insert
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      log_valid_q <= '0;
+      log_word_q <= '0;
+      log_count_q <= '0;
+      log_overflow_q <= 1'b0;
+      failed_q <= 1'b0;
+    end else if (accept) begin
+      log_valid_q <= '0;
+      log_word_q <= '0;
+      log_count_q <= '0;
+      log_overflow_q <= 1'b0;
+      failed_q <= 1'b0;
+    end else if (insert_new) begin
+      failed_q <= 1'b1;
+      if (log_count_q == FailCountWidth'(MaxFails)) begin
+        log_overflow_q <= 1'b1;
+      end else begin
+        log_valid_q[log_count_q[FailIndexWidth-1:0]] <= 1'b1;
+        log_word_q[log_count_q[FailIndexWidth-1:0]] <= insert_addr_q;
+        log_count_q <= log_count_q + 1'b1;
+      end
+    end
+  end
+
+  // one march_fail report per test, for the first failing compare
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      reported_q  <= 1'b0;
+      err_valid_q <= 1'b0;
+      err_addr_q  <= '0;
+    end else begin
+      err_valid_q <= compare_fail_q && !reported_q;
+      if (compare_fail_q && !reported_q) begin
+        err_addr_q <= compare_addr_q;
+      end
+      if (accept) begin
+        reported_q <= 1'b0;
+      end else if (compare_fail_q) begin
+        reported_q <= 1'b1;
+      end
+    end
+  end
+
+  assign err.valid = err_valid_q;
+  assign err.err_class = ErrMarchFail;
+  assign err.mem = mem_id_t'(bank_q);
+  assign err.addr = ref_addr_t'(err_addr_q);
+  assign err.syndrome = '0;
+
+  assign test.busy = busy_q;
+  assign test.done = done_q;
+  assign test.pass = pass_q;
+  assign test.fail_count = log_count_q;
+  assign test.fail_overflow = log_overflow_q;
+  assign test.fail_word = log_word_q;
+
+endmodule

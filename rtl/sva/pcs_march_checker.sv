@@ -1,0 +1,148 @@
+module pcs_march_checker
+  import pcs_pkg::*;
+(
+    input logic                                                  clk_i,
+    input logic                                                  rst_ni,
+    input logic                                                  start_i,
+    input bank_id_t                                              bank_i,
+    input logic                                                  busy_i,
+    input logic                                                  done_i,
+    input logic                                                  pass_i,
+    input logic       [   FailCountWidth-1:0]                    fail_count_i,
+    input logic                                                  fail_overflow_i,
+    input logic       [         MaxFails-1:0][BankAddrWidth-1:0] fail_word_i,
+    input logic                                                  rd_en_i,
+    input bank_id_t                                              rd_bank_i,
+    input bank_addr_t                                            rd_addr_i,
+    input logic                                                  wr_en_i,
+    input bank_id_t                                              wr_bank_i,
+    input bank_addr_t                                            wr_addr_i,
+    input logic                                                  rd_valid_i,
+    input logic                                                  err_valid_i,
+    input mem_id_t                                               err_mem_i,
+    input element_t   [      MaxElements-1:0]                    program_i,
+    input logic       [ElementIndexWidth-1:0]                    last_i
+);
+
+  logic     accept;
+  logic     open_q;
+  logic     reported_q;
+  bank_id_t bank_q;
+  logic     duplicate;
+  logic     bad_count;
+
+  assign accept = rst_ni && start_i && !busy_i;
+
+  // own copy of the test state
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      open_q <= 1'b0;
+      reported_q <= 1'b0;
+      bank_q <= '0;
+    end else begin
+      if (accept) begin
+        open_q <= 1'b1;
+        reported_q <= 1'b0;
+        bank_q <= bank_i;
+      end else begin
+        if (done_i) begin
+          open_q <= 1'b0;
+        end
+        if (err_valid_i) begin
+          reported_q <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    duplicate = 1'b0;
+    for (int unsigned first = 0; first < MaxFails; first++) begin
+      for (int unsigned second = first + 1; second < MaxFails; second++) begin
+        if (second < fail_count_i && fail_word_i[first] == fail_word_i[second]) begin
+          duplicate = 1'b1;
+        end
+      end
+    end
+    bad_count = 1'b0;
+    for (int unsigned index = 0; index < MaxElements; index++) begin
+      if (index <= last_i && !program_i[index][ElemPauseBit] &&
+          (program_i[index][ElemOpCountLsb+:3] == '0 || program_i[index][ElemOpCountLsb+:3] > 3'(MaxOps))) begin
+        bad_count = 1'b1;
+      end
+    end
+  end
+
+  // bank port
+  a_request_while_busy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (rd_en_i || wr_en_i) |-> busy_i);
+  a_read_bank :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_en_i |-> rd_bank_i == bank_q);
+  a_write_bank :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wr_en_i |-> wr_bank_i == bank_q);
+  a_same_word :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(rd_en_i && wr_en_i && rd_addr_i == wr_addr_i));
+  a_read_return :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_en_i |-> ##BankReadLatency rd_valid_i);
+
+  // test handshake
+  a_done_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) done_i |-> open_q && busy_i);
+  a_busy_after_start :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) accept |=> busy_i);
+  a_result_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !busy_i |-> $stable(
+      pass_i
+  ) && $stable(
+      fail_count_i
+  ) && $stable(
+      fail_overflow_i
+  ) && $stable(
+      fail_word_i
+  ));
+  a_fail_distinct :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !duplicate);
+  a_fail_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fail_count_i <= FailCountWidth'(MaxFails) && (!fail_overflow_i || fail_count_i == FailCountWidth'(MaxFails)));
+  a_pass_clean :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      done_i |-> pass_i == (fail_count_i == '0 && !fail_overflow_i));
+
+  // error report
+  a_report_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) err_valid_i |-> busy_i && !reported_q);
+  a_report_bank :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) err_valid_i |-> err_mem_i == mem_id_t'(bank_q));
+  a_report_on_fail :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) done_i && !pass_i |-> reported_q);
+
+  // programs with op counts of 0 or 7 are refused by the register block
+  a_program_legal :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) accept |-> !bad_count);
+
+endmodule
+
+bind pcs_march pcs_march_checker u_pcs_march_checker (
+    .clk_i(clk_i),
+    .rst_ni(rst_ni),
+    .start_i(test.start),
+    .bank_i(test.bank),
+    .busy_i(test.busy),
+    .done_i(test.done),
+    .pass_i(test.pass),
+    .fail_count_i(test.fail_count),
+    .fail_overflow_i(test.fail_overflow),
+    .fail_word_i(test.fail_word),
+    .rd_en_i(bank.rd_en),
+    .rd_bank_i(bank.rd_bank),
+    .rd_addr_i(bank.rd_addr),
+    .wr_en_i(bank.wr_en),
+    .wr_bank_i(bank.wr_bank),
+    .wr_addr_i(bank.wr_addr),
+    .rd_valid_i(bank.rd_valid),
+    .err_valid_i(err.valid),
+    .err_mem_i(err.mem),
+    .program_i(cfg.march_program),
+    .last_i(cfg.march_last)
+);
