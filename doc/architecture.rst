@@ -151,8 +151,10 @@ input stage (S0). ``pcs_slot_if`` carries, per channel:
   this is the new slot's context, which the map precomputes in flops, so the
   path is one multiplexer deep;
 * ``drained`` (engine to map): a one-cycle pulse, exactly one per boundary,
-  within 16 cycles of it, in the first cycle in which every write tagged with
-  the previous bank is visible.
+  eight cycles after it. An event in the cycle before the boundary writes the
+  old bank seven cycles after the boundary, and that write is visible one
+  cycle later, so no write tagged with the old bank is pending after the
+  pulse.
 
 The map updates the role table at the end of the boundary cycle. The old
 accumulate bank becomes a readout bank with ``draining`` set, which keeps its
@@ -161,9 +163,42 @@ ports on the engine until ``drained``.
 Accumulate pipeline
 -------------------
 
-The engine takes one event per cycle with no stall. The stages are: S0 input
-register and acceptance, S1 read issue, read data three cycles later,
-syndrome, correction, increment with forwarding, encode, write issue. Every
+The engine takes one event per cycle with no stall:
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - cycle
+     - work
+   * - S0
+     - t
+     - input register, acceptance and reject reason
+   * - S1
+     - t+1
+     - read issue
+   * - S2, S3
+     - t+2, t+3
+     - read in flight
+   * - S4
+     - t+4
+     - read data, syndrome
+   * - S5
+     - t+5
+     - correction, bank and word match against the window, youngest match
+   * - S6
+     - t+6
+     - forwarding select and saturating increment
+   * - S7
+     - t+7
+     - encode, clean or poisoned, error report
+   * - S8
+     - t+8
+     - write issue, visible to reads from t+9
+
+The forwarding window is the seven older operations. A read in cycle w and a
+write in cycle w to the same word always belong to operations seven apart,
+so the writer is inside the window and the garbage read is replaced. Every
 operation carries its bank, word, lane and word state. The increment stage
 takes its source word from the youngest older operation in flight to the
 same bank and word whose write is not yet visible to this operation's read,
@@ -188,8 +223,11 @@ Test handshake
 The map starts a test with ``start`` and ``bank`` on ``pcs_test_if`` while the
 march engine is not busy. The engine latches the program in force, runs it,
 clears a passing bank and pulses ``done`` with ``pass``, the fail count, the
-overflow flag and up to 16 distinct failing words, after its last write is
-visible. A failing bank is retired by the map. The repair allocator will sit
+overflow flag and up to 16 distinct failing words in the order of their
+first failure, after its last write is visible. ``busy`` stays high through
+the ``done`` cycle, so the map never starts a test in that cycle. The default
+program with its clear takes 72,714 cycles: 71,680 operations, 1,024 clear
+writes and 10 cycles of start, drain and hand-over. A failing bank is retired by the map. The repair allocator will sit
 between ``done`` and the map's decision.
 
 Errors

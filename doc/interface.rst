@@ -751,7 +751,11 @@ background enabled in the mask, in increasing background number. Background
 0 is solid zero, and background k (1 to 6) has bit i equal to bit k-1 of i,
 that is groups of 1, 2, 4, 8, 16 and 32 bits. Every operation applies to all
 55 bits with ECC bypassed. A read compares with the background or its
-inverse. At the end of a passing test the bank is cleared.
+inverse. A pause element issues nothing for its length in cycles, and a pause
+of length 0 takes no time. The first-background bit applies to pause elements
+too. With an empty background mask the test consists of the clear alone and
+passes. At the end of a passing test the bank is cleared in increasing word
+order.
 
 In a transparent program the background is the word's own content: a write
 of the inverse writes the complement of the word as it was before the test,
