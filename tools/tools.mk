@@ -1,0 +1,12 @@
+# product tools of the flow, included by the Makefile
+
+# simulator: SIM_CMD BUILD_DIR TOP FILE_LIST SEED [PLUSARGS...] compiles and runs one test
+SIM_CMD := tools/sim.sh
+
+# synthesis read of the design: ELAB_CMD LOG TOP [NAME=VALUE...] -- FILE_LIST...
+ELAB_CMD := tools/elab.sh
+
+# commands that CI needs on PATH
+PRODUCT_TOOLS := poppy gatesyn
+
+TOOL_VERSIONS = poppy --version; gatesyn --version; laypnr -version 2>/dev/null | head -1; eqcheck --version
