@@ -1,0 +1,134 @@
+SHELL := bash
+.SHELLFLAGS := -eu -o pipefail -c
+.DEFAULT_GOAL := help
+MAKEFLAGS += --no-builtin-rules --output-sync=target
+
+include tools/tools.mk
+-include model/model.mk
+
+BUILD := build
+JOBS ?= $(shell nproc)
+TESTS ?=
+TEST_TIMEOUT ?= 900
+
+DESIGN_LIST := rtl/pcs_mbist.f
+CHECKER_LIST := rtl/sva.f
+MACRO_LIST := syn/macros.f
+CELL_LIST := syn/cells.f
+
+# lint and elaboration tops; set LINT_TOPS = pcs_mbist once the top elaborates
+UNIT_TOPS := pcs_regs pcs_accum pcs_bank_map pcs_bank_router pcs_readout pcs_march pcs_ref_store pcs_err_log
+LINT_TOPS ?= $(UNIT_TOPS)
+
+# tops with a channel count are checked at the full size and at the layout size
+SIZES := 16 4
+SIZED_TOPS := pcs_mbist pcs_regs pcs_bank_map pcs_bank_router pcs_ref_store
+BUILDS := $(foreach top,$(LINT_TOPS),$(if $(filter $(top),$(SIZED_TOPS)),$(addprefix $(top).,$(SIZES)),$(top)))
+
+build_top = $(word 1,$(subst ., ,$(1)))
+build_size = $(word 2,$(subst ., ,$(1)))
+unit_build = $(filter-out pcs_mbist,$(call build_top,$(1)))
+
+VERILATOR_LINT := verilator --lint-only -Wall
+SLANG_LINT := slang --error-limit 0
+
+.PHONY: help lint elab test test-verilator model model-check mutants mutants-enabled ci tools-check versions clean
+
+help:
+	@echo "targets:"
+	@echo "  lint            Verilator -Wall and slang on every build in LINT_TOPS, with the checkers"
+	@echo "  elab            synthesis read of every build: no latch, loop, undriven or multiply driven net"
+	@echo "  test            every test of dv/tests.list under the simulator (TESTS=a,b for a subset)"
+	@echo "  test-verilator  the same tests under Verilator"
+	@echo "  model           the Murphi models of model/"
+	@echo "  mutants         every row of dv/mutants/table.tsv against its test"
+	@echo "  mutants-enabled the rows of the units in dv/mutants/enabled.list"
+	@echo "  ci              lint, test, elab and mutants-enabled"
+	@echo "  versions        versions of the tools"
+	@echo "  clean           remove what these targets built"
+	@echo "builds: $(BUILDS)"
+
+# lint
+
+lint: $(addprefix lint-,$(BUILDS))
+	@echo "lint: $(words $(BUILDS)) builds clean"
+
+lint-%:
+	@mkdir -p $(BUILD)/lint
+	@status=0; \
+	$(VERILATOR_LINT) lint/verilator.vlt $(if $(call unit_build,$*),lint/verilator_units.vlt) \
+	  --top-module $(call build_top,$*) $(if $(call build_size,$*),-GNumChannels=$(call build_size,$*)) \
+	  -f $(DESIGN_LIST) -f $(MACRO_LIST) -f $(CELL_LIST) -f $(CHECKER_LIST) \
+	  >$(BUILD)/lint/$*.verilator.log 2>&1 || { cat $(BUILD)/lint/$*.verilator.log; status=1; }; \
+	$(SLANG_LINT) --top $(call build_top,$*) $(if $(call build_size,$*),-GNumChannels=$(call build_size,$*)) \
+	  $(if $(call unit_build,$*),--allow-toplevel-iface-ports) \
+	  -f $(DESIGN_LIST) -f $(MACRO_LIST) -f $(CELL_LIST) -f $(CHECKER_LIST) \
+	  >$(BUILD)/lint/$*.slang.log 2>&1 || status=1; \
+	grep -q '0 errors, 0 warnings' $(BUILD)/lint/$*.slang.log || { cat $(BUILD)/lint/$*.slang.log; status=1; }; \
+	if [ $$status -ne 0 ]; then echo "lint $*: FAILED"; exit 1; fi; \
+	echo "lint $*: clean"
+
+# synthesis read
+
+elab: $(addprefix elab-,$(BUILDS))
+	@echo "elab: $(words $(BUILDS)) builds clean"
+
+elab-%:
+	@mkdir -p $(BUILD)/elab
+	$(ELAB_CMD) $(BUILD)/elab/$*.log $(call build_top,$*) \
+	  $(if $(call build_size,$*),NumChannels=$(call build_size,$*)) \
+	  -- $(DESIGN_LIST) $(MACRO_LIST) $(CELL_LIST)
+
+# tests
+
+RUN_TESTS = python3 dv/run_tests.py --list dv/tests.list --known dv/known_issues.list \
+  --jobs $(JOBS) --timeout $(TEST_TIMEOUT) $(if $(TESTS),--tests $(TESTS))
+
+test:
+	$(RUN_TESTS) --sim "$(SIM_CMD)" --build $(BUILD)/test
+
+test-verilator:
+	$(RUN_TESTS) --sim dv/verilator_run.sh --build $(BUILD)/test-verilator
+
+# models, with their runs added as prerequisites of model by model/model.mk
+
+model: model-check
+
+model-check:
+	@test -f model/model.mk || { echo "model/model.mk is missing"; exit 1; }
+
+# mutants
+
+MUTANTS = python3 dv/mutants/run.py --table dv/mutants/table.tsv --tests dv/tests.list \
+  --sim "$(SIM_CMD)" --build $(BUILD)/mutants --jobs $(JOBS) --timeout $(TEST_TIMEOUT)
+
+mutants:
+	$(MUTANTS)
+
+mutants-enabled:
+	$(MUTANTS) --enabled dv/mutants/enabled.list
+
+# continuous integration
+
+# every step runs, and the target fails if any of them failed
+ci: tools-check
+	@status=0; \
+	$(MAKE) -k -j$(JOBS) lint || status=1; \
+	$(MAKE) test || status=1; \
+	$(MAKE) -k -j$(JOBS) elab || status=1; \
+	$(MAKE) mutants-enabled || status=1; \
+	exit $$status
+
+tools-check:
+	@for tool in verilator slang python3 $(PRODUCT_TOOLS); do \
+	  command -v $$tool >/dev/null || { echo "$$tool is not on PATH"; exit 1; }; \
+	done
+
+versions:
+	@verilator --version; slang --version; echo "verible-verilog-format $$(verible-verilog-format --version | head -2 | tr "\t\n" "  ")"; rumur --version 2>&1 | head -1
+	@$(TOOL_VERSIONS)
+
+clean:
+	rm -rf $(BUILD)/lint $(BUILD)/elab $(BUILD)/test $(BUILD)/test-verilator $(BUILD)/mutants
+
+-include tools/synth.mk

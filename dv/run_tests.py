@@ -1,0 +1,172 @@
+#!/usr/bin/env python3
+"""Run the tests of a test list under one simulator command and summarize them.
+
+The simulator command is called as
+    COMMAND BUILD_DIR TOP FILE_LIST SEED [PLUSARGS...]
+with FILE_LIST holding absolute paths. It compiles and runs the test in BUILD_DIR
+and exits non-zero on a compile error or a failed run.
+"""
+
+import argparse
+import concurrent.futures
+import os
+import re
+import shlex
+import signal
+import subprocess
+import sys
+import time
+from pathlib import Path
+
+FAIL_PATTERN = re.compile(
+    r"\bFAIL\b|\bError\b|\bERROR\b|%Error|\bFatal\b|\bFATAL\b|%Fatal|[Aa]ssertion failed|assertion\s+\S*\s*failed"
+)
+
+
+def read_list(path, min_fields):
+    rows = []
+    for number, line in enumerate(Path(path).read_text().splitlines(), 1):
+        text = line.split("#", 1)[0].strip()
+        if not text:
+            continue
+        fields = text.split()
+        if len(fields) < min_fields:
+            sys.exit(f"{path}:{number}: expected at least {min_fields} fields: {line}")
+        rows.append(fields)
+    return rows
+
+
+def resolve_file_list(source, root, destination):
+    """Copy a file list with every path made absolute against root."""
+    lines = []
+    for line in Path(source).read_text().splitlines():
+        text = line.strip()
+        if not text or text.startswith("//") or text.startswith("#"):
+            continue
+        words = []
+        for word in text.split():
+            if word.startswith(("-", "+")) or os.path.isabs(word):
+                words.append(word)
+            else:
+                words.append(str(Path(root, word).resolve()))
+        lines.append(" ".join(words))
+    Path(destination).write_text("\n".join(lines) + "\n")
+
+
+def run_test(test, args):
+    name, top, file_list, seed, plusargs = test
+    build_dir = Path(args.build, name).resolve()
+    build_dir.mkdir(parents=True, exist_ok=True)
+    log_path = build_dir / "sim.log"
+    start = time.monotonic()
+
+    source_list = Path(args.root, file_list)
+    if not source_list.is_file():
+        log_path.write_text(f"missing file list {file_list}\n")
+        return name, "fail", "missing file list", 0.0
+
+    resolved = build_dir / "files.f"
+    resolve_file_list(source_list, args.root, resolved)
+    command = shlex.split(args.sim) + [str(build_dir), top, str(resolved), seed] + plusargs
+    with open(log_path, "w") as log:
+        log.write("# " + " ".join(shlex.quote(word) for word in command) + "\n")
+        log.flush()
+        process = subprocess.Popen(
+            command, stdout=log, stderr=subprocess.STDOUT, start_new_session=True
+        )
+        try:
+            status = process.wait(timeout=args.timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            return name, "fail", f"timeout after {args.timeout} s", time.monotonic() - start
+
+    elapsed = time.monotonic() - start
+    text = log_path.read_text(errors="replace")
+    pass_line = re.search(rf"(^|\s)PASS {re.escape(name)}(:|\s|$)", text, re.MULTILINE)
+    fail_match = FAIL_PATTERN.search(text)
+    if status != 0:
+        return name, "fail", f"exit status {status}", elapsed
+    if fail_match:
+        return name, "fail", f"log contains '{fail_match.group(0)}'", elapsed
+    if not pass_line:
+        return name, "fail", f"no 'PASS {name}' line", elapsed
+    return name, "pass", "", elapsed
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--list", required=True)
+    parser.add_argument("--known", required=True)
+    parser.add_argument("--sim", required=True, help="simulator command prefix")
+    parser.add_argument("--build", required=True)
+    parser.add_argument("--root", default=".")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
+    parser.add_argument("--timeout", type=int, default=600)
+    parser.add_argument("--tests", default="", help="comma-separated subset")
+    args = parser.parse_args()
+    args.root = str(Path(args.root).resolve())
+
+    tests = []
+    for fields in read_list(args.list, 4):
+        tests.append((fields[0], fields[1], fields[2], fields[3], fields[4:]))
+    names = [test[0] for test in tests]
+    if len(set(names)) != len(names):
+        sys.exit("duplicate test names in " + args.list)
+
+    known = {}
+    if Path(args.known).is_file():
+        for fields in read_list(args.known, 2):
+            known[fields[0]] = " ".join(fields[1:])
+
+    if args.tests:
+        wanted = [word for word in args.tests.split(",") if word]
+        unknown = [word for word in wanted if word not in names]
+        if unknown:
+            sys.exit("not in the test list: " + ", ".join(unknown))
+        tests = [test for test in tests if test[0] in wanted]
+    if not tests:
+        sys.exit("no tests to run")
+
+    results = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        futures = [pool.submit(run_test, test, args) for test in tests]
+        for future in concurrent.futures.as_completed(futures):
+            name, status, reason, elapsed = future.result()
+            results[name] = (status, reason, elapsed)
+            print(f"{name}: {status} {reason}".rstrip(), flush=True)
+
+    passed = failed = known_failed = known_passed = 0
+    width = max(len(test[0]) for test in tests)
+    print()
+    print(f"{'test':<{width}}  {'result':<11}  {'seconds':>7}  note")
+    for test in tests:
+        name = test[0]
+        status, reason, elapsed = results[name]
+        if status == "pass":
+            passed += 1
+            label = "pass"
+            if name in known:
+                known_passed += 1
+                reason = "listed as a known issue but passes"
+        elif name in known:
+            known_failed += 1
+            label = "known issue"
+            reason = f"{reason}; {known[name]}"
+        else:
+            failed += 1
+            label = "FAILED"
+        print(f"{name:<{width}}  {label:<11}  {elapsed:7.1f}  {reason}")
+        if status != "pass":
+            print(f"{'':<{width}}  log: {Path(args.build, name, 'sim.log')}")
+    print()
+    if known_failed:
+        print(f"{known_failed} known issues failed as listed")
+    if known_passed:
+        print(f"{known_passed} known issues passed, remove them from {args.known}")
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,6 @@
+`verilator_config
+
+// a unit linted as its own top has no peer on the far side of its interfaces;
+// the whole-design lint sees both sides and keeps these checks
+lint_off -rule UNDRIVEN -file "*rtl/if/*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/*"

@@ -1,0 +1,33 @@
+rtl/pcs_pkg.sv
+rtl/common/pcs_secded_pkg.sv
+rtl/common/pcs_secded_enc.sv
+rtl/common/pcs_secded_syndrome.sv
+rtl/common/pcs_secded_correct.sv
+rtl/common/pcs_ram_1r1w.sv
+rtl/common/pcs_fifo.sv
+rtl/if/pcs_bank_if.sv
+rtl/if/pcs_cfg_if.sv
+rtl/if/pcs_err_if.sv
+rtl/if/pcs_inject_if.sv
+rtl/if/pcs_job_if.sv
+rtl/if/pcs_log_if.sv
+rtl/if/pcs_ref_if.sv
+rtl/if/pcs_role_if.sv
+rtl/if/pcs_slot_if.sv
+rtl/if/pcs_stat_if.sv
+rtl/if/pcs_test_if.sv
+rtl/pcs_regs_commit.sv
+rtl/pcs_regs.sv
+rtl/pcs_accum.sv
+rtl/pcs_bank_map_search.sv
+rtl/pcs_bank_map_jobs.sv
+rtl/pcs_bank_map_report.sv
+rtl/pcs_bank_map.sv
+rtl/pcs_bank_router_port.sv
+rtl/pcs_bank_router.sv
+rtl/pcs_readout.sv
+rtl/pcs_march.sv
+rtl/pcs_ref_arbiter.sv
+rtl/pcs_ref_store.sv
+rtl/pcs_err_log.sv
+rtl/pcs_mbist.sv

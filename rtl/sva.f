@@ -1,0 +1,8 @@
+rtl/sva/pcs_accum_checker.sv
+rtl/sva/pcs_bank_map_checker.sv
+rtl/sva/pcs_bank_router_checker.sv
+rtl/sva/pcs_fifo_checker.sv
+rtl/sva/pcs_march_checker.sv
+rtl/sva/pcs_readout_checker.sv
+rtl/sva/pcs_ref_store_checker.sv
+rtl/sva/pcs_err_log_checker.sv

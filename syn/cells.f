@@ -1,0 +1,1 @@
+syn/pcs_sram_cell.sv

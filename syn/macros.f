@@ -1,0 +1,1 @@
+syn/fakeregfile_128x64_stub.sv
