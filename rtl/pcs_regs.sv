@@ -12,7 +12,10 @@ module pcs_regs
     input  logic        psel_i,
     input  logic        penable_i,
     input  logic        pwrite_i,
+    // word addresses only
+    /* verilator lint_off UNUSEDSIGNAL */
     input  logic [11:0] paddr_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic [31:0] pwdata_i,
     input  logic [ 3:0] pstrb_i,
     input  logic [ 2:0] pprot_i,
@@ -110,7 +113,10 @@ module pcs_regs
   logic [NumChannels-1:0] ch_enable_q;
   hist_len_e [NumChannels-1:0] ch_length_q;
   global_cfg_t shadow_q;
+  // only the control fields in force are read back
+  /* verilator lint_off UNUSEDSIGNAL */
   global_cfg_t active_global;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [NumChannels-1:0] pending;
   logic global_pending;
 
@@ -151,7 +157,10 @@ module pcs_regs
   logic [31:0] read_value;
   logic [31:0] old_value;
   logic [31:0] merged_value;
+  // command registers use their low bits
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [31:0] command_value;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic ref_command_error;
   logic ref_command;
   logic commit_write;

@@ -1,0 +1,254 @@
+module pcs_mbist #(
+    parameter int unsigned NumChannels = 16,
+    parameter int unsigned NumSpares = 2
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // tdc events
+    input logic [NumChannels-1:0]               evt_valid_i,
+    input logic [NumChannels-1:0][pcs_pkg::BinWidth-1:0] evt_bin_i,
+    input logic [NumChannels-1:0]               slot_start_i,
+
+    // readout stream
+    output logic         m_axis_tvalid,
+    input  logic         m_axis_tready,
+    output logic [127:0] m_axis_tdata,
+    output logic         m_axis_tlast,
+    output logic [  3:0] m_axis_tid,
+    output logic [ 16:0] m_axis_tuser,
+
+    // apb4
+    input  logic        psel_i,
+    input  logic        penable_i,
+    input  logic        pwrite_i,
+    input  logic [11:0] paddr_i,
+    input  logic [31:0] pwdata_i,
+    input  logic [ 3:0] pstrb_i,
+    input  logic [ 2:0] pprot_i,
+    output logic [31:0] prdata_o,
+    output logic        pready_o,
+    output logic        pslverr_o,
+
+    // safety
+    output logic [1:0] fault_o,
+    output logic       irq_o
+);
+
+  import pcs_pkg::ErrBankCe;
+  import pcs_pkg::ErrBankUe;
+  import pcs_pkg::mem_id_t;
+
+  localparam int unsigned NumBanks = 2 * NumChannels + NumSpares;
+  localparam int unsigned BankIndexWidth = $clog2(NumBanks);
+
+  // error report sources
+  localparam int unsigned SourceReadout = NumChannels;
+  localparam int unsigned SourceRefStore = NumChannels + 1;
+  localparam int unsigned SourceBankMap = NumChannels + 2;
+  localparam int unsigned SourceMarch = NumChannels + 3;
+  localparam int unsigned SourceTte = NumChannels + 4;
+  // then the scrubber and the repair cam
+  localparam int unsigned NumSources = NumChannels + 7;
+
+  logic bank_init_done;
+  logic ref_init_done;
+  logic init_done;
+  logic [NumBanks-1:0] suspect;
+
+  pcs_slot_if slot_bus[NumChannels] ();
+  pcs_bank_if accum_bank_bus[NumChannels] ();
+  pcs_stat_if stat_bus[NumChannels] ();
+  pcs_bank_if readout_bank_bus ();
+  pcs_bank_if march_bank_bus ();
+  pcs_err_if err_bus[NumSources] ();
+  pcs_role_if #(
+      .NumBanks(NumBanks),
+      .NumChannels(NumChannels)
+  ) role_bus ();
+  pcs_cfg_if #(.NumChannels(NumChannels)) cfg_bus ();
+  pcs_job_if job_bus ();
+  pcs_test_if test_bus ();
+  pcs_inject_if inject_bus ();
+  pcs_log_if log_bus ();
+  pcs_ref_if readout_ref_bus ();
+  pcs_ref_if apb_ref_bus ();
+  pcs_ref_if scrub_ref_bus ();
+  pcs_ref_if tte_ref_bus ();
+
+  assign init_done = bank_init_done && ref_init_done;
+
+  // accumulate engines
+  for (genvar channel = 0; channel < NumChannels; channel++) begin : g_accum
+    pcs_accum #(
+        .Channel(channel)
+    ) u_accum (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .init_done_i (init_done),
+        .evt_valid_i (evt_valid_i[channel]),
+        .evt_bin_i   (evt_bin_i[channel]),
+        .slot_start_i(slot_start_i[channel]),
+        .slot        (slot_bus[channel]),
+        .bank        (accum_bank_bus[channel]),
+        .err         (err_bus[channel]),
+        .stat        (stat_bus[channel])
+    );
+  end
+
+  // suspect banks, from uncorrectable bank words seen by the accumulate engines and readout
+  logic [NumSources-1:0] report_ue;
+  mem_id_t [NumSources-1:0] report_mem;
+
+  for (genvar source = 0; source < NumSources; source++) begin : g_report_view
+    assign report_ue[source] = err_bus[source].valid && err_bus[source].err_class == ErrBankUe;
+    assign report_mem[source] = err_bus[source].mem;
+  end
+
+  always_comb begin
+    suspect = '0;
+    for (int source = 0; source <= SourceReadout; source++) begin
+      if (report_ue[source] && report_mem[source] < mem_id_t'(NumBanks)) begin
+        suspect[report_mem[source][BankIndexWidth-1:0]] = 1'b1;
+      end
+    end
+  end
+
+  // bank map and rotation
+  pcs_bank_map #(
+      .NumChannels(NumChannels),
+      .NumBanks   (NumBanks)
+  ) u_bank_map (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .init_done_i(init_done),
+      .suspect_i  (suspect),
+      .slot       (slot_bus),
+      .cfg        (cfg_bus),
+      .role       (role_bus),
+      .job        (job_bus),
+      .test       (test_bus),
+      .err        (err_bus[SourceBankMap])
+  );
+
+  // bank port router with the bank memories
+  pcs_bank_router #(
+      .NumChannels(NumChannels),
+      .NumBanks   (NumBanks)
+  ) u_bank_router (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .role       (role_bus),
+      .accum      (accum_bank_bus),
+      .readout    (readout_bank_bus),
+      .march      (march_bank_bus),
+      .inject     (inject_bus),
+      .init_done_o(bank_init_done)
+  );
+
+  // readout and clear
+  pcs_readout u_readout (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .job          (job_bus),
+      .bank         (readout_bank_bus),
+      .ref_port     (readout_ref_bus),
+      .err          (err_bus[SourceReadout]),
+      .m_axis_tvalid(m_axis_tvalid),
+      .m_axis_tready(m_axis_tready),
+      .m_axis_tdata (m_axis_tdata),
+      .m_axis_tlast (m_axis_tlast),
+      .m_axis_tid   (m_axis_tid),
+      .m_axis_tuser (m_axis_tuser)
+  );
+
+  // march engine
+  pcs_march u_march (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .cfg   (cfg_bus),
+      .test  (test_bus),
+      .bank  (march_bank_bus),
+      .err   (err_bus[SourceMarch])
+  );
+
+  // reference store
+  pcs_ref_store #(
+      .NumChannels(NumChannels)
+  ) u_ref_store (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .readout_port(readout_ref_bus),
+      .apb_port    (apb_ref_bus),
+      .scrub_port  (scrub_ref_bus),
+      .tte_port    (tte_ref_bus),
+      .inject      (inject_bus),
+      .err         (err_bus[SourceRefStore]),
+      .init_done_o (ref_init_done)
+  );
+
+  // transparent test, scrubber and repair cam are not built: idle clients and sources
+  assign scrub_ref_bus.rd_req = 1'b0;
+  assign scrub_ref_bus.rd_addr = '0;
+  assign scrub_ref_bus.wr_req = 1'b0;
+  assign scrub_ref_bus.wr_addr = '0;
+  assign scrub_ref_bus.wr_word = '0;
+  assign scrub_ref_bus.wr_cond = 1'b0;
+  assign tte_ref_bus.rd_req = 1'b0;
+  assign tte_ref_bus.rd_addr = '0;
+  assign tte_ref_bus.wr_req = 1'b0;
+  assign tte_ref_bus.wr_addr = '0;
+  assign tte_ref_bus.wr_word = '0;
+  assign tte_ref_bus.wr_cond = 1'b0;
+
+  for (genvar source = SourceTte; source < NumSources; source++) begin : g_idle_source
+    assign err_bus[source].valid = 1'b0;
+    assign err_bus[source].err_class = ErrBankCe;
+    assign err_bus[source].mem = '0;
+    assign err_bus[source].addr = '0;
+    assign err_bus[source].syndrome = '0;
+  end
+
+  // register block
+  pcs_regs #(
+      .NumChannels(NumChannels),
+      .NumBanks   (NumBanks)
+  ) u_regs (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .init_done_i(init_done),
+      .psel_i     (psel_i),
+      .penable_i  (penable_i),
+      .pwrite_i   (pwrite_i),
+      .paddr_i    (paddr_i),
+      .pwdata_i   (pwdata_i),
+      .pstrb_i    (pstrb_i),
+      .pprot_i    (pprot_i),
+      .prdata_o   (prdata_o),
+      .pready_o   (pready_o),
+      .pslverr_o  (pslverr_o),
+      .cam_valid_i('0),
+      .cam_bank_i ('0),
+      .cam_word_i ('0),
+      .cfg        (cfg_bus),
+      .inject     (inject_bus),
+      .log        (log_bus),
+      .role       (role_bus),
+      .stat       (stat_bus),
+      .ref_port   (apb_ref_bus)
+  );
+
+  // error logger and alarms
+  pcs_err_log #(
+      .NumSources(NumSources)
+  ) u_err_log (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .init_done_i(init_done),
+      .report     (err_bus),
+      .log        (log_bus),
+      .fault_o    (fault_o),
+      .irq_o      (irq_o)
+  );
+
+endmodule
