@@ -4,3 +4,4 @@ rtl/common/pcs_secded_enc.sv
 rtl/common/pcs_secded_syndrome.sv
 rtl/common/pcs_secded_correct.sv
 dv/unit/secded/tb_secded.sv
+dv/unit/secded/secded_ref.c
