@@ -214,8 +214,12 @@ The map pushes a readout job (channel, bank, length, slot sequence) on
 increasing channel order within one cycle. The readout engine reads the
 words of the job's length, requests the matching reference words, sends one
 beat per word, writes the cleared word behind every word read and the words
-beyond the length, and pulses ``done`` with the bank once the last clearing
-write is visible.
+beyond the length, and pulses ``done`` with the bank once the last beat has
+been accepted and the last clearing write is visible. The next job starts
+after ``done``. Two FIFOs of eight entries, for histogram and reference
+words, are fed by credits that return seven cycles after a read is issued,
+which sustains one beat per cycle. The arbiter numbers its clients readout
+0, APB 1, scrubber 2 and transparent test 3.
 
 Test handshake
 --------------

@@ -153,8 +153,9 @@ All outputs are driven from flops.
 Reset and initialization
 ------------------------
 
-A cycle with ``rst_ni`` low resets the whole block. Reset must be held for at
-least two cycles. While in reset the block accepts no transfer:
+A cycle with ``rst_ni`` low resets the whole block at the rising edge that
+ends it. Reset must be held for at least two cycles. From that first edge
+until reset is released the block accepts no transfer:
 ``pready_o`` and ``m_axis_tvalid`` are low, events and slot starts are
 ignored, ``fault_o`` shows the fault code and ``irq_o`` is low. Reset clears
 all configuration to its reset values, every counter, the fail-address FIFO,
@@ -337,10 +338,14 @@ beat.
 The stream follows AXI4-Stream: once ``m_axis_tvalid`` is high it stays high
 and all other outputs stay stable until a cycle with ``m_axis_tready`` high.
 With ``m_axis_tready`` held high the engine sends one beat per cycle, except
-while it waits for a reference read (at most 64 cycles per read). A
-correctable or uncorrectable histogram word seen by the readout is logged as
+while it waits for a reference read (at most 64 cycles per read). Between two
+packets the engine finishes clearing the previous bank, so the next packet
+starts about ``1024 - L/4`` cycles after the last beat of a packet of L
+bins. A correctable or uncorrectable histogram word seen by the readout is logged as
 ``bank_ce`` or ``bank_ue``, and a reference word as ``ref_ce`` or ``ref_ue``.
-Poisoned words are not logged again.
+Poisoned histogram words are not logged again. The design never poisons a
+reference word, so a reference word that decodes as poisoned is logged as
+``ref_ue``.
 
 A reference word written over APB while its packet is being sent may appear
 in the packet with its old or its new value.
@@ -540,7 +545,7 @@ of their range is unmapped.
      - ``REF_RDATA1``
      - RO
      - 0
-     - [15:0] read data bits 47:32, [22:16] check bits as stored
+     - [15:0] read data bits 47:32, [22:16] check bits as read
    * - 0x198
      - ``REF_RSTATUS``
      - RO

@@ -1,0 +1,624 @@
+module tb_readout;
+  import pcs_pkg::*;
+
+  localparam int unsigned CycleLimit = 400_000;
+  localparam int unsigned NumBanks = 8;
+  localparam int unsigned RefWords = RefWordsPerChannel * MaxChannels;
+  localparam int unsigned RandomJobs = 48;
+  localparam int unsigned BeatIndexLsb = 100;
+
+  typedef struct {
+    channel_id_t             channel;
+    bank_id_t                bank;
+    hist_len_e               length;
+    logic [SlotSeqWidth-1:0] seq;
+  } job_t;
+
+  typedef struct {
+    logic [127:0] data;
+    logic         last;
+    channel_id_t  id;
+    logic [16:0]  user;
+  } beat_t;
+
+  typedef struct {
+    err_class_e class_code;
+    mem_id_t    mem;
+    ref_addr_t  addr;
+    check_t     syndrome;
+  } report_t;
+
+  // corruption mix in percent: single flip, double flip, poison
+  typedef struct {
+    int unsigned single_pct;
+    int unsigned double_pct;
+    int unsigned poison_pct;
+  } mix_t;
+
+  logic clk;
+  logic rst_n;
+  int unsigned cycles;
+  int unsigned errors;
+
+  pcs_job_if job ();
+  pcs_bank_if bank ();
+  pcs_ref_if ref_bus ();
+  pcs_err_if err_bus ();
+
+  logic m_axis_tvalid;
+  logic m_axis_tready;
+  logic [127:0] m_axis_tdata;
+  logic m_axis_tlast;
+  logic [3:0] m_axis_tid;
+  logic [16:0] m_axis_tuser;
+
+  pcs_readout u_dut (
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .job          (job),
+      .bank         (bank),
+      .ref_port     (ref_bus),
+      .err          (err_bus),
+      .m_axis_tvalid(m_axis_tvalid),
+      .m_axis_tready(m_axis_tready),
+      .m_axis_tdata (m_axis_tdata),
+      .m_axis_tlast (m_axis_tlast),
+      .m_axis_tid   (m_axis_tid),
+      .m_axis_tuser (m_axis_tuser)
+  );
+
+  // stimulus and expectations
+  word_t banks[NumBanks][BankWords];
+  data_t ref_data[RefWords];
+  word_state_e ref_state[RefWords];
+  beat_t expected_beats[$];
+  report_t expected_reports[$];
+  bank_id_t expected_done[$];
+  logic bank_busy[NumBanks];
+
+  // stream and grant conditions
+  int unsigned ready_pct;
+  int unsigned stall_pct;
+  int unsigned grant_pct;
+  int unsigned grant_stall_max;
+
+  // measurements
+  int unsigned beats_seen;
+  int unsigned packets_seen;
+  int unsigned reports_seen;
+  int unsigned dones_seen;
+  int unsigned collisions;
+  int unsigned first_beat_cycle;
+  int unsigned last_beat_cycle;
+  int unsigned accept_cycle;
+  logic measuring;
+  int unsigned max_grant_wait;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = !clk;
+  end
+
+  always @(posedge clk) begin
+    cycles <= cycles + 1;
+    if (cycles > CycleLimit) begin
+      $display("FAIL readout: watchdog after %0d cycles", cycles);
+      $fatal(1, "watchdog");
+    end
+  end
+
+  function automatic void fail(string message);
+    errors++;
+    if (errors <= 20) begin
+      $display("error at cycle %0d: %s", cycles, message);
+    end
+  endfunction
+
+  // syndrome of a set of flipped bits, straight from the check matrix columns
+  function automatic check_t column(int unsigned bit_index);
+    if (bit_index < DataWidth) begin
+      return pcs_secded_pkg::DataColumns[bit_index];
+    end
+    return check_t'(1 << (bit_index - DataWidth));
+  endfunction
+
+  function automatic word_t encode(data_t data);
+    return {pcs_secded_pkg::data_check(data), data};
+  endfunction
+
+  function automatic data_t random_data();
+    return data_t'({$urandom(), $urandom()});
+  endfunction
+
+  // bank behavior: read data three cycles after the request, write visible next cycle
+  logic [2:0] read_valid_pipe;
+  word_t read_data_pipe[3];
+
+  always @(posedge clk) begin
+    word_t value;
+    if (!rst_n) begin
+      read_valid_pipe <= '0;
+    end else begin
+      value = 'x;
+      if (bank.rd_en) begin
+        if (int'(bank.rd_bank) >= NumBanks) begin
+          fail($sformatf("read of bank %0d", bank.rd_bank));
+        end else if (bank.wr_en && bank.wr_bank == bank.rd_bank &&
+                     bank.wr_addr == bank.rd_addr) begin
+          collisions++;
+          value = word_t'({$urandom(), $urandom()});
+        end else begin
+          value = banks[bank.rd_bank][bank.rd_addr];
+        end
+      end
+      read_valid_pipe   <= {read_valid_pipe[1:0], bank.rd_en};
+      read_data_pipe[0] <= value;
+      read_data_pipe[1] <= read_data_pipe[0];
+      read_data_pipe[2] <= read_data_pipe[1];
+    end
+    if (rst_n && bank.wr_en) begin
+      if (int'(bank.wr_bank) >= NumBanks) begin
+        fail($sformatf("write of bank %0d", bank.wr_bank));
+      end else begin
+        banks[bank.wr_bank][bank.wr_addr] = bank.wr_data;
+      end
+    end
+  end
+
+  assign bank.rd_valid = read_valid_pipe[2];
+  assign bank.rd_data  = read_data_pipe[2];
+
+  // reference port responder with random grant delays
+  logic grant_allow;
+  int unsigned grant_stall;
+  int unsigned grant_wait;
+  logic [RefReadLatency-1:0] rsp_pipe;
+  ref_addr_t rsp_addr_pipe[RefReadLatency];
+
+  // the grant never waits longer than the port's bound
+  assign ref_bus.rd_gnt = ref_bus.rd_req && (grant_allow || grant_wait + 1 >= RefReadWaitMax);
+  assign ref_bus.wr_gnt = 1'b0;
+  assign ref_bus.wr_drop = 1'b0;
+  assign ref_bus.rsp_valid = rsp_pipe[RefReadLatency-1];
+  assign ref_bus.rsp_data = ref_data[rsp_addr_pipe[RefReadLatency-1]];
+  assign ref_bus.rsp_state = ref_state[rsp_addr_pipe[RefReadLatency-1]];
+  assign ref_bus.rsp_word = '0;
+  assign ref_bus.rsp_syndrome = '0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rsp_pipe <= '0;
+      grant_allow <= 1'b0;
+      grant_stall <= 0;
+      grant_wait <= 0;
+    end else begin
+      rsp_pipe <= {rsp_pipe[RefReadLatency-2:0], ref_bus.rd_gnt};
+      rsp_addr_pipe[0] <= ref_bus.rd_addr;
+      for (int unsigned stage = 1; stage < RefReadLatency; stage++) begin
+        rsp_addr_pipe[stage] <= rsp_addr_pipe[stage-1];
+      end
+      if (ref_bus.rd_req && !ref_bus.rd_gnt) begin
+        grant_wait <= grant_wait + 1;
+        if (grant_wait + 1 > max_grant_wait) begin
+          max_grant_wait <= grant_wait + 1;
+        end
+      end else begin
+        grant_wait <= 0;
+      end
+      if (grant_stall > 0) begin
+        grant_stall <= grant_stall - 1;
+        grant_allow <= 1'b0;
+      end else if (grant_stall_max > 0 && $urandom_range(0, 199) == 0) begin
+        grant_stall <= $urandom_range(1, grant_stall_max);
+        grant_allow <= 1'b0;
+      end else begin
+        grant_allow <= ($urandom_range(0, 99) < grant_pct);
+      end
+    end
+  end
+
+  // stream sink with random backpressure
+  int unsigned ready_stall;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      m_axis_tready <= 1'b0;
+      ready_stall   <= 0;
+    end else if (ready_stall > 0) begin
+      ready_stall   <= ready_stall - 1;
+      m_axis_tready <= 1'b0;
+    end else if (stall_pct > 0 && $urandom_range(0, 99) < stall_pct) begin
+      ready_stall   <= $urandom_range(10, 120);
+      m_axis_tready <= 1'b0;
+    end else begin
+      m_axis_tready <= ($urandom_range(0, 99) < ready_pct);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && m_axis_tvalid && m_axis_tready) begin
+      beat_t expected;
+      beats_seen++;
+      if (measuring) begin
+        if (first_beat_cycle == 0) begin
+          first_beat_cycle = cycles;
+        end
+        last_beat_cycle = cycles;
+      end
+      if (expected_beats.size() == 0) begin
+        fail("beat without an expected beat");
+      end else begin
+        expected = expected_beats.pop_front();
+        if (m_axis_tdata !== expected.data || m_axis_tlast !== expected.last ||
+            m_axis_tid !== expected.id || m_axis_tuser !== expected.user) begin
+          fail($sformatf(
+               "beat %0h last %0d id %0d user %0h, expected %0h last %0d id %0d user %0h",
+               m_axis_tdata,
+               m_axis_tlast,
+               m_axis_tid,
+               m_axis_tuser,
+               expected.data,
+               expected.last,
+               expected.id,
+               expected.user
+               ));
+        end
+        if (m_axis_tlast) begin
+          packets_seen++;
+        end
+      end
+    end
+  end
+
+  // error reports
+  always @(posedge clk) begin
+    if (rst_n && err_bus.valid) begin
+      report_t expected;
+      reports_seen++;
+      if (expected_reports.size() == 0) begin
+        fail($sformatf("unexpected report class %0d addr %0d", err_bus.err_class, err_bus.addr));
+      end else begin
+        expected = expected_reports.pop_front();
+        if (err_bus.err_class !== expected.class_code || err_bus.mem !== expected.mem ||
+            err_bus.addr !== expected.addr || err_bus.syndrome !== expected.syndrome) begin
+          fail($sformatf(
+               "report %0d mem %0d addr %0d syndrome %h, expected %0d %0d %0d %h",
+               err_bus.err_class,
+               err_bus.mem,
+               err_bus.addr,
+               err_bus.syndrome,
+               expected.class_code,
+               expected.mem,
+               expected.addr,
+               expected.syndrome
+               ));
+        end
+      end
+    end
+  end
+
+  // done: the whole bank reads as cleared
+  always @(posedge clk) begin
+    if (rst_n && job.done) begin
+      dones_seen++;
+      if (expected_done.size() == 0) begin
+        fail($sformatf("done for bank %0d without a job", job.done_bank));
+      end else begin
+        bank_id_t expected;
+        expected = expected_done.pop_front();
+        if (job.done_bank !== expected) begin
+          fail($sformatf("done for bank %0d, expected %0d", job.done_bank, expected));
+        end
+        for (int unsigned word = 0; word < BankWords; word++) begin
+          if (banks[expected][word] !== '0) begin
+            fail($sformatf("bank %0d word %0d not cleared at done", expected, word));
+            break;
+          end
+        end
+        bank_busy[expected] = 1'b0;
+      end
+    end
+  end
+
+  // fill a bank and build the expected packet and reports of a job
+  function automatic void prepare(job_t spec, mix_t mix);
+    int unsigned words;
+    logic invalid;
+    words   = hist_words(spec.length);
+    invalid = 1'b0;
+    for (int unsigned word = 0; word < BankWords; word++) begin
+      data_t data;
+      word_t stored;
+      word_state_e state;
+      data_t shown;
+      check_t syndrome;
+      int unsigned roll;
+      int unsigned first;
+      int unsigned second;
+      data = random_data();
+      stored = encode(data);
+      state = WsClean;
+      shown = data;
+      syndrome = '0;
+      roll = $urandom_range(0, 99);
+      if (roll < mix.single_pct) begin
+        first = $urandom_range(0, WordWidth - 1);
+        stored[first] = !stored[first];
+        state = WsCorrected;
+        syndrome = column(first);
+      end else if (roll < mix.single_pct + mix.double_pct) begin
+        first = $urandom_range(0, WordWidth - 1);
+        do begin
+          second = $urandom_range(0, WordWidth - 1);
+        end while (second == first);
+        stored[first] = !stored[first];
+        stored[second] = !stored[second];
+        state = WsUncorrectable;
+        shown = stored[DataWidth-1:0];
+        syndrome = column(first) ^ column(second);
+      end else if (roll < mix.single_pct + mix.double_pct + mix.poison_pct) begin
+        stored[WordWidth-1:DataWidth] = stored[WordWidth-1:DataWidth] ^ PoisonSyndrome;
+        state = WsPoisoned;
+      end
+      banks[spec.bank][word] = stored;
+      if (word < words) begin
+        beat_t beat;
+        ref_addr_t ref_addr;
+        ref_addr = {spec.channel, bank_addr_t'(word)};
+        if (state inside {WsUncorrectable, WsPoisoned} ||
+            ref_state[ref_addr] inside {WsUncorrectable, WsPoisoned}) begin
+          invalid = 1'b1;
+        end
+        beat.data = '0;
+        beat.data[47:0] = shown;
+        beat.data[95:48] = ref_data[ref_addr];
+        beat.data[97:96] = state;
+        beat.data[99:98] = ref_state[ref_addr];
+        beat.data[BeatIndexLsb+:BankAddrWidth] = bank_addr_t'(word);
+        beat.last = (word == words - 1);
+        beat.id = spec.channel;
+        beat.user = {beat.last && invalid, spec.seq};
+        expected_beats.push_back(beat);
+        if (state inside {WsCorrected, WsUncorrectable}) begin
+          report_t report;
+          report.class_code = (state == WsCorrected) ? ErrBankCe : ErrBankUe;
+          report.mem = mem_id_t'(spec.bank);
+          report.addr = ref_addr_t'(word);
+          report.syndrome = syndrome;
+          expected_reports.push_back(report);
+        end
+      end
+    end
+    bank_busy[spec.bank] = 1'b1;
+    expected_done.push_back(spec.bank);
+  endfunction
+
+  function automatic void fill_references(int unsigned bad_pct);
+    for (int unsigned addr = 0; addr < RefWords; addr++) begin
+      int unsigned roll;
+      ref_data[addr] = random_data();
+      roll = $urandom_range(0, 99);
+      if (roll < bad_pct) begin
+        ref_state[addr] = word_state_e'($urandom_range(1, 3));
+      end else begin
+        ref_state[addr] = WsClean;
+      end
+    end
+  endfunction
+
+  // the sequence drives and samples on the falling edge, away from the design's edge
+  task automatic push_job(job_t spec);
+    @(negedge clk);
+    job.job_valid = 1'b1;
+    job.job_channel = spec.channel;
+    job.job_bank = spec.bank;
+    job.job_length = spec.length;
+    job.job_seq = spec.seq;
+    while (!job.job_ready) begin
+      @(negedge clk);
+    end
+    @(posedge clk);
+    accept_cycle = cycles;
+    @(negedge clk);
+    job.job_valid = 1'b0;
+  endtask
+
+  function automatic job_t random_job();
+    job_t spec;
+    spec.channel = channel_id_t'($urandom_range(0, MaxChannels - 1));
+    spec.length = hist_len_e'($urandom_range(0, 2));
+    spec.seq = SlotSeqWidth'($urandom());
+    do begin
+      spec.bank = bank_id_t'($urandom_range(0, NumBanks - 1));
+    end while (bank_busy[spec.bank]);
+    return spec;
+  endfunction
+
+  task automatic wait_idle();
+    int unsigned guard;
+    guard = 0;
+    while ((expected_beats.size() > 0 || expected_done.size() > 0) && guard < 200_000) begin
+      @(negedge clk);
+      guard++;
+    end
+    repeat (8) @(negedge clk);
+    if (expected_beats.size() > 0 || expected_done.size() > 0) begin
+      fail($sformatf(
+           "%0d beats and %0d dones still expected", expected_beats.size(), expected_done.size()));
+    end
+  endtask
+
+  task automatic flush_after_reset();
+    expected_beats.delete();
+    expected_reports.delete();
+    expected_done.delete();
+    for (int unsigned index = 0; index < NumBanks; index++) begin
+      bank_busy[index] = 1'b0;
+    end
+  endtask
+
+  initial begin
+    job_t spec;
+    mix_t clean_mix;
+    mix_t error_mix;
+    int unsigned reset_cycle;
+    int unsigned throughput_span;
+    int unsigned first_latency;
+
+    clean_mix = '{single_pct: 0, double_pct: 0, poison_pct: 0};
+    error_mix = '{single_pct: 4, double_pct: 3, poison_pct: 3};
+    job.job_valid = 1'b0;
+    job.job_channel = '0;
+    job.job_bank = '0;
+    job.job_length = Len1024;
+    job.job_seq = '0;
+    for (int unsigned index = 0; index < NumBanks; index++) begin
+      bank_busy[index] = 1'b0;
+    end
+    ready_pct = 100;
+    stall_pct = 0;
+    grant_pct = 100;
+    grant_stall_max = 0;
+    measuring = 1'b0;
+    max_grant_wait = 0;
+    fill_references(0);
+
+    rst_n = 1'b0;
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+
+    // throughput at full rate, one 4,096-bin packet
+    spec  = '{channel: 4'd5, bank: 6'd2, length: Len4096, seq: 16'h1234};
+    prepare(spec, clean_mix);
+    measuring = 1'b1;
+    first_beat_cycle = 0;
+    push_job(spec);
+    wait_idle();
+    measuring = 1'b0;
+    throughput_span = last_beat_cycle - first_beat_cycle + 1;
+    first_latency = first_beat_cycle - accept_cycle;
+    $display(
+        "readout: 1024 beats in %0d cycles with tready high, first beat %0d cycles after accept",
+        throughput_span, first_latency);
+    if (throughput_span != BankWords) begin
+      fail($sformatf("full-rate packet took %0d cycles", throughput_span));
+    end
+
+    // invalid flag: clean packet, then a bad reference word on the last beat only
+    fill_references(0);
+    spec = '{channel: 4'd0, bank: 6'd1, length: Len1024, seq: 16'h0001};
+    prepare(spec, clean_mix);
+    push_job(spec);
+    wait_idle();
+    ref_state[{4'd3, 10'd255}] = WsUncorrectable;
+    spec = '{channel: 4'd3, bank: 6'd4, length: Len1024, seq: 16'h0002};
+    prepare(spec, clean_mix);
+    push_job(spec);
+    wait_idle();
+    ref_state[{4'd3, 10'd255}] = WsClean;
+    spec = '{channel: 4'd3, bank: 6'd4, length: Len2048, seq: 16'h0003};
+    prepare(spec, clean_mix);
+    banks[4][0] = banks[4][0] ^ {PoisonSyndrome, data_t'(0)};
+    expected_beats[0].data[97:96] = WsPoisoned;
+    expected_beats[511].user[16] = 1'b1;
+    push_job(spec);
+    wait_idle();
+
+    // random jobs under backpressure, grant delays and word errors
+    fill_references(6);
+    for (int unsigned round = 0; round < RandomJobs; round++) begin
+      case (round % 4)
+        0: begin
+          ready_pct = 100;
+          stall_pct = 0;
+          grant_pct = 100;
+          grant_stall_max = 0;
+        end
+        1: begin
+          ready_pct = 50;
+          stall_pct = 0;
+          grant_pct = 60;
+          grant_stall_max = 60;
+        end
+        2: begin
+          ready_pct = 90;
+          stall_pct = 2;
+          grant_pct = 90;
+          grant_stall_max = 20;
+        end
+        default: begin
+          ready_pct = 20;
+          stall_pct = 1;
+          grant_pct = 30;
+          grant_stall_max = 63;
+        end
+      endcase
+      spec = random_job();
+      prepare(spec, error_mix);
+      push_job(spec);
+    end
+    wait_idle();
+
+    // reset in the middle of a packet, then a job in the first cycle after reset
+    ready_pct = 70;
+    stall_pct = 0;
+    grant_pct = 70;
+    grant_stall_max = 0;
+    spec = random_job();
+    spec.length = Len4096;
+    prepare(spec, error_mix);
+    push_job(spec);
+    reset_cycle = cycles + 300;
+    while (cycles < reset_cycle) begin
+      @(negedge clk);
+    end
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (3) @(negedge clk);
+    flush_after_reset();
+    if (m_axis_tvalid) begin
+      fail("tvalid high during reset");
+    end
+    spec = random_job();
+    prepare(spec, error_mix);
+    job.job_valid = 1'b1;
+    job.job_channel = spec.channel;
+    job.job_bank = spec.bank;
+    job.job_length = spec.length;
+    job.job_seq = spec.seq;
+    rst_n = 1'b1;
+    #1;
+    if (!job.job_ready) begin
+      fail("job not ready in the first cycle after reset");
+    end
+    @(negedge clk);
+    if (job.job_ready) begin
+      fail("job not taken in the first cycle after reset");
+    end
+    job.job_valid = 1'b0;
+    for (int unsigned round = 0; round < 6; round++) begin
+      spec = random_job();
+      prepare(spec, error_mix);
+      push_job(spec);
+    end
+    wait_idle();
+
+    if (expected_reports.size() > 0) begin
+      fail($sformatf("%0d error reports missing", expected_reports.size()));
+    end
+    if (collisions > 0) begin
+      fail($sformatf("%0d reads met a write on one word", collisions));
+    end
+    $display(
+        "readout: %0d beats, %0d packets, %0d dones, %0d error reports, longest grant wait %0d",
+        beats_seen, packets_seen, dones_seen, reports_seen, max_grant_wait);
+    if (errors == 0) begin
+      $display("PASS readout");
+      $finish;
+    end else begin
+      $display("FAIL readout: %0d errors", errors);
+      $fatal(1, "readout failed");
+    end
+  end
+
+endmodule

@@ -1,0 +1,220 @@
+module pcs_readout_checker
+  import pcs_pkg::*;
+(
+    input logic                           clk_i,
+    input logic                           rst_ni,
+    input logic                           job_valid,
+    input logic                           job_ready,
+    input channel_id_t                    job_channel,
+    input bank_id_t                       job_bank,
+    input hist_len_e                      job_length,
+    input logic        [SlotSeqWidth-1:0] job_seq,
+    input logic                           done,
+    input bank_id_t                       done_bank,
+    input logic                           bank_rd_en,
+    input bank_id_t                       bank_rd_bank,
+    input bank_addr_t                     bank_rd_addr,
+    input logic                           bank_wr_en,
+    input bank_id_t                       bank_wr_bank,
+    input bank_addr_t                     bank_wr_addr,
+    input word_t                          bank_wr_data,
+    input logic                           ref_rd_req,
+    input ref_addr_t                      ref_rd_addr,
+    input logic                           ref_rd_gnt,
+    input logic                           ref_wr_req,
+    input logic                           m_axis_tvalid,
+    input logic                           m_axis_tready,
+    input logic        [           127:0] m_axis_tdata,
+    input logic                           m_axis_tlast,
+    input logic        [             3:0] m_axis_tid,
+    input logic        [            16:0] m_axis_tuser
+);
+
+  localparam int unsigned BeatIndexLsb = 100;
+  localparam int unsigned BeatReservedLsb = 110;
+
+  typedef struct {
+    channel_id_t             channel;
+    bank_id_t                bank;
+    int unsigned             words;
+    logic [SlotSeqWidth-1:0] seq;
+  } job_t;
+
+  job_t        packets      [        $];
+  job_t        current;
+  logic        busy;
+  int unsigned beat_count;
+  int unsigned ref_count;
+  int unsigned clear_writes;
+  logic        read_done    [BankWords];
+  logic        cleared      [BankWords];
+
+  // stream handshake
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      m_axis_tvalid && !m_axis_tready |=> m_axis_tvalid &&
+      $stable(
+      m_axis_tdata
+  ) && $stable(
+      m_axis_tlast
+  ) && $stable(
+      m_axis_tid
+  ) && $stable(
+      m_axis_tuser
+  ))
+  else $error("stream beat changed or withdrawn before tready");
+
+  assert property (@(posedge clk_i) !rst_ni |=> !m_axis_tvalid)
+  else $error("tvalid high in the cycle after reset");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      m_axis_tvalid && !m_axis_tlast |-> !m_axis_tuser[SlotSeqWidth])
+  else $error("invalid-point flag on a beat that is not the last");
+
+  // reference port
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ref_rd_req && !ref_rd_gnt |=> ref_rd_req && $stable(
+      ref_rd_addr
+  ))
+  else $error("reference read withdrawn or changed before its grant");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !ref_wr_req)
+  else $error("readout requested a reference write");
+
+  // bank port
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(bank_rd_en && bank_wr_en && bank_rd_bank == bank_wr_bank &&
+        bank_rd_addr == bank_wr_addr))
+  else $error("read and write of bank %0d word %0d in one cycle", bank_rd_bank, bank_rd_addr);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) bank_wr_en |-> bank_wr_data == '0)
+  else $error("clearing write of a nonzero word");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) done |=> !done)
+  else $error("done longer than one cycle");
+
+  // packets, bank accesses and clear, against the accepted jobs
+  always @(posedge clk_i) begin
+    if (!rst_ni) begin
+      packets.delete();
+      busy <= 1'b0;
+      beat_count <= 0;
+      ref_count <= 0;
+      clear_writes <= 0;
+    end else begin
+      if (done) begin
+        assert (busy && done_bank == current.bank && clear_writes == BankWords)
+        else $error("done for bank %0d after %0d clearing writes", done_bank, clear_writes);
+        busy <= 1'b0;
+      end
+
+      if (job_valid && job_ready) begin
+        job_t accepted;
+        accepted.channel = job_channel;
+        accepted.bank = job_bank;
+        accepted.words = hist_words(job_length);
+        accepted.seq = job_seq;
+        assert (!busy || done)
+        else $error("job accepted while bank %0d is still in progress", current.bank);
+        packets.push_back(accepted);
+        current <= accepted;
+        busy <= 1'b1;
+        ref_count <= 0;
+        clear_writes <= 0;
+        for (int unsigned word = 0; word < BankWords; word++) begin
+          read_done[word] <= 1'b0;
+          cleared[word]   <= 1'b0;
+        end
+      end
+
+      if (bank_rd_en) begin
+        assert (busy && bank_rd_bank == current.bank && int'(bank_rd_addr) < current.words)
+        else $error("read of bank %0d word %0d outside the job", bank_rd_bank, bank_rd_addr);
+        assert (!read_done[bank_rd_addr] && !cleared[bank_rd_addr])
+        else $error("second read or read after clear of word %0d", bank_rd_addr);
+        read_done[bank_rd_addr] <= 1'b1;
+      end
+
+      if (bank_wr_en) begin
+        assert (busy && bank_wr_bank == current.bank)
+        else $error("clearing write to bank %0d outside the job", bank_wr_bank);
+        assert (!cleared[bank_wr_addr])
+        else $error("word %0d cleared twice", bank_wr_addr);
+        assert (read_done[bank_wr_addr] || int'(bank_wr_addr) >= current.words)
+        else $error("word %0d cleared before it was read", bank_wr_addr);
+        cleared[bank_wr_addr] <= 1'b1;
+        clear_writes <= clear_writes + 1;
+      end
+
+      if (ref_rd_req && ref_rd_gnt) begin
+        assert (busy && ref_rd_addr == {current.channel, bank_addr_t'(ref_count)} &&
+                ref_count < current.words)
+        else $error("reference read of word %0d out of order", ref_rd_addr);
+        ref_count <= ref_count + 1;
+      end
+
+      if (m_axis_tvalid && m_axis_tready) begin
+        if (packets.size() == 0) begin
+          $error("beat without a job");
+        end else begin
+          assert (m_axis_tid == packets[0].channel &&
+                  m_axis_tuser[SlotSeqWidth-1:0] == packets[0].seq)
+          else
+            $error(
+                "beat of channel %0d seq %0d, job channel %0d seq %0d",
+                m_axis_tid,
+                m_axis_tuser[SlotSeqWidth-1:0],
+                packets[0].channel,
+                packets[0].seq
+            );
+          assert (int'(m_axis_tdata[BeatIndexLsb+:BankAddrWidth]) == beat_count &&
+                  m_axis_tdata[127:BeatReservedLsb] == '0)
+          else
+            $error(
+                "beat %0d carries word index %0d",
+                beat_count,
+                m_axis_tdata[BeatIndexLsb+:BankAddrWidth]
+            );
+          assert (m_axis_tlast == (beat_count + 1 == packets[0].words))
+          else $error("tlast %0d on beat %0d of %0d", m_axis_tlast, beat_count, packets[0].words);
+          if (m_axis_tlast) begin
+            void'(packets.pop_front());
+            beat_count <= 0;
+          end else begin
+            beat_count <= beat_count + 1;
+          end
+        end
+      end
+    end
+  end
+
+endmodule
+
+bind pcs_readout pcs_readout_checker u_pcs_readout_checker (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .job_valid    (job.job_valid),
+    .job_ready    (job.job_ready),
+    .job_channel  (job.job_channel),
+    .job_bank     (job.job_bank),
+    .job_length   (job.job_length),
+    .job_seq      (job.job_seq),
+    .done         (job.done),
+    .done_bank    (job.done_bank),
+    .bank_rd_en   (bank.rd_en),
+    .bank_rd_bank (bank.rd_bank),
+    .bank_rd_addr (bank.rd_addr),
+    .bank_wr_en   (bank.wr_en),
+    .bank_wr_bank (bank.wr_bank),
+    .bank_wr_addr (bank.wr_addr),
+    .bank_wr_data (bank.wr_data),
+    .ref_rd_req   (ref_port.rd_req),
+    .ref_rd_addr  (ref_port.rd_addr),
+    .ref_rd_gnt   (ref_port.rd_gnt),
+    .ref_wr_req   (ref_port.wr_req),
+    .m_axis_tvalid(m_axis_tvalid),
+    .m_axis_tready(m_axis_tready),
+    .m_axis_tdata (m_axis_tdata),
+    .m_axis_tlast (m_axis_tlast),
+    .m_axis_tid   (m_axis_tid),
+    .m_axis_tuser (m_axis_tuser)
+);

@@ -1,0 +1,140 @@
+module pcs_ref_store_checker
+  import pcs_pkg::*;
+#(
+    parameter int unsigned NumClients   = 4,
+    parameter int unsigned MemAddrWidth = 14
+) (
+    input logic                         clk_i,
+    input logic                         rst_ni,
+    input logic                         init_done,
+    input logic      [  NumClients-1:0] rd_req,
+    input ref_addr_t [  NumClients-1:0] rd_addr,
+    input logic      [  NumClients-1:0] rd_gnt,
+    input logic      [  NumClients-1:0] wr_req,
+    input ref_addr_t [  NumClients-1:0] wr_addr,
+    input word_t     [  NumClients-1:0] wr_word,
+    input logic      [  NumClients-1:0] wr_cond,
+    input logic      [  NumClients-1:0] wr_gnt,
+    input logic                         wr_drop,
+    input logic                         init_gnt,
+    input logic                         readout_wr_req,
+    input logic      [  NumClients-1:0] rsp_valid,
+    input logic                         ram_rd_en,
+    input logic      [MemAddrWidth-1:0] ram_rd_addr,
+    input logic                         ram_wr_en,
+    input logic      [MemAddrWidth-1:0] ram_wr_addr
+);
+
+  localparam int unsigned ClientScrub = 2;
+
+  int unsigned wait_count[NumClients];
+
+  // one read and one write per cycle
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(rd_gnt))
+  else $error("several reads granted: %b", rd_gnt);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0({wr_gnt, init_gnt}))
+  else $error("several writes granted: %b %b", wr_gnt, init_gnt);
+
+  // nothing read before the clear has finished
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !init_done |-> rd_gnt == '0)
+  else $error("read granted during initialization");
+
+  // no read ever meets a write on one word
+  for (genvar reader = 0; reader < NumClients; reader++) begin : g_reader
+    for (genvar writer = 1; writer < NumClients; writer++) begin : g_writer
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          !(rd_gnt[reader] && wr_req[writer] && rd_addr[reader] == wr_addr[writer]))
+      else
+        $error(
+            "read of client %0d granted while client %0d writes word %0d",
+            reader,
+            writer,
+            rd_addr[reader]
+        );
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(ram_rd_en && ram_wr_en && ram_rd_addr == ram_wr_addr))
+  else $error("memory read and write of word %0d in one cycle", ram_rd_addr);
+
+  for (genvar client = 0; client < NumClients; client++) begin : g_client
+    // client request rules
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        rd_req[client] && !rd_gnt[client] |=> rd_req[client] && $stable(
+        rd_addr[client]
+    ))
+    else $error("client %0d withdrew or changed a read before its grant", client);
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        wr_req[client] && !wr_gnt[client] |=> wr_req[client] && $stable(
+        wr_addr[client]
+    ) && $stable(
+        wr_word[client]
+    ) && $stable(
+        wr_cond[client]
+    ))
+    else $error("client %0d withdrew or changed a write before its grant", client);
+
+    // responses exactly at the read latency, so in grant order
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        rd_gnt[client] |-> ##RefReadLatency rsp_valid[client])
+    else $error("client %0d response missing %0d cycles after its grant", client, RefReadLatency);
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_valid[client] |-> $past(
+        rd_gnt[client], RefReadLatency
+    ))
+    else $error("client %0d response without a grant", client);
+
+    // read wait bound, counted once the store is open
+    always @(posedge clk_i) begin
+      if (!rst_ni || !rd_req[client] || rd_gnt[client] || !init_done) begin
+        wait_count[client] <= 0;
+      end else begin
+        wait_count[client] <= wait_count[client] + 1;
+      end
+    end
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni) wait_count[client] < RefReadWaitMax)
+    else $error("client %0d read waiting %0d cycles", client, wait_count[client]);
+  end
+
+  // conditional writes
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      wr_drop |-> wr_gnt[ClientScrub] && wr_cond[ClientScrub])
+  else $error("write dropped that was not a conditional scrub write");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (wr_req & wr_cond & ~(NumClients'(1) << ClientScrub)) == '0)
+  else $error("conditional write from a client other than the scrubber");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !readout_wr_req)
+  else $error("write request on the readout port");
+
+endmodule
+
+bind pcs_ref_store pcs_ref_store_checker #(
+    .NumClients  (NumClients),
+    .MemAddrWidth(MemAddrWidth)
+) u_pcs_ref_store_checker (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .init_done     (init_done_q),
+    .rd_req        (rd_req),
+    .rd_addr       (rd_addr),
+    .rd_gnt        (rd_gnt),
+    .wr_req        (wr_req),
+    .wr_addr       (wr_addr),
+    .wr_word       (wr_word),
+    .wr_cond       (wr_cond),
+    .wr_gnt        (wr_gnt),
+    .wr_drop       (wr_drop),
+    .init_gnt      (init_gnt),
+    .readout_wr_req(readout_port.wr_req),
+    .rsp_valid     (rsp_valid_q),
+    .ram_rd_en     (access_valid_q),
+    .ram_rd_addr   (access_addr_q[MemAddrWidth-1:0]),
+    .ram_wr_en     (store_valid_q),
+    .ram_wr_addr   (store_addr_q[MemAddrWidth-1:0])
+);
