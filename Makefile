@@ -131,4 +131,4 @@ versions:
 clean:
 	rm -rf $(BUILD)/lint $(BUILD)/elab $(BUILD)/test $(BUILD)/test-verilator $(BUILD)/mutants
 
--include tools/synth.mk
+include tools/synth.mk

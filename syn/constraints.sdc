@@ -1,0 +1,24 @@
+# times in picoseconds and loads in femtofarads, the units of the kit's libraries
+
+# clock, 425 MHz
+set clock_period 2353
+create_clock -name clk -period $clock_period [get_ports clk_i]
+set_clock_uncertainty -setup 50 [get_clocks clk]
+set_clock_uncertainty -hold 10 [get_clocks clk]
+
+# port budgets
+set data_inputs [all_inputs -no_clocks]
+set data_outputs [all_outputs]
+set input_delay_max [expr {0.2 * $clock_period}]
+set input_delay_min 20
+set output_delay_max [expr {0.2 * $clock_period}]
+set output_delay_min 0
+
+set_input_delay -clock clk -max $input_delay_max $data_inputs
+set_input_delay -clock clk -min $input_delay_min $data_inputs
+set_output_delay -clock clk -max $output_delay_max $data_outputs
+set_output_delay -clock clk -min $output_delay_min $data_outputs
+
+# port drive and load
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
+set_load 4 $data_outputs
