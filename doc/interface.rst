@@ -418,7 +418,9 @@ Registers
 ---------
 
 The register file is 32 bits wide at byte addresses with a 12-bit
-``paddr_i``. Accesses complete without wait states except ``REF_CMD``.
+``paddr_i``. Every access has exactly one wait state, so it completes in the
+third cycle of ``psel_i`` (setup, then two access cycles), except ``REF_CMD``,
+which waits until the store has taken it.
 ``pstrb_i`` selects the bytes written; unselected bytes keep their value, and
 for command and clear registers they count as zero. Reads of write-only
 registers and of unused bits return zero. ``pslverr_o`` is raised, and the

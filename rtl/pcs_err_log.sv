@@ -163,11 +163,16 @@ module pcs_err_log
     end
   end
 
+  // the threshold crossing is registered apart from the counter to keep the add off the irq path
+  logic [NumErrClasses-1:0] count_cross_q;
+
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       count_q <= '0;
+      count_cross_q <= '0;
     end else begin
       count_q <= count_next;
+      count_cross_q <= count_cross;
     end
   end
 
@@ -319,7 +324,7 @@ module pcs_err_log
     irq_set = '0;
     irq_set[IrqAlarm] = |(alarm_set & (~alarm_status_q | alarm_clear_q) & log.alarm_enable);
     irq_set[IrqOverrun] = |class_hit[ErrOverrun];
-    irq_set[IrqThreshold] = |count_cross;
+    irq_set[IrqThreshold] = |count_cross_q;
     irq_set[IrqFifo] = fifo_push;
     irq_set[IrqLost] = |lost_q;
   end

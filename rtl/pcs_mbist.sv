@@ -1,14 +1,14 @@
 module pcs_mbist #(
     parameter int unsigned NumChannels = 16,
-    parameter int unsigned NumSpares = 2
+    parameter int unsigned NumSpares   = 2
 ) (
     input logic clk_i,
     input logic rst_ni,
 
     // tdc events
-    input logic [NumChannels-1:0]               evt_valid_i,
+    input logic [NumChannels-1:0]                        evt_valid_i,
     input logic [NumChannels-1:0][pcs_pkg::BinWidth-1:0] evt_bin_i,
-    input logic [NumChannels-1:0]               slot_start_i,
+    input logic [NumChannels-1:0]                        slot_start_i,
 
     // readout stream
     output logic         m_axis_tvalid,
@@ -76,7 +76,14 @@ module pcs_mbist #(
   pcs_ref_if scrub_ref_bus ();
   pcs_ref_if tte_ref_bus ();
 
-  assign init_done = bank_init_done && ref_init_done;
+  // registered once here because it fans out to every unit
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      init_done <= 1'b0;
+    end else begin
+      init_done <= bank_init_done && ref_init_done;
+    end
+  end
 
   // accumulate engines
   for (genvar channel = 0; channel < NumChannels; channel++) begin : g_accum
@@ -101,7 +108,7 @@ module pcs_mbist #(
   mem_id_t [NumSources-1:0] report_mem;
 
   for (genvar source = 0; source < NumSources; source++) begin : g_report_view
-    assign report_ue[source] = err_bus[source].valid && err_bus[source].err_class == ErrBankUe;
+    assign report_ue[source]  = err_bus[source].valid && err_bus[source].err_class == ErrBankUe;
     assign report_mem[source] = err_bus[source].mem;
   end
 

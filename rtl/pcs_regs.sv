@@ -93,12 +93,15 @@ module pcs_regs
   localparam logic [31:0] IdValue = 32'h5043_5331;
   localparam logic [7:0] VersionValue = 8'd1;
 
-  typedef enum logic [1:0] {
-    RefIdle,
-    RefWrite,
-    RefReadRequest,
-    RefReadWait
-  } ref_state_e;
+  // every access takes one wait state to decode the registered address
+  typedef enum logic [2:0] {
+    ApbIdle,
+    ApbDecode,
+    ApbRespond,
+    ApbRefWrite,
+    ApbRefReadRequest,
+    ApbRefReadWait
+  } apb_state_e;
 
   // apb phase
   logic setup;
@@ -126,7 +129,14 @@ module pcs_regs
   check_t ref_rcheck_q;
   word_state_e ref_rstate_q;
   check_t ref_rsyndrome_q;
-  ref_state_e ref_state_q;
+  apb_state_e apb_state_q;
+  logic [WordIndexWidth-1:0] word_index_q;
+  logic [31:0] merged_q;
+  // command registers use their low bits
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [31:0] command_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic write_q;
 
   logic [NumAlarms-1:0] alarm_enable_q;
   logic [NumIrqs-1:0] irq_enable_q;
@@ -157,10 +167,7 @@ module pcs_regs
   logic [31:0] read_value;
   logic [31:0] old_value;
   logic [31:0] merged_value;
-  // command registers use their low bits
-  /* verilator lint_off UNUSEDSIGNAL */
   logic [31:0] command_value;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic ref_command_error;
   logic ref_command;
   logic commit_write;
@@ -173,7 +180,7 @@ module pcs_regs
   for (genvar channel = 0; channel < NumChannels; channel++) begin : g_stat
     assign stat_accepted[channel] = stat[channel].accepted;
     assign stat_rejected[channel] = stat[channel].rejected;
-    assign stat_poison[channel] = stat[channel].poison_hits;
+    assign stat_poison[channel]   = stat[channel].poison_hits;
   end
 
   logic [ChannelIndexWidth-1:0] channel_index;
@@ -183,7 +190,7 @@ module pcs_regs
 
   assign setup = psel_i && !penable_i;
   assign access_done = psel_i && penable_i && pready_q;
-  assign word_index = paddr_i[11:2];
+  assign word_index = word_index_q;
   assign channel_index = ChannelIndexWidth'(word_index - WordIndexWidth'(AddrChCfg));
   assign element_index = word_index[ElementIndexWidth-1:0];
   assign class_index = word_index[ErrClassWidth-1:0];
@@ -204,10 +211,10 @@ module pcs_regs
 
     if (word_index == WordIndexWidth'(AddrId)) begin
       read_value = IdValue;
-      read_only = 1'b1;
+      read_only  = 1'b1;
     end else if (word_index == WordIndexWidth'(AddrBuild)) begin
       read_value = {VersionValue, 8'(NumSpares), 8'(NumBanks), 8'(NumChannels)};
-      read_only = 1'b1;
+      read_only  = 1'b1;
     end else if (word_index == WordIndexWidth'(AddrStatus)) begin
       read_value = {
         10'b0,
@@ -226,7 +233,7 @@ module pcs_regs
       read_value = '0;
     end else if (word_index == WordIndexWidth'(AddrCommitPending)) begin
       read_value = 32'(pending);
-      read_only = 1'b1;
+      read_only  = 1'b1;
     end else if (word_index == WordIndexWidth'(AddrScrubInterval)) begin
       read_value = 32'(shadow_q.scrub_interval);
     end else if (word_index == WordIndexWidth'(AddrMarchCtrl)) begin
@@ -240,7 +247,7 @@ module pcs_regs
       read_only = 1'b1;
     end else if (word_index == WordIndexWidth'(AddrActiveMarchCtrl)) begin
       read_value = {17'b0, active_global.march_backgrounds, 4'b0, active_global.march_last};
-      read_only = 1'b1;
+      read_only  = 1'b1;
     end else if (word_index >= WordIndexWidth'(AddrChCfg)
                  && word_index < WordIndexWidth'(AddrChCfg + NumChannels)) begin
       read_value = {29'b0, ch_length_q[channel_index], ch_enable_q[channel_index]};
@@ -260,24 +267,24 @@ module pcs_regs
       read_value = '0;
     end else if (word_index == WordIndexWidth'(AddrRefRdata0)) begin
       read_value = ref_rdata_q[31:0];
-      read_only = 1'b1;
+      read_only  = 1'b1;
     end else if (word_index == WordIndexWidth'(AddrRefRdata1)) begin
       read_value = {9'b0, ref_rcheck_q, ref_rdata_q[47:32]};
-      read_only = 1'b1;
+      read_only  = 1'b1;
     end else if (word_index == WordIndexWidth'(AddrRefRstatus)) begin
       read_value = {17'b0, ref_rsyndrome_q, 6'b0, ref_rstate_q};
-      read_only = 1'b1;
+      read_only  = 1'b1;
     end else if (word_index >= WordIndexWidth'(AddrBankState)
                  && word_index < WordIndexWidth'(AddrBankState + NumBanks)) begin
       read_value = bank_state(BankIndexWidth'(word_index - WordIndexWidth'(AddrBankState)));
-      read_only = 1'b1;
+      read_only  = 1'b1;
     end else if (word_index == WordIndexWidth'(AddrRotStatus)) begin
       read_value = {role.tests_done, 8'b0, role.no_spare, role.armed_valid, role.armed_bank};
-      read_only = 1'b1;
+      read_only  = 1'b1;
     end else if (word_index >= WordIndexWidth'(AddrChBlock)
                  && word_index < WordIndexWidth'(AddrChBlock + ChBlockWords * NumChannels)) begin
       read_value = channel_register(word_index - WordIndexWidth'(AddrChBlock));
-      read_only = 1'b1;
+      read_only  = 1'b1;
     end else if (word_index == WordIndexWidth'(AddrAlarmStatus)) begin
       read_value = 32'(log.alarm_status);
     end else if (word_index == WordIndexWidth'(AddrAlarmEnable)) begin
@@ -290,10 +297,10 @@ module pcs_regs
       read_value = 32'(fault_force_q);
     end else if (word_index == WordIndexWidth'(AddrFifoStatus)) begin
       read_value = {22'b0, log.fifo_full, log.fifo_empty, 2'b0, log.fifo_count};
-      read_only = 1'b1;
+      read_only  = 1'b1;
     end else if (word_index == WordIndexWidth'(AddrFifoLost)) begin
       read_value = log.fifo_lost;
-      read_only = 1'b1;
+      read_only  = 1'b1;
     end else if (word_index == WordIndexWidth'(AddrFifoHead)) begin
       read_value = {
         !log.fifo_empty, log.head_syndrome, log.head_addr, log.head_mem, log.head_class
@@ -305,7 +312,7 @@ module pcs_regs
     end else if (word_index >= WordIndexWidth'(AddrErrCount)
                  && word_index < WordIndexWidth'(AddrErrCount + NumErrClasses)) begin
       read_value = log.count[class_index];
-      read_only = 1'b1;
+      read_only  = 1'b1;
     end else if (word_index >= WordIndexWidth'(AddrErrThresh)
                  && word_index < WordIndexWidth'(AddrErrThresh + NumErrClasses)) begin
       read_value = 32'(threshold_q[class_index]);
@@ -328,16 +335,12 @@ module pcs_regs
     end else if (word_index >= WordIndexWidth'(AddrCamEntry)
                  && word_index < WordIndexWidth'(AddrCamEntry + CamEntries)) begin
       read_value = {
-        6'b0,
-        cam_word_i[cam_index],
-        9'b0,
-        cam_bank_i[cam_index],
-        cam_valid_i[cam_index]
+        6'b0, cam_word_i[cam_index], 9'b0, cam_bank_i[cam_index], cam_valid_i[cam_index]
       };
       read_only = 1'b1;
     end else if (word_index == WordIndexWidth'(AddrCamStatus)) begin
       read_value = 32'(CamEntries - $countones(cam_valid_i));
-      read_only = 1'b1;
+      read_only  = 1'b1;
     end else begin
       mapped = 1'b0;
     end
@@ -346,11 +349,10 @@ module pcs_regs
     old_value = read_value;
   end
 
-  assign merged_value = (old_value & ~byte_mask) | (pwdata_i & byte_mask);
+  assign merged_value  = (old_value & ~byte_mask) | (pwdata_i & byte_mask);
   assign command_value = pwdata_i & byte_mask;
-  assign ref_command = word_index == WordIndexWidth'(AddrRefCmd);
-  assign commit_write = access_done && pwrite_i && !pslverr_q
-      && word_index == WordIndexWidth'(AddrCommit);
+  assign ref_command   = word_index == WordIndexWidth'(AddrRefCmd);
+  assign commit_write  = access_done && write_q && word_index == WordIndexWidth'(AddrCommit);
 
   always_comb begin
     ref_command_error = !init_done_i || (command_value[1:0] == 2'b00)
@@ -416,49 +418,64 @@ module pcs_regs
       pready_q <= 1'b0;
       pslverr_q <= 1'b0;
       prdata_q <= '0;
-      ref_state_q <= RefIdle;
+      apb_state_q <= ApbIdle;
+      word_index_q <= '0;
+      merged_q <= '0;
+      command_q <= '0;
+      write_q <= 1'b0;
     end else begin
-      if (access_done) begin
-        pready_q <= 1'b0;
-        pslverr_q <= 1'b0;
-        prdata_q <= '0;
-      end
-
-      case (ref_state_q)
-        RefIdle: begin
-          if (setup && !pready_q) begin
-            if (pwrite_i && mapped && !read_only && !write_invalid && ref_command) begin
-              ref_state_q <= command_value[0] ? RefWrite : RefReadRequest;
-            end else begin
-              pready_q <= 1'b1;
-              pslverr_q <= !mapped || (pwrite_i && (read_only || write_invalid));
-              prdata_q <= pwrite_i ? '0 : read_value;
-            end
+      case (apb_state_q)
+        ApbIdle: begin
+          if (setup) begin
+            word_index_q <= paddr_i[11:2];
+            apb_state_q  <= ApbDecode;
           end
         end
-        RefWrite: begin
+        ApbDecode: begin
+          merged_q  <= merged_value;
+          command_q <= command_value;
+          if (pwrite_i && mapped && !read_only && !write_invalid && ref_command) begin
+            apb_state_q <= command_value[0] ? ApbRefWrite : ApbRefReadRequest;
+          end else begin
+            apb_state_q <= ApbRespond;
+            pready_q <= 1'b1;
+            pslverr_q <= !mapped || (pwrite_i && (read_only || write_invalid));
+            prdata_q <= pwrite_i ? '0 : read_value;
+            write_q <= pwrite_i && mapped && !read_only && !write_invalid;
+          end
+        end
+        ApbRefWrite: begin
           if (ref_port.wr_gnt) begin
-            ref_state_q <= RefIdle;
+            apb_state_q <= ApbRespond;
             pready_q <= 1'b1;
           end
         end
-        RefReadRequest: begin
+        ApbRefReadRequest: begin
           if (ref_port.rd_gnt) begin
-            ref_state_q <= RefReadWait;
+            apb_state_q <= ApbRefReadWait;
+          end
+        end
+        ApbRefReadWait: begin
+          if (ref_port.rsp_valid) begin
+            apb_state_q <= ApbRespond;
+            pready_q <= 1'b1;
           end
         end
         default: begin
-          if (ref_port.rsp_valid) begin
-            ref_state_q <= RefIdle;
-            pready_q <= 1'b1;
+          if (access_done) begin
+            apb_state_q <= ApbIdle;
+            pready_q <= 1'b0;
+            pslverr_q <= 1'b0;
+            prdata_q <= '0;
+            write_q <= 1'b0;
           end
         end
       endcase
     end
   end
 
-  assign prdata_o = prdata_q;
-  assign pready_o = pready_q;
+  assign prdata_o  = prdata_q;
+  assign pready_o  = pready_q;
   assign pslverr_o = pslverr_q;
 
   // reference store client
@@ -471,9 +488,9 @@ module pcs_regs
       .word_o  (ref_write_word)
   );
 
-  assign ref_port.rd_req = ref_state_q == RefReadRequest;
+  assign ref_port.rd_req  = apb_state_q == ApbRefReadRequest;
   assign ref_port.rd_addr = ref_addr_q;
-  assign ref_port.wr_req = ref_state_q == RefWrite;
+  assign ref_port.wr_req  = apb_state_q == ApbRefWrite;
   assign ref_port.wr_addr = ref_addr_q;
   assign ref_port.wr_word = ref_write_word;
   assign ref_port.wr_cond = 1'b0;
@@ -484,7 +501,7 @@ module pcs_regs
       ref_rcheck_q <= '0;
       ref_rstate_q <= WsClean;
       ref_rsyndrome_q <= '0;
-    end else if (ref_state_q == RefReadWait && ref_port.rsp_valid) begin
+    end else if (apb_state_q == ApbRefReadWait && ref_port.rsp_valid) begin
       ref_rdata_q <= ref_port.rsp_data;
       ref_rcheck_q <= ref_port.rsp_word[WordWidth-1:DataWidth];
       ref_rstate_q <= ref_port.rsp_state;
@@ -523,93 +540,93 @@ module pcs_regs
       fi_bank_arm_q <= fi_bank_arm_q & ~{inject.bank_rd_fired, inject.bank_wr_fired};
       fi_ref_arm_q <= fi_ref_arm_q & ~{inject.ref_rd_fired, inject.ref_wr_fired};
 
-      if (access_done && pwrite_i && !pslverr_q) begin
+      if (access_done && write_q) begin
         if (word_index == WordIndexWidth'(AddrTestCtrl)) begin
-          shadow_q.rotation_enable <= merged_value[0];
-          shadow_q.tte_enable <= merged_value[1];
-          shadow_q.scrub_enable <= merged_value[2];
+          shadow_q.rotation_enable <= merged_q[0];
+          shadow_q.tte_enable <= merged_q[1];
+          shadow_q.scrub_enable <= merged_q[2];
         end
         if (word_index == WordIndexWidth'(AddrScrubInterval)) begin
-          shadow_q.scrub_interval <= merged_value[ScrubIntervalWidth-1:0];
+          shadow_q.scrub_interval <= merged_q[ScrubIntervalWidth-1:0];
         end
         if (word_index == WordIndexWidth'(AddrMarchCtrl)) begin
-          shadow_q.march_last <= merged_value[ElementIndexWidth-1:0];
-          shadow_q.march_backgrounds <= merged_value[8+:NumBackgrounds];
+          shadow_q.march_last <= merged_q[ElementIndexWidth-1:0];
+          shadow_q.march_backgrounds <= merged_q[8+:NumBackgrounds];
         end
         if (word_index == WordIndexWidth'(AddrTteCtrl)) begin
-          shadow_q.tte_last <= merged_value[ElementIndexWidth-1:0];
+          shadow_q.tte_last <= merged_q[ElementIndexWidth-1:0];
         end
         if (word_index >= WordIndexWidth'(AddrChCfg)
             && word_index < WordIndexWidth'(AddrChCfg + NumChannels)) begin
-          ch_enable_q[channel_index] <= merged_value[0];
-          ch_length_q[channel_index] <= hist_len_e'(merged_value[2:1]);
+          ch_enable_q[channel_index] <= merged_q[0];
+          ch_length_q[channel_index] <= hist_len_e'(merged_q[2:1]);
         end
         if (word_index >= WordIndexWidth'(AddrMarchElem)
             && word_index < WordIndexWidth'(AddrMarchElem + MaxElements)) begin
-          shadow_q.march_program[element_index] <= merged_value;
+          shadow_q.march_program[element_index] <= merged_q;
         end
         if (word_index >= WordIndexWidth'(AddrTteElem)
             && word_index < WordIndexWidth'(AddrTteElem + MaxElements)) begin
-          shadow_q.tte_program[element_index] <= merged_value;
+          shadow_q.tte_program[element_index] <= merged_q;
         end
         if (word_index == WordIndexWidth'(AddrRefAddr)) begin
-          ref_addr_q <= merged_value[RefAddrWidth-1:0];
+          ref_addr_q <= merged_q[RefAddrWidth-1:0];
         end
         if (word_index == WordIndexWidth'(AddrRefWdata0)) begin
-          ref_wdata_q[31:0] <= merged_value;
+          ref_wdata_q[31:0] <= merged_q;
         end
         if (word_index == WordIndexWidth'(AddrRefWdata1)) begin
-          ref_wdata_q[DataWidth-1:32] <= merged_value[DataWidth-33:0];
+          ref_wdata_q[DataWidth-1:32] <= merged_q[DataWidth-33:0];
         end
         if (word_index == WordIndexWidth'(AddrAlarmStatus)) begin
-          alarm_clear_q <= command_value[NumAlarms-1:0];
+          alarm_clear_q <= command_q[NumAlarms-1:0];
         end
         if (word_index == WordIndexWidth'(AddrAlarmEnable)) begin
-          alarm_enable_q <= merged_value[NumAlarms-1:0];
+          alarm_enable_q <= merged_q[NumAlarms-1:0];
         end
         if (word_index == WordIndexWidth'(AddrIrqStatus)) begin
-          irq_clear_q <= command_value[NumIrqs-1:0];
+          irq_clear_q <= command_q[NumIrqs-1:0];
         end
         if (word_index == WordIndexWidth'(AddrIrqEnable)) begin
-          irq_enable_q <= merged_value[NumIrqs-1:0];
+          irq_enable_q <= merged_q[NumIrqs-1:0];
         end
         if (word_index == WordIndexWidth'(AddrFaultForce)) begin
-          fault_force_q <= merged_value[0];
+          fault_force_q <= merged_q[0];
         end
         if (word_index == WordIndexWidth'(AddrFifoPop)) begin
-          fifo_pop_q <= command_value[0];
+          fifo_pop_q <= command_q[0];
         end
         if (word_index == WordIndexWidth'(AddrCountClear)) begin
-          count_clear_q <= command_value[NumErrClasses-1:0];
+          count_clear_q <= command_q[NumErrClasses-1:0];
         end
         if (word_index >= WordIndexWidth'(AddrErrThresh)
             && word_index < WordIndexWidth'(AddrErrThresh + NumErrClasses)) begin
-          threshold_q[class_index] <= merged_value[ThresholdWidth-1:0];
+          threshold_q[class_index] <= merged_q[ThresholdWidth-1:0];
         end
         if (word_index == WordIndexWidth'(AddrFiBankSel)) begin
-          fi_bank_q <= merged_value[BankIdWidth-1:0];
-          fi_bank_word_q <= merged_value[16+:BankAddrWidth];
+          fi_bank_q <= merged_q[BankIdWidth-1:0];
+          fi_bank_word_q <= merged_q[16+:BankAddrWidth];
         end
         if (word_index == WordIndexWidth'(AddrFiBankMask0)) begin
-          fi_bank_mask_q[31:0] <= merged_value;
+          fi_bank_mask_q[31:0] <= merged_q;
         end
         if (word_index == WordIndexWidth'(AddrFiBankMask1)) begin
-          fi_bank_mask_q[WordWidth-1:32] <= merged_value[WordWidth-33:0];
+          fi_bank_mask_q[WordWidth-1:32] <= merged_q[WordWidth-33:0];
         end
         if (word_index == WordIndexWidth'(AddrFiBankArm)) begin
-          fi_bank_arm_q <= merged_value[1:0];
+          fi_bank_arm_q <= merged_q[1:0];
         end
         if (word_index == WordIndexWidth'(AddrFiRefSel)) begin
-          fi_ref_addr_q <= merged_value[RefAddrWidth-1:0];
+          fi_ref_addr_q <= merged_q[RefAddrWidth-1:0];
         end
         if (word_index == WordIndexWidth'(AddrFiRefMask0)) begin
-          fi_ref_mask_q[31:0] <= merged_value;
+          fi_ref_mask_q[31:0] <= merged_q;
         end
         if (word_index == WordIndexWidth'(AddrFiRefMask1)) begin
-          fi_ref_mask_q[WordWidth-1:32] <= merged_value[WordWidth-33:0];
+          fi_ref_mask_q[WordWidth-1:32] <= merged_q[WordWidth-33:0];
         end
         if (word_index == WordIndexWidth'(AddrFiRefArm)) begin
-          fi_ref_arm_q <= merged_value[1:0];
+          fi_ref_arm_q <= merged_q[1:0];
         end
       end
     end
@@ -622,7 +639,7 @@ module pcs_regs
     value.scrub_enable = 1'b0;
     for (int element = 0; element < MaxElements; element++) begin
       value.march_program[element] = default_march_element(element);
-      value.tte_program[element] = default_tte_element(element);
+      value.tte_program[element]   = default_tte_element(element);
     end
     value.march_last = DefaultMarchLast;
     value.march_backgrounds = DefaultMarchBackgrounds;
@@ -634,11 +651,11 @@ module pcs_regs
   // bank counts
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      ready_count_q <= '0;
+      ready_count_q   <= '0;
       testing_count_q <= '0;
       retired_count_q <= '0;
     end else begin
-      ready_count_q <= 4'(count_role(RoleReady));
+      ready_count_q   <= 4'(count_role(RoleReady));
       testing_count_q <= 4'(count_role(RoleTesting));
       retired_count_q <= 6'(count_role(RoleRetired));
     end
@@ -665,7 +682,7 @@ module pcs_regs
       .shadow_length_i (ch_length_q),
       .shadow_global_i (shadow_q),
       .commit_i        (commit_write),
-      .commit_mask_i   (command_value[NumChannels-1:0]),
+      .commit_mask_i   (command_q[NumChannels-1:0]),
       .pending_o       (pending),
       .global_pending_o(global_pending),
       .active_global_o (active_global),

@@ -83,6 +83,7 @@ module tb_err_log;
   int unsigned m_next_source;
   record_t m_fifo[$];
   int unsigned m_lost_pending;
+  bit m_crossed;
   logic [CounterWidth-1:0] m_lost;
   int unsigned fifo_pushes;
 
@@ -121,6 +122,7 @@ module tb_err_log;
     m_next_source = 0;
     m_fifo.delete();
     m_lost_pending = 0;
+    m_crossed = 0;
     m_lost = '0;
     for (int k = 0; k < NumErrClasses; k++) begin
       m_increment[k] = 0;
@@ -209,7 +211,8 @@ module tb_err_log;
     irq_set = '0;
     irq_set[IrqAlarm] = |(alarm_set & (~m_alarm | m_alarm_clear) & alarm_enable);
     irq_set[IrqOverrun] = overrun;
-    irq_set[IrqThreshold] = crossed;
+    irq_set[IrqThreshold] = m_crossed;
+    m_crossed = crossed;
     irq_set[IrqFifo] = pushed;
     irq_set[IrqLost] = m_lost_pending != 0;
     m_irq_out = |(m_irq & irq_enable);
