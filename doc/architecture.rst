@@ -120,7 +120,7 @@ Reference port
 
 A client drives ``pcs_ref_if``. A read request (``rd_req``, ``rd_addr``) is
 held until ``rd_gnt``. The response (``rsp_valid`` with the raw word, the
-decoded data, the state and the syndrome) follows exactly four cycles after
+decoded data, the state and the syndrome) follows exactly five cycles after
 the grant (``RefReadLatency``), in grant order. A write request
 (``wr_req``, ``wr_addr``, ``wr_word``, ``wr_cond``) is held until
 ``wr_gnt``. Clients encode their own words with ``pcs_secded_enc`` and the
@@ -217,7 +217,7 @@ beat per word, writes the cleared word behind every word read and the words
 beyond the length, and pulses ``done`` with the bank once the last beat has
 been accepted and the last clearing write is visible. The next job starts
 after ``done``. Two FIFOs of eight entries, for histogram and reference
-words, are fed by credits that return seven cycles after a read is issued,
+words, are fed by credits that return eight cycles after a read is issued,
 which sustains one beat per cycle. The arbiter numbers its clients readout
 0, APB 1, scrubber 2 and transparent test 3.
 

@@ -43,7 +43,7 @@ package pcs_pkg;
   localparam int unsigned BankWriteLatency = 1;
 
   // reference port timing: the response comes RefReadLatency cycles after the grant
-  localparam int unsigned RefReadLatency = 4;
+  localparam int unsigned RefReadLatency = 5;
   localparam int unsigned RefReadWaitMax = 64;
 
   // ecc word state

@@ -25,7 +25,7 @@ module pcs_readout
   localparam int unsigned BeatRefStateLsb = 98;
   localparam int unsigned BeatIndexLsb = 100;
 
-  // beat buffer depth covers the seven-cycle credit loop of both read paths
+  // beat buffer depth covers the eight-cycle credit loop of both read paths
   localparam int unsigned BufferDepth = 8;
   localparam int unsigned CreditWidth = $clog2(BufferDepth + 1);
   localparam int unsigned WordCountWidth = BankAddrWidth + 1;

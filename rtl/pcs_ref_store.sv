@@ -216,12 +216,37 @@ module pcs_ref_store
       .wr_data_i(store_data)
   );
 
+  // the memory word is registered before the syndrome, because the macro output and the
+  // row select across the store leave no room for the fold in the same cycle
+  logic    raw_valid_q;
+  client_t raw_client_q;
+  ref_addr_t raw_addr_q;
+  word_t   raw_word_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      raw_valid_q  <= 1'b0;
+      raw_client_q <= '0;
+      raw_addr_q   <= '0;
+    end else begin
+      raw_valid_q  <= data_valid_q;
+      raw_client_q <= data_client_q;
+      raw_addr_q   <= data_addr_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (data_valid_q) begin
+      raw_word_q <= memory_word ^ data_mask_q;
+    end
+  end
+
   // syndrome stage, address folded in
-  assign raw_word = memory_word ^ data_mask_q;
+  assign raw_word = raw_word_q;
 
   pcs_secded_syndrome u_syndrome (
       .word_i    (raw_word),
-      .addr_i    (data_addr_q),
+      .addr_i    (raw_addr_q),
       .syndrome_o(raw_syndrome)
   );
 
@@ -231,14 +256,14 @@ module pcs_ref_store
       check_client_q <= '0;
       check_addr_q   <= '0;
     end else begin
-      check_valid_q  <= data_valid_q;
-      check_client_q <= data_client_q;
-      check_addr_q   <= data_addr_q;
+      check_valid_q  <= raw_valid_q;
+      check_client_q <= raw_client_q;
+      check_addr_q   <= raw_addr_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (data_valid_q) begin
+    if (raw_valid_q) begin
       check_word_q <= raw_word;
       check_syndrome_q <= raw_syndrome;
     end
