@@ -896,7 +896,10 @@ the reference store), a word address and a syndrome.
      - scrubber wrote back a corrected word
      -
 
-Alarm bit 6 is the forced fault (``FAULT_FORCE``). Every report increments
+Alarm bit 6 is the forced fault (``FAULT_FORCE``). A report reaches its
+counter, the FIFO and the alarm and interrupt bits within four cycles of
+leaving its unit, and a W1C, ``FIFO_POP`` or ``COUNT_CLEAR`` write takes
+effect within two cycles of its completion. Every report increments
 its class counter, and the counters saturate at 0xFFFFFFFF. Reports in the
 same cycle are all counted. A ``COUNT_CLEAR`` in the same cycle as new
 reports leaves the counter at the number of that cycle's reports. When a
