@@ -196,7 +196,11 @@ The engine takes one event per cycle with no stall:
      - t+8
      - write issue, visible to reads from t+9
 
-The forwarding window is the seven older operations. A read in cycle w and a
+The forwarding window is the seven older operations: the increment
+register, the encode register and a history of the last five issued writes
+with their bank, word, data and state, youngest match first. A bank returns
+to accumulation only after its 1,024-word clear, long after the history has
+emptied of its writes. A read in cycle w and a
 write in cycle w to the same word always belong to operations seven apart,
 so the writer is inside the window and the garbage read is replaced. Every
 operation carries its bank, word, lane and word state. The increment stage
@@ -211,7 +215,10 @@ Jobs and readout
 
 The map pushes a readout job (channel, bank, length, slot sequence) on
 ``pcs_job_if`` when a readout bank has drained, in boundary order and in
-increasing channel order within one cycle. The readout engine reads the
+increasing channel order within one cycle. Pushing at drain time keeps the
+boundary order only because every engine drains exactly eight cycles after
+its boundary. Slot starts of one channel are at least 64 cycles apart, so a
+channel never has two banks draining at once. The readout engine reads the
 words of the job's length, requests the matching reference words, sends one
 beat per word, writes the cleared word behind every word read and the words
 beyond the length, and pulses ``done`` with the bank once the last beat has

@@ -274,7 +274,9 @@ When an accepted event hits a word:
   and nothing is logged.
 
 Events close together on one word are counted exactly as if each had been
-applied in order. The state of a word seen by an event is the state left by
+applied in order. A bit flip that strikes a word while an event on it is in
+flight, between the engine's read and its write, is overwritten by that write
+and is not logged. The state of a word seen by an event is the state left by
 the previous event on that word, so only the first event that meets a
 corrupted word logs it.
 
@@ -376,8 +378,10 @@ the first cycle in which all of the following hold:
   waiting or in progress;
 * its channel has no boundary in that cycle.
 
-In the exchange, a ready bank takes the armed bank's role and owner, and the
-armed bank goes to testing. At most one exchange takes place per cycle. A
+In the exchange, a ready bank takes the armed bank's role and owner, is
+marked read out and cleared, and the armed bank goes to testing. A bank that
+passes its test in cycle t can be exchanged from cycle t+1, and an exchange
+may take place in a boundary cycle of another channel. At most one exchange takes place per cycle. A
 boundary of the armed bank's channel drops the arming, and a bank is armed
 again afterwards, possibly the same one.
 

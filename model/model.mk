@@ -1,0 +1,36 @@
+MODEL_SOURCE := model
+MODEL_BUILD := build/model
+MODEL_NAMES := handover accum_pipe
+MODEL_TIMEOUT ?= 300
+RUMUR ?= rumur
+MODEL_CC ?= cc
+
+model_binaries := $(addprefix $(MODEL_BUILD)/,$(MODEL_NAMES) handover_naive)
+
+.PHONY: model $(addprefix model-,$(MODEL_NAMES)) model-handover-naive
+
+model: $(addprefix model-,$(MODEL_NAMES)) model-handover-naive
+
+$(MODEL_BUILD)/%.c: $(MODEL_SOURCE)/%.m
+	@mkdir -p $(MODEL_BUILD)
+	$(RUMUR) --output $@ $<
+
+# the exchange rule from before the review, which must fail
+$(MODEL_BUILD)/handover_naive.c: $(MODEL_SOURCE)/handover.m
+	@mkdir -p $(MODEL_BUILD)
+	sed 's/^  NAIVE_EXCHANGE: false;/  NAIVE_EXCHANGE: true;/' $< > $(MODEL_BUILD)/handover_naive.m
+	grep -q '^  NAIVE_EXCHANGE: true;' $(MODEL_BUILD)/handover_naive.m
+	$(RUMUR) --output $@ $(MODEL_BUILD)/handover_naive.m
+
+$(model_binaries): $(MODEL_BUILD)/%: $(MODEL_BUILD)/%.c
+	$(MODEL_CC) -O2 -mcx16 -o $@ $< -lpthread
+
+$(addprefix model-,$(MODEL_NAMES)): model-%: $(MODEL_BUILD)/%
+	timeout $(MODEL_TIMEOUT) $< > $(MODEL_BUILD)/$*.log 2>&1 || { tail -n 40 $(MODEL_BUILD)/$*.log; exit 1; }
+	grep -q 'No error found' $(MODEL_BUILD)/$*.log || { tail -n 40 $(MODEL_BUILD)/$*.log; exit 1; }
+	@grep -E '^\s*[0-9]+ states, [0-9]+ rules fired' $(MODEL_BUILD)/$*.log | sed 's/^\s*/$*: /'
+
+model-handover-naive: $(MODEL_BUILD)/handover_naive
+	! timeout $(MODEL_TIMEOUT) $< > $(MODEL_BUILD)/handover_naive.log 2>&1
+	grep -q 'exchange takes a bank that holds a slot' $(MODEL_BUILD)/handover_naive.log
+	@echo "handover_naive: counterexample found as expected"
