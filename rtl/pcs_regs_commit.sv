@@ -127,7 +127,7 @@ module pcs_regs_commit
     value.scrub_enable = 1'b0;
     for (int element = 0; element < MaxElements; element++) begin
       value.march_program[element] = default_march_element(element);
-      value.tte_program[element] = default_tte_element(element);
+      value.tte_program[element]   = default_tte_element(element);
     end
     value.march_last = DefaultMarchLast;
     value.march_backgrounds = DefaultMarchBackgrounds;
