@@ -1,0 +1,1134 @@
+module tb_bank_map #(
+    parameter int unsigned NumChannels = 16
+);
+  import pcs_pkg::*;
+
+  localparam int unsigned NumBanks = 2 * NumChannels + NumSpares;
+  localparam int DrainMax = 16;
+  localparam int MinSpacing = 64;
+
+  // the arming may rest on the role table of this many cycles back
+  localparam int unsigned ArmHistory = 8;
+  localparam int unsigned ArmWaitLimit = 40;
+  localparam int unsigned StartWaitLimit = 4;
+  localparam int unsigned JobWaitLimit = 3;
+  localparam int unsigned RetireLatency = 2;
+  localparam int unsigned NoSpareLatency = 4;
+  localparam int unsigned OverrunLatency = NumChannels + 6;
+
+  // rotation phase: slot and test times in the ratio of the budget (72,704 of 85,000 cycles)
+  localparam int unsigned RotationSlot = 800;
+  localparam int unsigned RotationSlots = 90;
+  localparam int unsigned RotationBound = 40;
+  localparam int unsigned StressCycles = 160_000;
+  localparam int unsigned ExhaustCycles = 30_000;
+  localparam longint unsigned CycleLimit = 400_000;
+  localparam int unsigned ErrorLimit = 50;
+
+  typedef enum int {
+    PhaseInit,
+    PhaseRotation,
+    PhaseStress,
+    PhaseExhaust,
+    PhaseEnd
+  } phase_e;
+
+  typedef struct {
+    int          channel;
+    int          bank;
+    hist_len_e   length;
+    int unsigned seq;
+  } job_t;
+
+  typedef struct {
+    err_class_e cls;
+    int         mem;
+    int         addr;
+    longint     deadline;
+  } report_t;
+
+  logic clk;
+  logic rst_n;
+  longint now;
+  phase_e phase;
+  int unsigned errors;
+
+  initial clk = 1'b0;
+  always #1 clk = ~clk;
+
+  // design under test
+  pcs_slot_if slot_bus[NumChannels] ();
+  pcs_cfg_if #(.NumChannels(NumChannels)) cfg_bus ();
+  pcs_role_if #(
+      .NumBanks   (NumBanks),
+      .NumChannels(NumChannels)
+  ) role_bus ();
+  pcs_job_if job_bus ();
+  pcs_test_if test_bus ();
+  pcs_err_if err_bus ();
+
+  logic init_done;
+  logic [NumBanks-1:0] suspect;
+
+  pcs_bank_map #(
+      .NumChannels(NumChannels),
+      .NumBanks   (NumBanks)
+  ) u_dut (
+      .clk_i      (clk),
+      .rst_ni     (rst_n),
+      .init_done_i(init_done),
+      .suspect_i  (suspect),
+      .slot       (slot_bus),
+      .cfg        (cfg_bus),
+      .role       (role_bus),
+      .job        (job_bus),
+      .test       (test_bus),
+      .err        (err_bus)
+  );
+
+  // driven by the testbench
+  logic [NumChannels-1:0] boundary;
+  logic [NumChannels-1:0] drained;
+  logic [NumChannels-1:0] next_enable;
+  hist_len_e [NumChannels-1:0] next_length;
+  logic rotation_enable;
+  logic job_ready;
+  logic job_done;
+  bank_id_t job_done_bank;
+  logic march_busy;
+  logic march_done;
+  logic march_pass;
+
+  // seen from the design
+  logic [NumChannels-1:0] ctx_in_slot;
+  logic [NumChannels-1:0] ctx_enable;
+  hist_len_e [NumChannels-1:0] ctx_length;
+  logic [NumChannels-1:0] ctx_bank_valid;
+  bank_id_t [NumChannels-1:0] ctx_bank;
+
+  for (genvar channel = 0; channel < NumChannels; channel++) begin : g_slot
+    assign slot_bus[channel].boundary = boundary[channel];
+    assign slot_bus[channel].drained = drained[channel];
+    assign ctx_in_slot[channel] = slot_bus[channel].in_slot;
+    assign ctx_enable[channel] = slot_bus[channel].enable;
+    assign ctx_length[channel] = slot_bus[channel].length;
+    assign ctx_bank_valid[channel] = slot_bus[channel].bank_valid;
+    assign ctx_bank[channel] = slot_bus[channel].bank;
+  end
+
+  assign cfg_bus.next_enable = next_enable;
+  assign cfg_bus.next_length = next_length;
+  assign cfg_bus.rotation_enable = rotation_enable;
+  assign cfg_bus.tte_enable = 1'b0;
+  assign cfg_bus.scrub_enable = 1'b0;
+  assign cfg_bus.march_program = '0;
+  assign cfg_bus.march_last = '0;
+  assign cfg_bus.march_backgrounds = '0;
+  assign cfg_bus.tte_program = '0;
+  assign cfg_bus.tte_last = '0;
+  assign cfg_bus.scrub_interval = '0;
+  assign job_bus.job_ready = job_ready;
+  assign job_bus.done = job_done;
+  assign job_bus.done_bank = job_done_bank;
+  assign test_bus.busy = march_busy;
+  assign test_bus.done = march_done;
+  assign test_bus.pass = march_pass;
+  assign test_bus.fail_count = march_pass ? '0 : FailCountWidth'(1);
+  assign test_bus.fail_overflow = 1'b0;
+  assign test_bus.fail_word = '0;
+
+  // reference model of the role table, from the specification
+  bank_role_e m_role[NumBanks];
+  int m_owner[NumBanks];
+  bit m_draining[NumBanks];
+  bit m_queued[NumBanks];
+  bit m_cleared[NumBanks];
+  bit m_suspect[NumBanks];
+  int unsigned m_test_seq[NumBanks];
+  int unsigned m_tests_done;
+  bit m_in_slot[NumChannels];
+  bit m_enable[NumChannels];
+  hist_len_e m_length[NumChannels];
+  int unsigned m_seq[NumChannels];
+  int m_accum[NumChannels];
+  int m_readout[NumChannels][$];
+  bit m_drain_wait[NumChannels];
+  int m_drain_bank[NumChannels];
+  longint unsigned m_overruns[NumChannels];
+  job_t m_jobs[$];
+  job_t m_taken[$];
+  int m_test_queue[$];
+  int m_in_test;
+  bit m_no_spare;
+  bit m_init_seen;
+  report_t m_reports[$];
+  int m_oldest_history[$];
+  bit m_expect_armed;
+  int m_expect_armed_bank;
+  bit m_arm_allowed;
+  bit m_arm_eligible[NumBanks];
+
+  // liveness and measurements
+  int unsigned arm_wait;
+  int unsigned arm_wait_max;
+  int unsigned start_wait;
+  int unsigned job_wait;
+  longint last_pass[NumBanks];
+  longint rotation_start;
+  longint rotation_end;
+  longint rotation_interval_max;
+  int rotation_interval_bank;
+  int unsigned tests_passed[NumBanks];
+
+  // coverage
+  int unsigned cov_overrun;
+  int unsigned cov_drained_at_boundary;
+  int unsigned cov_aligned;
+  int unsigned cov_multi_seal;
+  int unsigned cov_exchange;
+  int unsigned cov_exchange_disabled;
+  int unsigned cov_exchange_second;
+  int unsigned cov_done_at_boundary;
+  int unsigned cov_done_before_boundary;
+  int unsigned cov_disarm_boundary;
+  int unsigned cov_retire;
+  int unsigned cov_no_spare;
+  int unsigned cov_length_change;
+  int unsigned cov_enable_commit;
+  int unsigned cov_disable_commit;
+  int unsigned cov_disabled_stalled;
+  int unsigned cov_suspect_arm;
+  int unsigned cov_jobs;
+
+  function automatic void fail(string message);
+    errors++;
+    $error("cycle %0d: %s", now, message);
+    if (errors >= ErrorLimit) begin
+      $display("FAIL tb_bank_map: %0d errors, first at the top of the log", errors);
+      $fatal(1, "tb_bank_map failed");
+    end
+  endfunction
+
+  function automatic bit m_idle(int bank);
+    return !m_draining[bank] && m_cleared[bank] && !m_queued[bank];
+  endfunction
+
+  // the readout bank of an enabled channel, and both banks of a disabled one
+  function automatic bit m_eligible(int bank);
+    if (m_role[bank] == RoleReadout) begin
+      return 1'b1;
+    end
+    if (m_role[bank] == RoleAccum) begin
+      return !m_enable[m_owner[bank]];
+    end
+    return 1'b0;
+  endfunction
+
+  // suspect banks first, then the oldest test, then the lowest bank number
+  function automatic int m_oldest();
+    int best;
+    best = -1;
+    for (int bank = 0; bank < NumBanks; bank++) begin
+      if (m_eligible(bank)) begin
+        if (best < 0) begin
+          best = bank;
+        end else if (m_suspect[bank] != m_suspect[best]) begin
+          if (m_suspect[bank]) best = bank;
+        end else if (m_test_seq[bank] < m_test_seq[best]) begin
+          best = bank;
+        end
+      end
+    end
+    return best;
+  endfunction
+
+  function automatic int m_first_ready();
+    for (int bank = 0; bank < NumBanks; bank++) begin
+      if (m_role[bank] == RoleReady) return bank;
+    end
+    return -1;
+  endfunction
+
+  function automatic bit m_any_spare();
+    for (int bank = 0; bank < NumBanks; bank++) begin
+      if (m_role[bank] == RoleReady || m_role[bank] == RoleTesting) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic void expect_report(err_class_e cls, int mem, int addr, longint deadline);
+    report_t report;
+    report.cls = cls;
+    report.mem = mem;
+    report.addr = addr;
+    report.deadline = deadline;
+    m_reports.push_back(report);
+  endfunction
+
+  function automatic void m_reset();
+    for (int bank = 0; bank < NumBanks; bank++) begin
+      if (bank < 2 * NumChannels) begin
+        m_role[bank]  = (bank % 2 == 0) ? RoleAccum : RoleReadout;
+        m_owner[bank] = bank / 2;
+      end else begin
+        m_role[bank]  = RoleTesting;
+        m_owner[bank] = 0;
+      end
+      m_draining[bank] = 0;
+      m_queued[bank] = 0;
+      m_cleared[bank] = 0;
+      m_suspect[bank] = 0;
+      m_test_seq[bank] = 0;
+      last_pass[bank] = -1;
+      tests_passed[bank] = 0;
+    end
+    for (int channel = 0; channel < NumChannels; channel++) begin
+      m_in_slot[channel] = 0;
+      m_enable[channel] = 0;
+      m_length[channel] = Len1024;
+      m_seq[channel] = 0;
+      m_accum[channel] = 2 * channel;
+      m_readout[channel].delete();
+      m_readout[channel].push_back(2 * channel + 1);
+      m_drain_wait[channel] = 0;
+      m_drain_bank[channel] = -1;
+      m_overruns[channel]   = 0;
+    end
+    m_tests_done = 0;
+    m_jobs.delete();
+    m_taken.delete();
+    m_test_queue.delete();
+    for (int bank = 2 * NumChannels; bank < NumBanks; bank++) begin
+      m_test_queue.push_back(bank);
+    end
+    m_in_test   = -1;
+    m_no_spare  = 0;
+    m_init_seen = 0;
+    m_reports.delete();
+    m_oldest_history.delete();
+    m_expect_armed = 0;
+    m_expect_armed_bank = -1;
+    m_arm_allowed = 0;
+    for (int bank = 0; bank < NumBanks; bank++) m_arm_eligible[bank] = 0;
+  endfunction
+
+  // registered view against the model
+  function automatic void compare_view();
+    for (int bank = 0; bank < NumBanks; bank++) begin
+      if (role_bus.role[bank] != m_role[bank]) begin
+        fail($sformatf(
+             "bank %0d role %s, expected %s", bank, role_bus.role[bank].name(), m_role[bank].name()
+             ));
+      end
+      if ((m_role[bank] == RoleAccum || m_role[bank] == RoleReadout)
+          && int'(role_bus.owner[bank]) != m_owner[bank]) begin
+        fail($sformatf("bank %0d owner %0d, expected %0d", bank, role_bus.owner[bank], m_owner[bank]
+             ));
+      end
+      if (role_bus.draining[bank] != m_draining[bank]) begin
+        fail($sformatf(
+             "bank %0d draining %0b, expected %0b", bank, role_bus.draining[bank], m_draining[bank]
+             ));
+      end
+      if (role_bus.queued[bank] != m_queued[bank]) begin
+        fail($sformatf(
+             "bank %0d queued %0b, expected %0b", bank, role_bus.queued[bank], m_queued[bank]));
+      end
+      if (role_bus.cleared[bank] != m_cleared[bank]) begin
+        fail($sformatf(
+             "bank %0d cleared %0b, expected %0b", bank, role_bus.cleared[bank], m_cleared[bank]));
+      end
+      if (role_bus.suspect[bank] != m_suspect[bank]) begin
+        fail($sformatf(
+             "bank %0d suspect %0b, expected %0b", bank, role_bus.suspect[bank], m_suspect[bank]));
+      end
+      if (role_bus.test_seq[bank] != TestSeqWidth'(m_test_seq[bank])) begin
+        fail($sformatf(
+             "bank %0d test_seq %0d, expected %0d", bank, role_bus.test_seq[bank], m_test_seq[bank]
+             ));
+      end
+    end
+    if (role_bus.tests_done != TestSeqWidth'(m_tests_done)) begin
+      fail($sformatf("tests_done %0d, expected %0d", role_bus.tests_done, m_tests_done));
+    end
+    if (role_bus.no_spare != m_no_spare) begin
+      fail($sformatf("no_spare %0b, expected %0b", role_bus.no_spare, m_no_spare));
+    end
+    for (int channel = 0; channel < NumChannels; channel++) begin
+      if (role_bus.in_slot[channel] != m_in_slot[channel]
+          || role_bus.enable[channel] != m_enable[channel]
+          || role_bus.length[channel] != m_length[channel]
+          || role_bus.slot_seq[channel] != SlotSeqWidth'(m_seq[channel])) begin
+        fail($sformatf(
+             "channel %0d slot state %0b %0b %s %0d, expected %0b %0b %s %0d",
+             channel,
+             role_bus.in_slot[channel],
+             role_bus.enable[channel],
+             role_bus.length[channel].name(),
+             role_bus.slot_seq[channel],
+             m_in_slot[channel],
+             m_enable[channel],
+             m_length[channel].name(),
+             m_seq[channel]
+             ));
+      end
+      if (role_bus.accum_valid[channel] != (m_accum[channel] >= 0)
+          || (m_accum[channel] >= 0 && int'(role_bus.accum_bank[channel]) != m_accum[channel])) begin
+        fail($sformatf(
+             "channel %0d accumulate bank %0b/%0d, expected %0d",
+             channel,
+             role_bus.accum_valid[channel],
+             role_bus.accum_bank[channel],
+             m_accum[channel]
+             ));
+      end
+      if (longint'(role_bus.overruns[channel]) != m_overruns[channel]) begin
+        fail($sformatf(
+             "channel %0d overruns %0d, expected %0d",
+             channel,
+             role_bus.overruns[channel],
+             m_overruns[channel]
+             ));
+      end
+    end
+  endfunction
+
+  // roles exclusive: each channel owns two banks, the rest are spares
+  function automatic void check_roles();
+    int owned  [NumChannels];
+    int spares;
+    spares = 0;
+    for (int channel = 0; channel < NumChannels; channel++) owned[channel] = 0;
+    for (int bank = 0; bank < NumBanks; bank++) begin
+      if (m_role[bank] == RoleAccum || m_role[bank] == RoleReadout) begin
+        owned[m_owner[bank]]++;
+      end else begin
+        spares++;
+      end
+    end
+    for (int channel = 0; channel < NumChannels; channel++) begin
+      int listed;
+      listed = m_readout[channel].size() + ((m_accum[channel] >= 0) ? 1 : 0);
+      if (owned[channel] != 2 || listed != 2) begin
+        fail($sformatf("channel %0d owns %0d banks and lists %0d", channel, owned[channel], listed
+             ));
+      end
+    end
+    if (spares != NumSpares) begin
+      fail($sformatf("%0d spare banks", spares));
+    end
+  endfunction
+
+  // error reports
+  function automatic void check_reports();
+    if (err_bus.valid) begin
+      int found;
+      found = -1;
+      foreach (m_reports[index]) begin
+        if (found < 0 && m_reports[index].cls == err_bus.err_class
+            && m_reports[index].mem == int'(err_bus.mem)
+            && m_reports[index].addr == int'(err_bus.addr)) begin
+          found = index;
+        end
+      end
+      if (found < 0) begin
+        fail($sformatf(
+             "unexpected report %s mem %0d addr %0d",
+             err_bus.err_class.name(),
+             err_bus.mem,
+             err_bus.addr
+             ));
+      end else begin
+        m_reports.delete(found);
+      end
+    end
+    foreach (m_reports[index]) begin
+      if (m_reports[index].deadline < now) begin
+        fail($sformatf(
+             "report %s mem %0d addr %0d missing",
+             m_reports[index].cls.name(),
+             m_reports[index].mem,
+             m_reports[index].addr
+             ));
+        m_reports[index].deadline = 64'h7fff_ffff_ffff_ffff;
+      end
+    end
+  endfunction
+
+  // one cycle of the model: decisions on the table as it stood in this cycle
+  function automatic void model_step();
+    bank_role_e next_role[NumBanks];
+    int next_owner[NumBanks];
+    bit next_draining[NumBanks];
+    bit next_queued[NumBanks];
+    bit next_cleared[NumBanks];
+    bit next_suspect[NumBanks];
+    int new_accum[NumChannels];
+    bit eligible_now[NumBanks];
+    bit any_ready;
+    int seals;
+    int boundaries;
+    int oldest;
+
+    next_role = m_role;
+    next_owner = m_owner;
+    next_draining = m_draining;
+    next_queued = m_queued;
+    next_cleared = m_cleared;
+    next_suspect = m_suspect;
+    any_ready = (m_first_ready() >= 0);
+    seals = 0;
+    boundaries = 0;
+
+    oldest = m_oldest();
+    m_oldest_history.push_back(oldest);
+    if (m_oldest_history.size() > ArmHistory + 1) void'(m_oldest_history.pop_front());
+
+    // the cases of the second review, on the table of this cycle
+    if (role_bus.armed_valid) begin
+      int armed;
+      int owner;
+      armed = int'(role_bus.armed_bank);
+      owner = m_owner[armed];
+      if (boundary[owner] && any_ready && m_role[armed] == RoleReadout && m_enable[owner]) begin
+        if (job_done && int'(job_done_bank) == armed) cov_done_at_boundary++;
+      end
+    end
+
+    // arming seen in this cycle against the rules
+    if (role_bus.armed_valid) begin
+      if (!m_expect_armed) begin
+        bit listed;
+        listed = 0;
+        foreach (m_oldest_history[index]) begin
+          if (m_oldest_history[index] == int'(role_bus.armed_bank)) listed = 1;
+        end
+        if (!m_arm_allowed || !m_arm_eligible[role_bus.armed_bank]) begin
+          fail($sformatf("bank %0d armed while arming was not allowed", role_bus.armed_bank));
+        end else if (!listed) begin
+          fail($sformatf(
+               "bank %0d armed, not the oldest eligible bank of the last %0d cycles",
+               role_bus.armed_bank,
+               ArmHistory
+               ));
+        end
+        if (m_suspect[role_bus.armed_bank]) cov_suspect_arm++;
+      end else if (int'(role_bus.armed_bank) != m_expect_armed_bank) begin
+        fail($sformatf(
+             "armed bank changed from %0d to %0d", m_expect_armed_bank, role_bus.armed_bank));
+      end
+    end else if (m_expect_armed) begin
+      fail($sformatf("arming of bank %0d dropped", m_expect_armed_bank));
+    end
+
+    // arming liveness
+    if (!role_bus.armed_valid && rotation_enable && any_ready && oldest >= 0) begin
+      arm_wait++;
+      if (arm_wait > arm_wait_max) arm_wait_max = arm_wait;
+      if (arm_wait > ArmWaitLimit) begin
+        fail("no bank armed while a bank is ready");
+        arm_wait = 0;
+      end
+    end else begin
+      arm_wait = 0;
+    end
+
+    for (int bank = 0; bank < NumBanks; bank++) begin
+      eligible_now[bank]   = m_eligible(bank);
+      m_arm_eligible[bank] = eligible_now[bank] && !boundary[m_owner[bank]];
+    end
+
+    // drained handshakes
+    for (int channel = 0; channel < NumChannels; channel++) begin
+      if (drained[channel] && m_drain_wait[channel]) begin
+        if (m_drain_bank[channel] >= 0) next_draining[m_drain_bank[channel]] = 0;
+      end else if (drained[channel] && !boundary[channel]) begin
+        fail($sformatf("testbench drained channel %0d without a boundary", channel));
+      end
+    end
+
+    // boundaries, lowest channel first
+    for (int channel = 0; channel < NumChannels; channel++) begin
+      new_accum[channel] = m_accum[channel];
+      if (boundary[channel]) begin
+        int sealed;
+        bit drained_now;
+        boundaries++;
+        sealed = -1;
+        drained_now = drained[channel] && !m_drain_wait[channel];
+        if (drained_now) cov_drained_at_boundary++;
+        if (m_enable[channel] && m_accum[channel] >= 0) begin
+          job_t job;
+          sealed = m_accum[channel];
+          next_role[sealed] = RoleReadout;
+          next_draining[sealed] = !drained_now;
+          next_cleared[sealed] = 0;
+          next_queued[sealed] = 1;
+          job.channel = channel;
+          job.bank = sealed;
+          job.length = m_length[channel];
+          job.seq = m_seq[channel];
+          m_jobs.push_back(job);
+          m_readout[channel].push_back(sealed);
+          new_accum[channel] = -1;
+          seals++;
+        end
+        if (new_accum[channel] < 0) begin
+          int late;
+          late = m_readout[channel][0];
+          if (m_idle(late)) begin
+            if (role_bus.armed_valid && int'(role_bus.armed_bank) == late && any_ready) begin
+              cov_done_before_boundary++;
+            end
+            next_role[late] = RoleAccum;
+            new_accum[channel] = late;
+            void'(m_readout[channel].pop_front());
+          end else if (next_enable[channel]) begin
+            m_overruns[channel]++;
+            cov_overrun++;
+            expect_report(ErrOverrun, late, channel, now + OverrunLatency);
+          end
+        end
+        m_drain_wait[channel] = !drained_now;
+        m_drain_bank[channel] = (sealed >= 0 && !drained_now) ? sealed : -1;
+        if (next_length[channel] != m_length[channel] && m_in_slot[channel]) cov_length_change++;
+        if (next_enable[channel] && !m_enable[channel] && m_in_slot[channel]) cov_enable_commit++;
+        if (!next_enable[channel] && m_enable[channel]) begin
+          cov_disable_commit++;
+          if (m_readout[channel].size() > 0 && m_queued[m_readout[channel][0]]) begin
+            cov_disabled_stalled++;
+          end
+        end
+
+        // context of the boundary-cycle event
+        if (!ctx_in_slot[channel] || ctx_enable[channel] != next_enable[channel]
+            || ctx_length[channel] != next_length[channel]
+            || ctx_bank_valid[channel] != (new_accum[channel] >= 0)
+            || (new_accum[channel] >= 0 && int'(ctx_bank[channel]) != new_accum[channel])) begin
+          fail($sformatf(
+               "channel %0d boundary context %0b %0b %s %0b/%0d, expected %0b %s %0d",
+               channel,
+               ctx_in_slot[channel],
+               ctx_enable[channel],
+               ctx_length[channel].name(),
+               ctx_bank_valid[channel],
+               ctx_bank[channel],
+               next_enable[channel],
+               next_length[channel].name(),
+               new_accum[channel]
+               ));
+        end
+
+        m_seq[channel] = m_in_slot[channel] ? m_seq[channel] + 1 : 0;
+        m_in_slot[channel] = 1;
+        m_enable[channel] = next_enable[channel];
+        m_length[channel] = next_length[channel];
+      end else begin
+        if (drained[channel] && m_drain_wait[channel]) begin
+          m_drain_wait[channel] = 0;
+          m_drain_bank[channel] = -1;
+        end
+        if (ctx_in_slot[channel] != m_in_slot[channel] || ctx_enable[channel] != m_enable[channel]
+            || ctx_length[channel] != m_length[channel]
+            || ctx_bank_valid[channel] != (m_accum[channel] >= 0)
+            || (m_accum[channel] >= 0 && int'(ctx_bank[channel]) != m_accum[channel])) begin
+          fail($sformatf(
+               "channel %0d slot context %0b %0b %s %0b/%0d, expected %0b %0b %s %0d",
+               channel,
+               ctx_in_slot[channel],
+               ctx_enable[channel],
+               ctx_length[channel].name(),
+               ctx_bank_valid[channel],
+               ctx_bank[channel],
+               m_in_slot[channel],
+               m_enable[channel],
+               m_length[channel].name(),
+               m_accum[channel]
+               ));
+        end
+      end
+      if (cfg_bus.boundary[channel] != boundary[channel]) begin
+        fail($sformatf("channel %0d boundary not passed to the register block", channel));
+      end
+    end
+    if (boundaries == NumChannels) cov_aligned++;
+    if (seals > 1) cov_multi_seal++;
+
+    // readout jobs
+    if (job_bus.job_valid && job_ready) begin
+      if (m_jobs.size() == 0) begin
+        fail($sformatf("readout job for bank %0d without a sealed slot", job_bus.job_bank));
+      end else begin
+        job_t job;
+        job = m_jobs.pop_front();
+        if (int'(job_bus.job_channel) != job.channel || int'(job_bus.job_bank) != job.bank
+            || job_bus.job_length != job.length || job_bus.job_seq != SlotSeqWidth'(job.seq)) begin
+          fail($sformatf(
+               "readout job %0d/%0d/%s/%0d, expected %0d/%0d/%s/%0d",
+               job_bus.job_channel,
+               job_bus.job_bank,
+               job_bus.job_length.name(),
+               job_bus.job_seq,
+               job.channel,
+               job.bank,
+               job.length.name(),
+               job.seq
+               ));
+        end
+        if (m_draining[job.bank]) begin
+          fail($sformatf("readout job for bank %0d before it drained", job.bank));
+        end
+        m_taken.push_back(job);
+        cov_jobs++;
+      end
+    end
+    if (m_jobs.size() > 0 && !m_draining[m_jobs[0].bank] && !job_bus.job_valid) begin
+      job_wait++;
+      if (job_wait > JobWaitLimit) begin
+        fail($sformatf("readout job for bank %0d not offered", m_jobs[0].bank));
+        job_wait = 0;
+      end
+    end else begin
+      job_wait = 0;
+    end
+    if (job_done) begin
+      if (m_taken.size() == 0 || m_taken[0].bank != int'(job_done_bank)) begin
+        fail($sformatf("testbench done for bank %0d out of order", job_done_bank));
+      end else begin
+        void'(m_taken.pop_front());
+      end
+      next_queued[job_done_bank]  = 0;
+      next_cleared[job_done_bank] = 1;
+    end
+
+    // exchange of the armed bank
+    m_expect_armed = 0;
+    m_arm_allowed  = 0;
+    if (role_bus.armed_valid) begin
+      int armed;
+      int owner;
+      bit armed_eligible;
+      armed = int'(role_bus.armed_bank);
+      owner = m_owner[armed];
+      armed_eligible = eligible_now[armed];
+      if (rotation_enable && any_ready && armed_eligible && m_idle(armed) && !boundary[owner]) begin
+        int spare;
+        spare = m_first_ready();
+        next_role[spare] = m_role[armed];
+        next_owner[spare] = owner;
+        next_cleared[spare] = 1;
+        next_role[armed] = RoleTesting;
+        next_cleared[armed] = 0;
+        if (new_accum[owner] == armed) new_accum[owner] = spare;
+        for (int index = 0; index < m_readout[owner].size(); index++) begin
+          if (m_readout[owner][index] == armed) m_readout[owner][index] = spare;
+        end
+        m_test_queue.push_back(armed);
+        cov_exchange++;
+        if (!m_enable[owner]) cov_exchange_disabled++;
+        if (m_readout[owner].size() == 2) cov_exchange_second++;
+      end else if (!rotation_enable || boundary[owner] || !armed_eligible) begin
+        if (boundary[owner]) cov_disarm_boundary++;
+      end else begin
+        m_expect_armed = 1;
+        m_expect_armed_bank = armed;
+      end
+    end else begin
+      m_arm_allowed = rotation_enable && any_ready;
+    end
+
+    // bank tests
+    if (test_bus.start) begin
+      if (m_in_test >= 0 || m_test_queue.size() == 0) begin
+        fail($sformatf("test of bank %0d started out of turn", test_bus.bank));
+      end else if (int'(test_bus.bank) != m_test_queue[0]) begin
+        fail($sformatf("test of bank %0d started, expected bank %0d", test_bus.bank, m_test_queue[0]
+             ));
+      end else begin
+        m_in_test = m_test_queue.pop_front();
+      end
+      start_wait = 0;
+    end else if (m_in_test < 0 && m_test_queue.size() > 0 && rotation_enable && !march_busy) begin
+      start_wait++;
+      if (start_wait > StartWaitLimit) begin
+        fail("bank test not started");
+        start_wait = 0;
+      end
+    end else begin
+      start_wait = 0;
+    end
+    if (march_done && m_in_test >= 0) begin
+      if (march_pass) begin
+        next_role[m_in_test] = RoleReady;
+        next_cleared[m_in_test] = 1;
+        next_suspect[m_in_test] = 0;
+        m_tests_done++;
+        m_test_seq[m_in_test] = m_tests_done;
+        tests_passed[m_in_test]++;
+        if (phase == PhaseRotation) begin
+          longint since;
+          since = (last_pass[m_in_test] >= 0) ? now - last_pass[m_in_test] : now - rotation_start;
+          if (since > rotation_interval_max) begin
+            rotation_interval_max  = since;
+            rotation_interval_bank = m_in_test;
+          end
+        end
+        last_pass[m_in_test] = now;
+      end else begin
+        next_role[m_in_test] = RoleRetired;
+        next_cleared[m_in_test] = 0;
+        expect_report(ErrRetire, m_in_test, 0, now + RetireLatency);
+        cov_retire++;
+      end
+      m_in_test = -1;
+    end
+
+    for (int bank = 0; bank < NumBanks; bank++) begin
+      if (suspect[bank]) next_suspect[bank] = 1;
+    end
+    if (init_done && !m_init_seen) begin
+      for (int bank = 0; bank < NumBanks; bank++) begin
+        if (m_role[bank] == RoleAccum || m_role[bank] == RoleReadout) next_cleared[bank] = 1;
+      end
+      m_init_seen = 1;
+    end
+    if (!m_no_spare && !m_any_spare()) begin
+      m_no_spare = 1;
+      cov_no_spare++;
+      expect_report(ErrNoSpare, 0, 0, now + NoSpareLatency);
+    end
+
+    m_role = next_role;
+    m_owner = next_owner;
+    m_draining = next_draining;
+    m_queued = next_queued;
+    m_cleared = next_cleared;
+    m_suspect = next_suspect;
+    m_accum = new_accum;
+  endfunction
+
+  // checks and model, in the middle of each cycle
+  always @(negedge clk) begin
+    if (rst_n) begin
+      compare_view();
+      check_roles();
+      check_reports();
+      model_step();
+    end
+  end
+
+  // stimulus plans
+  longint next_boundary[NumChannels];
+  longint last_boundary[NumChannels];
+  longint drain_at[NumChannels];
+  int unsigned period_low;
+  int unsigned period_high;
+  bit aligned;
+  longint aligned_at;
+  longint mode_until;
+  longint rotation_off_until;
+  bit readout_busy;
+  int readout_bank;
+  int readout_channel;
+  longint readout_done_at;
+  bit readout_timed;
+  longint march_done_at;
+  bit march_plan_pass;
+  bit fail_next_test;
+  bit fail_all_tests;
+  longint phase_until;
+
+  function automatic int unsigned pick_period();
+    if (phase == PhaseRotation) return RotationSlot;
+    return $urandom_range(period_high, period_low);
+  endfunction
+
+  function automatic hist_len_e pick_length();
+    case ($urandom_range(
+        2, 0
+    ))
+      0: return Len1024;
+      1: return Len2048;
+      default: return Len4096;
+    endcase
+  endfunction
+
+  function automatic longint readout_time();
+    if (phase == PhaseRotation) return $urandom_range(30, 10);
+    if ($urandom_range(99, 0) < 4) return $urandom_range(2000, 300);
+    return $urandom_range(30, 4);
+  endfunction
+
+  function automatic longint march_time();
+    if (phase == PhaseRotation)
+      return $urandom_range(RotationSlot * 87 / 100, RotationSlot * 83 / 100);
+    return $urandom_range(400, 60);
+  endfunction
+
+  // drive the next cycle from what the last cycle showed
+  always @(posedge clk) begin
+    longint upcoming;
+    logic [NumChannels-1:0] boundary_next;
+    logic [NumChannels-1:0] drained_next;
+    upcoming = now + 1;
+    now <= upcoming;
+    boundary_next = '0;
+    drained_next  = '0;
+
+    if (rst_n && phase != PhaseInit) begin
+      // slot boundaries
+      if (phase == PhaseStress && upcoming >= mode_until) begin
+        aligned = ($urandom_range(2, 0) == 0);
+        mode_until = upcoming + $urandom_range(12000, 4000);
+        if (aligned) begin
+          aligned_at = upcoming + 1;
+          for (int channel = 0; channel < NumChannels; channel++) begin
+            if (last_boundary[channel] + MinSpacing > aligned_at) begin
+              aligned_at = last_boundary[channel] + MinSpacing;
+            end
+          end
+          for (int channel = 0; channel < NumChannels; channel++) begin
+            next_boundary[channel] = aligned_at;
+          end
+        end
+      end
+      for (int channel = 0; channel < NumChannels; channel++) begin
+        if (upcoming == next_boundary[channel]) begin
+          int unsigned delay;
+          boundary_next[channel] = 1'b1;
+          last_boundary[channel] = upcoming;
+          delay = $urandom_range(DrainMax, 0);
+          drain_at[channel] = upcoming + delay;
+          if (!aligned) next_boundary[channel] = upcoming + pick_period();
+        end
+      end
+      if (aligned && boundary_next != '0) begin
+        aligned_at = upcoming + pick_period();
+        for (int channel = 0; channel < NumChannels; channel++) begin
+          next_boundary[channel] = aligned_at;
+        end
+      end
+      for (int channel = 0; channel < NumChannels; channel++) begin
+        drained_next[channel] = (upcoming == drain_at[channel]);
+      end
+
+      // configuration commits
+      if (phase != PhaseRotation && $urandom_range(149, 0) == 0) begin
+        int channel;
+        channel = $urandom_range(NumChannels - 1, 0);
+        if ($urandom_range(2, 0) == 0) begin
+          next_enable[channel] <= !next_enable[channel] || ($urandom_range(3, 0) == 0);
+        end
+        if ($urandom_range(1, 0) == 0) next_length[channel] <= pick_length();
+      end
+      if (phase != PhaseRotation) begin
+        if (upcoming == rotation_off_until) rotation_enable <= 1'b1;
+        if ($urandom_range(9999, 0) == 0 && rotation_enable) begin
+          rotation_enable <= 1'b0;
+          rotation_off_until = upcoming + $urandom_range(1500, 200);
+        end
+      end
+
+      // suspect banks
+      suspect <= '0;
+      if (phase != PhaseRotation && $urandom_range(2999, 0) == 0) begin
+        suspect[$urandom_range(NumBanks-1, 0)] <= 1'b1;
+      end
+    end
+
+    // readout engine
+    job_done <= 1'b0;
+    if (rst_n) begin
+      if (readout_busy) begin
+        job_ready <= 1'b0;
+        if (!readout_timed && upcoming + 1 >= readout_done_at && phase != PhaseRotation
+            && role_bus.armed_valid && int'(role_bus.armed_bank) == readout_bank
+            && next_boundary[readout_channel] > upcoming
+            && next_boundary[readout_channel] <= upcoming + 200
+            && $urandom_range(
+                3, 0
+            ) != 0) begin
+          readout_timed   = 1;
+          readout_done_at = next_boundary[readout_channel] - $urandom_range(1, 0);
+        end
+        if (upcoming >= readout_done_at) begin
+          job_done <= 1'b1;
+          job_done_bank <= bank_id_t'(readout_bank);
+          readout_busy = 0;
+        end
+      end else if (job_bus.job_valid && job_ready) begin
+        readout_busy = 1;
+        readout_timed = 0;
+        readout_bank = int'(job_bus.job_bank);
+        readout_channel = int'(job_bus.job_channel);
+        readout_done_at = upcoming + readout_time();
+        job_ready <= 1'b0;
+      end else begin
+        job_ready <= ($urandom_range(3, 0) != 0);
+      end
+    end
+
+    // march engine
+    march_done <= 1'b0;
+    if (rst_n) begin
+      if (march_busy && upcoming == march_done_at) begin
+        march_done <= 1'b1;
+        march_pass <= march_plan_pass;
+      end else if (march_busy && upcoming > march_done_at) begin
+        march_busy <= 1'b0;
+      end else if (test_bus.start) begin
+        march_busy <= 1'b1;
+        march_done_at   = upcoming + march_time();
+        march_plan_pass = !(fail_next_test || fail_all_tests);
+        fail_next_test  = 0;
+      end
+    end
+
+    boundary <= boundary_next;
+    drained  <= drained_next;
+  end
+
+  task automatic start_boundaries(longint from, bit random_phase);
+    for (int channel = 0; channel < NumChannels; channel++) begin
+      if (random_phase) begin
+        next_boundary[channel] = from + $urandom_range(pick_period(), 1);
+      end else begin
+        next_boundary[channel] = from + 1;
+      end
+      if (next_boundary[channel] < last_boundary[channel] + MinSpacing) begin
+        next_boundary[channel] = last_boundary[channel] + MinSpacing;
+      end
+    end
+  endtask
+
+  // watchdog
+  initial begin
+    repeat (CycleLimit) @(posedge clk);
+    $display("FAIL tb_bank_map: watchdog after %0d cycles", CycleLimit);
+    $fatal(1, "watchdog");
+  end
+
+  initial begin
+    errors = 0;
+    now = 0;
+    phase = PhaseInit;
+    rst_n = 1'b0;
+    init_done = 1'b0;
+    suspect = '0;
+    boundary = '0;
+    drained = '0;
+    next_enable = '1;
+    for (int channel = 0; channel < NumChannels; channel++) begin
+      next_length[channel] = pick_length();
+      next_boundary[channel] = -1;
+      last_boundary[channel] = -1000;
+      drain_at[channel] = -1;
+    end
+    rotation_enable = 1'b1;
+    job_ready = 1'b0;
+    job_done = 1'b0;
+    job_done_bank = '0;
+    march_busy = 1'b0;
+    march_done = 1'b0;
+    march_pass = 1'b0;
+    readout_busy = 0;
+    fail_next_test = 0;
+    fail_all_tests = 0;
+    aligned = 0;
+    mode_until = 0;
+    rotation_off_until = -1;
+    arm_wait = 0;
+    arm_wait_max = 0;
+    start_wait = 0;
+    job_wait = 0;
+    rotation_interval_max = 0;
+    rotation_interval_bank = -1;
+    m_reset();
+
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (40) @(posedge clk);
+    init_done <= 1'b1;
+    repeat (2) @(posedge clk);
+
+    // rotation at a fixed slot length, every bank tested within the bound
+    phase = PhaseRotation;
+    rotation_start = now;
+    start_boundaries(now, 1);
+    repeat (RotationSlot * RotationSlots) @(posedge clk);
+    rotation_end = now;
+    for (int bank = 0; bank < NumBanks; bank++) begin
+      if (last_pass[bank] < 0) begin
+        fail($sformatf("bank %0d never tested in the rotation phase", bank));
+      end else if (rotation_end - last_pass[bank] > rotation_interval_max
+                   && tests_passed[bank] < 2) begin
+        rotation_interval_max  = rotation_end - last_pass[bank];
+        rotation_interval_bank = bank;
+      end
+    end
+    $display(
+        "rotation: slot %0d cycles, longest test interval %0d cycles (%0.2f slots, bank %0d), %0d tests",
+        RotationSlot, rotation_interval_max, real'(rotation_interval_max) / real'(RotationSlot),
+        rotation_interval_bank, m_tests_done);
+    if (rotation_interval_max > longint'(RotationBound) * RotationSlot) begin
+      fail($sformatf(
+           "a bank waited %0d cycles for its test, over %0d slots",
+           rotation_interval_max,
+           RotationBound
+           ));
+    end
+
+    // random phases, aligned boundaries, stalls, commits, one failing test
+    phase = PhaseStress;
+    period_low = MinSpacing;
+    period_high = 420;
+    start_boundaries(now, 1);
+    repeat (StressCycles / 2) @(posedge clk);
+    fail_next_test = 1;
+    repeat (StressCycles / 2) @(posedge clk);
+
+    // the last spare fails, rotation stops, histogramming goes on
+    phase = PhaseExhaust;
+    fail_all_tests = 1;
+    repeat (ExhaustCycles) @(posedge clk);
+    phase = PhaseEnd;
+    repeat (2) @(posedge clk);
+
+    $display(
+        "coverage: overruns %0d, drained at boundary %0d, aligned cycles %0d, multi-seal cycles %0d",
+        cov_overrun, cov_drained_at_boundary, cov_aligned, cov_multi_seal);
+    $display(
+        "coverage: exchanges %0d (disabled channel %0d, second readout bank %0d), disarm at boundary %0d",
+        cov_exchange, cov_exchange_disabled, cov_exchange_second, cov_disarm_boundary);
+    $display(
+        "coverage: armed bank done at boundary %0d, armed idle bank at boundary %0d, suspect armed %0d",
+        cov_done_at_boundary, cov_done_before_boundary, cov_suspect_arm);
+    $display(
+        "coverage: length changes %0d, enable commits %0d, disable commits %0d (stalled readout %0d)",
+        cov_length_change, cov_enable_commit, cov_disable_commit, cov_disabled_stalled);
+    $display(
+        "coverage: jobs %0d, tests %0d, retired %0d, no spare %0d, longest arming wait %0d cycles",
+        cov_jobs, m_tests_done, cov_retire, cov_no_spare, arm_wait_max);
+
+    if (cov_overrun == 0 || cov_drained_at_boundary == 0 || cov_aligned == 0 || cov_multi_seal == 0
+        || cov_exchange_disabled == 0 || cov_done_at_boundary == 0 || cov_done_before_boundary == 0
+        || cov_disarm_boundary == 0 || cov_retire != NumSpares || cov_no_spare != 1
+        || cov_length_change == 0 || cov_disable_commit == 0 || cov_enable_commit == 0
+        || cov_disabled_stalled == 0) begin
+      fail("a required case was not reached");
+    end
+    if (m_reports.size() != 0) fail($sformatf("%0d reports never seen", m_reports.size()));
+    if (u_dut.u_checker.failures != 0) begin
+      fail($sformatf("%0d checker assertions failed", u_dut.u_checker.failures));
+    end
+
+    if (errors == 0) begin
+      $display("PASS tb_bank_map");
+      $finish;
+    end else begin
+      $display("FAIL tb_bank_map: %0d errors", errors);
+      $fatal(1, "tb_bank_map failed");
+    end
+  end
+
+endmodule

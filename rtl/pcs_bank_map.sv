@@ -1,0 +1,615 @@
+module pcs_bank_map
+  import pcs_pkg::*;
+#(
+    parameter int unsigned NumChannels = 16,
+    parameter int unsigned NumBanks    = 2 * NumChannels + pcs_pkg::NumSpares
+) (
+    input logic                            clk_i,
+    input logic                            rst_ni,
+    input logic                            init_done_i,
+    input logic             [NumBanks-1:0] suspect_i,
+          pcs_slot_if.map                  slot       [NumChannels],
+          pcs_cfg_if.map                   cfg,
+          pcs_role_if.map                  role,
+          pcs_job_if.map                   job,
+          pcs_test_if.map                  test,
+          pcs_err_if.source                err
+);
+
+  localparam int unsigned ChannelBanks = 2 * NumChannels;
+  localparam int unsigned SpareBanks = NumBanks - ChannelBanks;
+  localparam int unsigned QueueCountWidth = $clog2(SpareBanks + 1);
+  localparam int unsigned OverrunWidth = 32;
+
+  typedef logic [NumBanks-1:0] bank_set_t;
+  typedef logic [OverrunWidth-1:0] overrun_count_t;
+  typedef logic [SlotSeqWidth-1:0] slot_seq_t;
+  typedef logic [TestSeqWidth-1:0] test_seq_t;
+
+  function automatic bank_set_t bank_bit(bank_id_t bank);
+    bank_set_t set;
+    for (int unsigned index = 0; index < NumBanks; index++) begin
+      set[index] = (bank == bank_id_t'(index));
+    end
+    return set;
+  endfunction
+
+  function automatic logic channel_bit(logic [NumChannels-1:0] set, channel_id_t channel);
+    logic value;
+    value = 1'b0;
+    for (int unsigned index = 0; index < NumChannels; index++) begin
+      if (channel == channel_id_t'(index)) begin
+        value = set[index];
+      end
+    end
+    return value;
+  endfunction
+
+  // role table
+  bank_role_e [NumBanks-1:0] role_q;
+  bank_role_e [NumBanks-1:0] role_d;
+  channel_id_t [NumBanks-1:0] owner_q;
+  channel_id_t [NumBanks-1:0] owner_d;
+  bank_set_t draining_q;
+  bank_set_t draining_d;
+  bank_set_t queued_q;
+  bank_set_t queued_d;
+  bank_set_t cleared_q;
+  bank_set_t cleared_d;
+  bank_set_t suspect_q;
+  bank_set_t suspect_d;
+  test_seq_t [NumBanks-1:0] test_seq_q;
+  test_seq_t [NumBanks-1:0] test_seq_d;
+
+  // current slot of each channel
+  logic [NumChannels-1:0] in_slot_q;
+  logic [NumChannels-1:0] in_slot_d;
+  logic [NumChannels-1:0] enable_q;
+  logic [NumChannels-1:0] enable_d;
+  hist_len_e [NumChannels-1:0] length_q;
+  hist_len_e [NumChannels-1:0] length_d;
+  slot_seq_t [NumChannels-1:0] seq_q;
+  slot_seq_t [NumChannels-1:0] seq_d;
+  overrun_count_t [NumChannels-1:0] overruns_q;
+  overrun_count_t [NumChannels-1:0] overruns_d;
+
+  // banks of each channel: the accumulate bank or none, and one or two readout banks, oldest first
+  logic [NumChannels-1:0] accum_valid_q;
+  logic [NumChannels-1:0] accum_valid_d;
+  bank_id_t [NumChannels-1:0] accum_bank_q;
+  bank_id_t [NumChannels-1:0] accum_bank_d;
+  bank_id_t [NumChannels-1:0] oldest_q;
+  bank_id_t [NumChannels-1:0] oldest_d;
+  logic [NumChannels-1:0] second_valid_q;
+  logic [NumChannels-1:0] second_valid_d;
+  bank_id_t [NumChannels-1:0] second_q;
+  bank_id_t [NumChannels-1:0] second_d;
+
+  // accumulate bank of the next slot, from the state that the next cycle will see
+  logic [NumChannels-1:0] next_valid_q;
+  logic [NumChannels-1:0] next_valid_d;
+  bank_id_t [NumChannels-1:0] next_bank_q;
+  bank_id_t [NumChannels-1:0] next_bank_d;
+
+  // drain handshake
+  logic [NumChannels-1:0] drain_wait_q;
+  logic [NumChannels-1:0] drain_wait_d;
+  logic [NumChannels-1:0] drain_pending_q;
+  logic [NumChannels-1:0] drain_pending_d;
+  bank_id_t [NumChannels-1:0] drain_bank_q;
+  bank_id_t [NumChannels-1:0] drain_bank_d;
+
+  // rotation
+  logic armed_valid_q;
+  bank_id_t armed_bank_q;
+  bank_set_t armed_set_q;
+  test_seq_t tests_done_q;
+  logic no_spare_q;
+  logic init_seen_q;
+
+  bank_id_t [SpareBanks-1:0] test_queue_q;
+  logic [QueueCountWidth-1:0] test_count_q;
+  logic in_test_q;
+  bank_id_t in_test_bank_q;
+  logic start_q;
+
+  // boundary decisions
+  logic [NumChannels-1:0] boundary;
+  logic [NumChannels-1:0] drained;
+  logic [NumChannels-1:0] keep;
+  logic [NumChannels-1:0] seal;
+  logic [NumChannels-1:0] take;
+  logic [NumChannels-1:0] overrun;
+  logic [NumChannels-1:0] drained_old;
+  logic [NumChannels-1:0] drained_now;
+
+  // per-bank views of the registered table
+  bank_set_t is_accum;
+  bank_set_t is_readout;
+  bank_set_t is_testing;
+  bank_set_t is_ready;
+  bank_set_t idle;
+  bank_set_t eligible;
+  bank_set_t owner_boundary;
+  bank_set_t owner_enable;
+  bank_set_t idle_d;
+
+  // events of this cycle, one bit per bank
+  bank_set_t seal_set;
+  bank_set_t seal_drain_set;
+  bank_set_t take_set;
+  bank_set_t drained_set;
+  bank_set_t done_set;
+  bank_set_t pass_set;
+  bank_set_t fail_set;
+  bank_set_t init_set;
+  bank_set_t exchange_out_set;
+  bank_set_t exchange_in_set;
+
+  logic spare_any;
+  bank_set_t spare_set;
+  bank_id_t spare_bank;
+  logic exchange;
+  bank_role_e exchange_role;
+  channel_id_t exchange_owner;
+  logic disarm;
+  logic arm;
+  logic search_found;
+  bank_id_t search_bank;
+  bank_set_t search_set;
+  test_seq_t [NumBanks-1:0] test_age;
+
+  logic test_end;
+  logic test_pass;
+  logic start;
+  logic any_spare;
+  logic no_spare_rise;
+
+  logic job_order_overflow;
+  logic [NumChannels-1:0] job_channel_overflow;
+  logic report_overrun_lost;
+
+  // slot interface
+  for (genvar channel = 0; channel < NumChannels; channel++) begin : g_slot
+    assign boundary[channel] = slot[channel].boundary;
+    assign drained[channel] = slot[channel].drained;
+
+    assign slot[channel].in_slot = boundary[channel] || in_slot_q[channel];
+    assign slot[channel].enable = boundary[channel] ? cfg.next_enable[channel] : enable_q[channel];
+    assign slot[channel].length = boundary[channel] ? cfg.next_length[channel] : length_q[channel];
+    assign slot[channel].bank_valid = boundary[channel] ? next_valid_q[channel]
+        : accum_valid_q[channel];
+    assign slot[channel].bank = boundary[channel] ? next_bank_q[channel] : accum_bank_q[channel];
+  end
+
+  assign cfg.boundary = boundary;
+
+  // registered views
+  always_comb begin
+    for (int unsigned bank = 0; bank < NumBanks; bank++) begin
+      is_accum[bank] = (role_q[bank] == RoleAccum);
+      is_readout[bank] = (role_q[bank] == RoleReadout);
+      is_testing[bank] = (role_q[bank] == RoleTesting);
+      is_ready[bank] = (role_q[bank] == RoleReady);
+      idle[bank] = !draining_q[bank] && cleared_q[bank] && !queued_q[bank];
+      owner_enable[bank] = channel_bit(enable_q, owner_q[bank]);
+      owner_boundary[bank] = channel_bit(boundary, owner_q[bank]);
+      eligible[bank] = is_readout[bank] || (is_accum[bank] && !owner_enable[bank]);
+    end
+  end
+
+  // boundaries: a drained in the boundary cycle itself belongs to that boundary, because the
+  // previous one has had its drained within 16 cycles
+  always_comb begin
+    for (int unsigned channel = 0; channel < NumChannels; channel++) begin
+      keep[channel] = accum_valid_q[channel] && !enable_q[channel];
+      seal[channel] = boundary[channel] && enable_q[channel] && accum_valid_q[channel];
+      take[channel] = boundary[channel] && !keep[channel] && next_valid_q[channel];
+      overrun[channel] = boundary[channel] && cfg.next_enable[channel] && !next_valid_q[channel];
+      drained_old[channel] = drained[channel] && drain_wait_q[channel];
+      drained_now[channel] = drained[channel] && !drain_wait_q[channel] && boundary[channel];
+    end
+  end
+
+  always_comb begin
+    seal_set = '0;
+    seal_drain_set = '0;
+    take_set = '0;
+    drained_set = '0;
+    for (int unsigned channel = 0; channel < NumChannels; channel++) begin
+      if (seal[channel]) begin
+        seal_set |= bank_bit(accum_bank_q[channel]);
+      end
+      if (seal[channel] && !drained_now[channel]) begin
+        seal_drain_set |= bank_bit(accum_bank_q[channel]);
+      end
+      if (take[channel]) begin
+        take_set |= bank_bit(oldest_q[channel]);
+      end
+      if (drained_old[channel] && drain_pending_q[channel]) begin
+        drained_set |= bank_bit(drain_bank_q[channel]);
+      end
+    end
+  end
+
+  // exchange of the armed bank with the lowest ready bank
+  always_comb begin
+    spare_set  = '0;
+    spare_bank = '0;
+    for (int unsigned bank = NumBanks; bank > 0; bank--) begin
+      if (is_ready[bank-1]) begin
+        spare_set = '0;
+        spare_set[bank-1] = 1'b1;
+        spare_bank = bank_id_t'(bank - 1);
+      end
+    end
+  end
+
+  assign spare_any = |is_ready;
+  assign exchange = armed_valid_q && cfg.rotation_enable && spare_any
+      && (|(armed_set_q & eligible & idle & ~owner_boundary));
+
+  always_comb begin
+    logic [$bits(bank_role_e)-1:0] role_bits;
+    role_bits = '0;
+    exchange_owner = '0;
+    for (int unsigned bank = 0; bank < NumBanks; bank++) begin
+      role_bits |= {$bits(bank_role_e) {armed_set_q[bank]}} & $bits(bank_role_e)'(role_q[bank]);
+      exchange_owner |= {ChannelIdWidth{armed_set_q[bank]}} & owner_q[bank];
+    end
+    exchange_role = bank_role_e'(role_bits);
+  end
+
+  assign exchange_out_set = exchange ? armed_set_q : '0;
+  assign exchange_in_set  = exchange ? spare_set : '0;
+
+  // arming: the age counts modulo the test counter, so the oldest test still wins after
+  // tests_done wraps; the search result is a few cycles old and is checked again here
+  always_comb begin
+    for (int unsigned bank = 0; bank < NumBanks; bank++) begin
+      test_age[bank] = tests_done_q - test_seq_q[bank];
+    end
+  end
+
+  pcs_bank_map_search #(
+      .NumBanks(NumBanks)
+  ) u_search (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .valid_i (eligible),
+      .urgent_i(suspect_q),
+      .age_i   (test_age),
+      .found_o (search_found),
+      .bank_o  (search_bank)
+  );
+
+  assign search_set = bank_bit(search_bank);
+  assign disarm = armed_valid_q && (exchange || !cfg.rotation_enable
+      || (|(armed_set_q & (owner_boundary | ~eligible))));
+  assign arm = !armed_valid_q && cfg.rotation_enable && spare_any && search_found
+      && (|(search_set & eligible & ~owner_boundary));
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      armed_valid_q <= 1'b0;
+      armed_bank_q  <= '0;
+      armed_set_q   <= '0;
+    end else if (arm) begin
+      armed_valid_q <= 1'b1;
+      armed_bank_q  <= search_bank;
+      armed_set_q   <= search_set;
+    end else if (disarm) begin
+      armed_valid_q <= 1'b0;
+      armed_set_q   <= '0;
+    end
+  end
+
+  // bank tests, in the order in which the banks entered testing
+  assign start = !in_test_q && !test.busy && (test_count_q != '0) && cfg.rotation_enable;
+  assign test_end = test.done && in_test_q;
+  assign test_pass = test_end && test.pass;
+  assign pass_set = test_pass ? bank_bit(in_test_bank_q) : '0;
+  assign fail_set = (test_end && !test.pass) ? bank_bit(in_test_bank_q) : '0;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      for (int unsigned index = 0; index < SpareBanks; index++) begin
+        test_queue_q[index] <= bank_id_t'(ChannelBanks + index);
+      end
+      test_count_q <= QueueCountWidth'(SpareBanks);
+    end else begin
+      for (int unsigned index = 0; index < SpareBanks; index++) begin
+        if (start && index + 1 < SpareBanks) begin
+          test_queue_q[index] <= test_queue_q[index+1];
+        end
+        if (exchange && index + (start ? 1 : 0) == 32'(test_count_q)) begin
+          test_queue_q[index] <= armed_bank_q;
+        end
+      end
+      test_count_q <= test_count_q + QueueCountWidth'(exchange) - QueueCountWidth'(start);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      start_q <= 1'b0;
+      in_test_q <= 1'b0;
+      in_test_bank_q <= '0;
+      tests_done_q <= '0;
+    end else begin
+      start_q <= start;
+      if (start) begin
+        in_test_q <= 1'b1;
+        in_test_bank_q <= test_queue_q[0];
+      end else if (test_end) begin
+        in_test_q <= 1'b0;
+      end
+      if (test_pass) begin
+        tests_done_q <= tests_done_q + 1'b1;
+      end
+    end
+  end
+
+  assign test.start = start_q;
+  assign test.bank = in_test_bank_q;
+
+  // no bank left to rotate
+  assign any_spare = |(is_ready | is_testing);
+  assign no_spare_rise = !any_spare && !no_spare_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      no_spare_q  <= 1'b0;
+      init_seen_q <= 1'b0;
+    end else begin
+      no_spare_q  <= no_spare_q || !any_spare;
+      init_seen_q <= init_seen_q || init_done_i;
+    end
+  end
+
+  // role table update
+  assign done_set = job.done ? bank_bit(job.done_bank) : '0;
+  assign init_set = (init_done_i && !init_seen_q) ? (is_accum | is_readout) : '0;
+
+  always_comb begin
+    for (int unsigned bank = 0; bank < NumBanks; bank++) begin
+      role_d[bank]  = role_q[bank];
+      owner_d[bank] = owner_q[bank];
+      if (seal_set[bank]) begin
+        role_d[bank] = RoleReadout;
+      end
+      if (take_set[bank]) begin
+        role_d[bank] = RoleAccum;
+      end
+      if (exchange_out_set[bank]) begin
+        role_d[bank] = RoleTesting;
+      end
+      if (exchange_in_set[bank]) begin
+        role_d[bank]  = exchange_role;
+        owner_d[bank] = exchange_owner;
+      end
+      if (pass_set[bank]) begin
+        role_d[bank] = RoleReady;
+      end
+      if (fail_set[bank]) begin
+        role_d[bank] = RoleRetired;
+      end
+      test_seq_d[bank] = pass_set[bank] ? tests_done_q + 1'b1 : test_seq_q[bank];
+    end
+    draining_d = seal_drain_set | (draining_q & ~drained_set);
+    queued_d = seal_set | (queued_q & ~done_set);
+    cleared_d = init_set | done_set | exchange_in_set | pass_set
+        | (cleared_q & ~(seal_set | exchange_out_set | fail_set));
+    suspect_d = suspect_i | (suspect_q & ~pass_set);
+    idle_d = ~draining_d & cleared_d & ~queued_d;
+  end
+
+  // channel update
+  always_comb begin
+    for (int unsigned channel = 0; channel < NumChannels; channel++) begin
+      in_slot_d[channel] = in_slot_q[channel];
+      enable_d[channel] = enable_q[channel];
+      length_d[channel] = length_q[channel];
+      seq_d[channel] = seq_q[channel];
+      overruns_d[channel] = overruns_q[channel];
+      accum_valid_d[channel] = accum_valid_q[channel];
+      accum_bank_d[channel] = accum_bank_q[channel];
+      oldest_d[channel] = oldest_q[channel];
+      second_valid_d[channel] = second_valid_q[channel];
+      second_d[channel] = second_q[channel];
+      drain_wait_d[channel] = drain_wait_q[channel] && !drained[channel];
+      drain_pending_d[channel] = drain_pending_q[channel] && !drained_old[channel];
+      drain_bank_d[channel] = drain_bank_q[channel];
+
+      if (boundary[channel]) begin
+        in_slot_d[channel] = 1'b1;
+        enable_d[channel] = cfg.next_enable[channel];
+        length_d[channel] = cfg.next_length[channel];
+        seq_d[channel] = in_slot_q[channel] ? seq_q[channel] + 1'b1 : '0;
+        drain_wait_d[channel] = !drained_now[channel];
+        drain_pending_d[channel] = seal[channel] && !drained_now[channel];
+        drain_bank_d[channel] = accum_bank_q[channel];
+        if (seal[channel] && take[channel]) begin
+          accum_bank_d[channel] = oldest_q[channel];
+          oldest_d[channel] = accum_bank_q[channel];
+        end else if (seal[channel]) begin
+          accum_valid_d[channel] = 1'b0;
+          second_valid_d[channel] = 1'b1;
+          second_d[channel] = accum_bank_q[channel];
+        end else if (take[channel]) begin
+          accum_valid_d[channel] = 1'b1;
+          accum_bank_d[channel] = oldest_q[channel];
+          oldest_d[channel] = second_q[channel];
+          second_valid_d[channel] = 1'b0;
+        end
+      end else if (exchange && exchange_owner == channel_id_t'(channel)) begin
+        if (accum_valid_q[channel] && accum_bank_q[channel] == armed_bank_q) begin
+          accum_bank_d[channel] = spare_bank;
+        end
+        if (oldest_q[channel] == armed_bank_q) begin
+          oldest_d[channel] = spare_bank;
+        end
+        if (second_valid_q[channel] && second_q[channel] == armed_bank_q) begin
+          second_d[channel] = spare_bank;
+        end
+      end
+
+      if (overrun[channel] && overruns_q[channel] != '1) begin
+        overruns_d[channel] = overruns_q[channel] + 1'b1;
+      end
+    end
+  end
+
+  // next-slot bank: keep a disabled slot's bank, else take the oldest readout bank if idle
+  always_comb begin
+    for (int unsigned channel = 0; channel < NumChannels; channel++) begin
+      logic keep_next;
+      logic oldest_idle;
+      keep_next   = accum_valid_d[channel] && !enable_d[channel];
+      oldest_idle = 1'b0;
+      for (int unsigned bank = 0; bank < NumBanks; bank++) begin
+        if (oldest_d[channel] == bank_id_t'(bank)) begin
+          oldest_idle = idle_d[bank];
+        end
+      end
+      next_valid_d[channel] = keep_next || oldest_idle;
+      next_bank_d[channel]  = keep_next ? accum_bank_d[channel] : oldest_d[channel];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      for (int unsigned bank = 0; bank < NumBanks; bank++) begin
+        if (bank < ChannelBanks) begin
+          role_q[bank]  <= (bank % 2 == 0) ? RoleAccum : RoleReadout;
+          owner_q[bank] <= channel_id_t'(bank / 2);
+        end else begin
+          role_q[bank]  <= RoleTesting;
+          owner_q[bank] <= '0;
+        end
+        test_seq_q[bank] <= '0;
+      end
+      draining_q <= '0;
+      queued_q   <= '0;
+      cleared_q  <= '0;
+      suspect_q  <= '0;
+    end else begin
+      role_q     <= role_d;
+      owner_q    <= owner_d;
+      draining_q <= draining_d;
+      queued_q   <= queued_d;
+      cleared_q  <= cleared_d;
+      suspect_q  <= suspect_d;
+      test_seq_q <= test_seq_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      for (int unsigned channel = 0; channel < NumChannels; channel++) begin
+        accum_bank_q[channel] <= bank_id_t'(2 * channel);
+        oldest_q[channel] <= bank_id_t'(2 * channel + 1);
+        next_bank_q[channel] <= bank_id_t'(2 * channel);
+        length_q[channel] <= Len1024;
+      end
+      in_slot_q <= '0;
+      enable_q <= '0;
+      seq_q <= '0;
+      overruns_q <= '0;
+      accum_valid_q <= '1;
+      second_valid_q <= '0;
+      second_q <= '0;
+      next_valid_q <= '1;
+      drain_wait_q <= '0;
+      drain_pending_q <= '0;
+      drain_bank_q <= '0;
+    end else begin
+      in_slot_q <= in_slot_d;
+      enable_q <= enable_d;
+      length_q <= length_d;
+      seq_q <= seq_d;
+      overruns_q <= overruns_d;
+      accum_valid_q <= accum_valid_d;
+      accum_bank_q <= accum_bank_d;
+      oldest_q <= oldest_d;
+      second_valid_q <= second_valid_d;
+      second_q <= second_d;
+      next_valid_q <= next_valid_d;
+      next_bank_q <= next_bank_d;
+      drain_wait_q <= drain_wait_d;
+      drain_pending_q <= drain_pending_d;
+      drain_bank_q <= drain_bank_d;
+    end
+  end
+
+  // readout jobs
+  pcs_bank_map_jobs #(
+      .NumChannels(NumChannels),
+      .NumBanks   (NumBanks)
+  ) u_jobs (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .seal_i            (seal),
+      .seal_bank_i       (accum_bank_q),
+      .seal_length_i     (length_q),
+      .seal_seq_i        (seq_q),
+      .draining_i        (draining_q),
+      .job_valid_o       (job.job_valid),
+      .job_ready_i       (job.job_ready),
+      .job_channel_o     (job.job_channel),
+      .job_bank_o        (job.job_bank),
+      .job_length_o      (job.job_length),
+      .job_seq_o         (job.job_seq),
+      .order_overflow_o  (job_order_overflow),
+      .channel_overflow_o(job_channel_overflow)
+  );
+
+  // error reports
+  pcs_bank_map_report #(
+      .NumChannels(NumChannels)
+  ) u_report (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .retire_i      (test_end && !test.pass),
+      .retire_bank_i (in_test_bank_q),
+      .no_spare_i    (no_spare_rise),
+      .overrun_i     (overrun),
+      .overrun_bank_i(oldest_q),
+      .valid_o       (err.valid),
+      .class_o       (err.err_class),
+      .mem_o         (err.mem),
+      .addr_o        (err.addr),
+      .syndrome_o    (err.syndrome),
+      .overrun_lost_o(report_overrun_lost)
+  );
+
+  // role view
+  assign role.role = role_q;
+  assign role.owner = owner_q;
+  assign role.draining = draining_q;
+  assign role.queued = queued_q;
+  assign role.cleared = cleared_q;
+  assign role.suspect = suspect_q;
+  assign role.test_seq = test_seq_q;
+  assign role.armed_valid = armed_valid_q;
+  assign role.armed_bank = armed_bank_q;
+  assign role.no_spare = no_spare_q;
+  assign role.tests_done = tests_done_q;
+  assign role.in_slot = in_slot_q;
+  assign role.enable = enable_q;
+  assign role.length = length_q;
+  assign role.accum_valid = accum_valid_q;
+  assign role.accum_bank = accum_bank_q;
+  assign role.slot_seq = seq_q;
+  assign role.overruns = overruns_q;
+
+  // the fail details belong to the repair allocator, the overflow flags to the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_signals;
+  assign unused_signals = ^{
+    test.fail_count, test.fail_overflow, job_order_overflow, job_channel_overflow,
+    report_overrun_lost
+  };
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endmodule

@@ -1,0 +1,294 @@
+module pcs_bank_router
+  import pcs_pkg::*;
+#(
+    parameter int unsigned NumChannels = 16,
+    parameter int unsigned NumBanks    = 2 * NumChannels + pcs_pkg::NumSpares
+) (
+    input  logic              clk_i,
+    input  logic              rst_ni,
+           pcs_role_if.view   role,
+           pcs_bank_if.router accum      [NumChannels],
+           pcs_bank_if.router readout,
+           pcs_bank_if.router march,
+           pcs_inject_if.bank inject,
+    output logic              init_done_o
+);
+
+  // sources: the accumulate engines by channel, then the readout and march engines
+  localparam int unsigned NumSources = NumChannels + 2;
+  localparam int unsigned SourceReadout = NumChannels;
+  localparam int unsigned SourceMarch = NumChannels + 1;
+
+  typedef logic [NumSources-1:0] source_set_t;
+
+  localparam source_set_t ReadoutSet = source_set_t'(1) << SourceReadout;
+  localparam source_set_t MarchSet = source_set_t'(1) << SourceMarch;
+
+  // read and write ports of a bank belong to one source, decided by the role table:
+  // an idle readout bank goes to its channel's accumulate engine already, because the
+  // engine may address it in the cycle after the boundary that makes it the accumulate bank
+  function automatic source_set_t owner_of(bank_role_e bank_role, channel_id_t owner,
+                                           logic draining, logic queued);
+    source_set_t set;
+    source_set_t engine;
+    engine = '0;
+    for (int unsigned channel = 0; channel < NumChannels; channel++) begin
+      engine[channel] = (owner == channel_id_t'(channel));
+    end
+    set = '0;
+    case (bank_role)
+      RoleAccum: begin
+        set = engine;
+      end
+      RoleReadout: begin
+        if (draining || !queued) begin
+          set = engine;
+        end else begin
+          set = ReadoutSet;
+        end
+      end
+      RoleTesting: begin
+        set = MarchSet;
+      end
+      default: begin
+        set = '0;
+      end
+    endcase
+    return set;
+  endfunction
+
+  // engine requests
+  logic [NumSources-1:0] src_rd_en;
+  bank_id_t [NumSources-1:0] src_rd_bank;
+  bank_addr_t [NumSources-1:0] src_rd_addr;
+  logic [NumSources-1:0] src_wr_en;
+  bank_id_t [NumSources-1:0] src_wr_bank;
+  bank_addr_t [NumSources-1:0] src_wr_addr;
+  word_t [NumSources-1:0] src_wr_data;
+
+  // read data registered next to the engines
+  logic [NumSources-1:0] return_valid_d;
+  logic [NumSources-1:0] return_valid_q;
+  word_t [NumSources-1:0] return_data_d;
+  word_t [NumSources-1:0] return_data_q;
+
+  // bank side
+  source_set_t [NumBanks-1:0] owner_q;
+  source_set_t [NumBanks-1:0] allowed;
+  source_set_t [NumBanks-1:0] rd_hit;
+  source_set_t [NumBanks-1:0] wr_hit;
+  logic [NumBanks-1:0] testing_now;
+  logic [NumBanks-1:0] clear_write;
+  bank_addr_t [NumBanks-1:0] bank_rd_addr;
+  logic [NumBanks-1:0] bank_wr_en;
+  bank_addr_t [NumBanks-1:0] bank_wr_addr;
+  word_t [NumBanks-1:0] bank_wr_data;
+  source_set_t [NumBanks-1:0] port_rd_source;
+  word_t [NumBanks-1:0] port_rd_data;
+  logic [NumBanks-1:0] port_wr_inject;
+  logic [NumBanks-1:0] port_rd_inject;
+  logic [NumBanks-1:0] wr_inject_arm;
+  logic [NumBanks-1:0] rd_inject_arm;
+
+  // initialization clear
+  logic init_done_q;
+  bank_addr_t clear_addr_q;
+
+  // injection
+  logic wr_spent_q;
+  logic rd_spent_q;
+  logic wr_fired_q;
+  logic rd_fired_q;
+  word_t rd_mask_q;
+
+  for (genvar channel = 0; channel < NumChannels; channel++) begin : g_accum
+    assign src_rd_en[channel] = accum[channel].rd_en;
+    assign src_rd_bank[channel] = accum[channel].rd_bank;
+    assign src_rd_addr[channel] = accum[channel].rd_addr;
+    assign src_wr_en[channel] = accum[channel].wr_en;
+    assign src_wr_bank[channel] = accum[channel].wr_bank;
+    assign src_wr_addr[channel] = accum[channel].wr_addr;
+    assign src_wr_data[channel] = accum[channel].wr_data;
+    assign accum[channel].rd_valid = return_valid_q[channel];
+    assign accum[channel].rd_data = return_data_q[channel];
+  end
+
+  assign src_rd_en[SourceReadout] = readout.rd_en;
+  assign src_rd_bank[SourceReadout] = readout.rd_bank;
+  assign src_rd_addr[SourceReadout] = readout.rd_addr;
+  assign src_wr_en[SourceReadout] = readout.wr_en;
+  assign src_wr_bank[SourceReadout] = readout.wr_bank;
+  assign src_wr_addr[SourceReadout] = readout.wr_addr;
+  assign src_wr_data[SourceReadout] = readout.wr_data;
+  assign readout.rd_valid = return_valid_q[SourceReadout];
+  assign readout.rd_data = return_data_q[SourceReadout];
+
+  assign src_rd_en[SourceMarch] = march.rd_en;
+  assign src_rd_bank[SourceMarch] = march.rd_bank;
+  assign src_rd_addr[SourceMarch] = march.rd_addr;
+  assign src_wr_en[SourceMarch] = march.wr_en;
+  assign src_wr_bank[SourceMarch] = march.wr_bank;
+  assign src_wr_addr[SourceMarch] = march.wr_addr;
+  assign src_wr_data[SourceMarch] = march.wr_data;
+  assign march.rd_valid = return_valid_q[SourceMarch];
+  assign march.rd_data = return_data_q[SourceMarch];
+
+  // clear every bank that is not in testing, one word per cycle in all banks at once
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      init_done_q  <= 1'b0;
+      clear_addr_q <= '0;
+    end else if (!init_done_q) begin
+      clear_addr_q <= clear_addr_q + 1'b1;
+      if (clear_addr_q == '1) begin
+        init_done_q <= 1'b1;
+      end
+    end
+  end
+
+  assign init_done_o = init_done_q;
+
+  // owner selects, registered from the role table
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      owner_q <= '0;
+    end else begin
+      for (int unsigned bank = 0; bank < NumBanks; bank++) begin
+        owner_q[bank] <=
+            owner_of(role.role[bank], role.owner[bank], role.draining[bank], role.queued[bank]);
+      end
+    end
+  end
+
+  // a bank in testing is reached by the march engine alone, checked on the live table
+  // because the registered select lags the exchange by one cycle
+  always_comb begin
+    for (int unsigned bank = 0; bank < NumBanks; bank++) begin
+      testing_now[bank] = (role.role[bank] == RoleTesting);
+      clear_write[bank] = !init_done_q && !testing_now[bank];
+      if (testing_now[bank]) begin
+        allowed[bank] = owner_q[bank] & MarchSet;
+      end else if (init_done_q) begin
+        allowed[bank] = owner_q[bank] & ~MarchSet;
+      end else begin
+        allowed[bank] = '0;
+      end
+    end
+  end
+
+  // request select
+  always_comb begin
+    for (int unsigned bank = 0; bank < NumBanks; bank++) begin
+      bank_rd_addr[bank] = '0;
+      bank_wr_addr[bank] = '0;
+      bank_wr_data[bank] = '0;
+      for (int unsigned source = 0; source < NumSources; source++) begin
+        rd_hit[bank][source] = allowed[bank][source] && src_rd_en[source]
+            && (src_rd_bank[source] == bank_id_t'(bank));
+        wr_hit[bank][source] = allowed[bank][source] && src_wr_en[source]
+            && (src_wr_bank[source] == bank_id_t'(bank));
+        bank_rd_addr[bank] |= {BankAddrWidth{rd_hit[bank][source]}} & src_rd_addr[source];
+        bank_wr_addr[bank] |= {BankAddrWidth{wr_hit[bank][source]}} & src_wr_addr[source];
+        bank_wr_data[bank] |= {WordWidth{wr_hit[bank][source]}} & src_wr_data[source];
+      end
+      bank_wr_en[bank] = clear_write[bank] || (|wr_hit[bank]);
+      if (clear_write[bank]) begin
+        bank_wr_addr[bank] = clear_addr_q;
+        bank_wr_data[bank] = '0;
+      end
+    end
+  end
+
+  // injection arms, spent until the register block drops the arm
+  always_comb begin
+    for (int unsigned bank = 0; bank < NumBanks; bank++) begin
+      wr_inject_arm[bank] = inject.bank_wr_arm && !wr_spent_q
+          && (inject.bank_sel == bank_id_t'(bank));
+      rd_inject_arm[bank] = inject.bank_rd_arm && !rd_spent_q
+          && (inject.bank_sel == bank_id_t'(bank));
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      wr_spent_q <= 1'b0;
+      rd_spent_q <= 1'b0;
+      wr_fired_q <= 1'b0;
+      rd_fired_q <= 1'b0;
+    end else begin
+      wr_spent_q <= inject.bank_wr_arm && (wr_spent_q || (|port_wr_inject));
+      rd_spent_q <= inject.bank_rd_arm && (rd_spent_q || (|port_rd_inject));
+      wr_fired_q <= |port_wr_inject;
+      rd_fired_q <= |port_rd_inject;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (|port_rd_inject) begin
+      rd_mask_q <= inject.bank_mask;
+    end
+  end
+
+  assign inject.bank_wr_fired = wr_fired_q;
+  assign inject.bank_rd_fired = rd_fired_q;
+
+  for (genvar bank = 0; bank < NumBanks; bank++) begin : g_bank
+    pcs_bank_router_port #(
+        .NumSources(NumSources),
+        .BankIndex (bank)
+    ) u_port (
+        .clk_i           (clk_i),
+        .rst_ni          (rst_ni),
+        .rd_source_i     (rd_hit[bank]),
+        .rd_addr_i       (bank_rd_addr[bank]),
+        .wr_en_i         (bank_wr_en[bank]),
+        .wr_engine_i     (|wr_hit[bank]),
+        .wr_addr_i       (bank_wr_addr[bank]),
+        .wr_data_i       (bank_wr_data[bank]),
+        .wr_inject_arm_i (wr_inject_arm[bank]),
+        .rd_inject_arm_i (rd_inject_arm[bank]),
+        .inject_addr_i   (inject.bank_addr),
+        .wr_inject_mask_i(inject.bank_mask),
+        .rd_inject_mask_i(rd_mask_q),
+        .wr_inject_o     (port_wr_inject[bank]),
+        .rd_inject_o     (port_rd_inject[bank]),
+        .rd_source_o     (port_rd_source[bank]),
+        .rd_data_o       (port_rd_data[bank])
+    );
+  end
+
+  // read return, one bank per source and cycle
+  always_comb begin
+    for (int unsigned source = 0; source < NumSources; source++) begin
+      return_valid_d[source] = 1'b0;
+      return_data_d[source]  = '0;
+      for (int unsigned bank = 0; bank < NumBanks; bank++) begin
+        return_valid_d[source] |= port_rd_source[bank][source];
+        return_data_d[source] |= {WordWidth{port_rd_source[bank][source]}} & port_rd_data[bank];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      return_valid_q <= '0;
+    end else begin
+      return_valid_q <= return_valid_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    return_data_q <= return_data_d;
+  end
+
+  // the role view carries more than the router needs
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_role;
+  assign unused_role = ^{
+    role.cleared, role.suspect, role.test_seq, role.armed_valid, role.armed_bank, role.no_spare,
+    role.tests_done, role.in_slot, role.enable, role.length, role.accum_valid, role.accum_bank,
+    role.slot_seq, role.overruns
+  };
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endmodule

@@ -1,0 +1,95 @@
+module pcs_bank_router_port
+  import pcs_pkg::*;
+#(
+    parameter int unsigned NumSources = 18,
+    parameter int unsigned BankIndex  = 0
+) (
+    input  logic                        clk_i,
+    input  logic                        rst_ni,
+    input  logic       [NumSources-1:0] rd_source_i,
+    input  bank_addr_t                  rd_addr_i,
+    input  logic                        wr_en_i,
+    input  logic                        wr_engine_i,
+    input  bank_addr_t                  wr_addr_i,
+    input  word_t                       wr_data_i,
+    input  logic                        wr_inject_arm_i,
+    input  logic                        rd_inject_arm_i,
+    input  bank_addr_t                  inject_addr_i,
+    input  word_t                       wr_inject_mask_i,
+    input  word_t                       rd_inject_mask_i,
+    output logic                        wr_inject_o,
+    output logic                        rd_inject_o,
+    output logic       [NumSources-1:0] rd_source_o,
+    output word_t                       rd_data_o
+);
+
+  // request stage next to the bank
+  logic [NumSources-1:0] rd_source_q;
+  bank_addr_t rd_addr_q;
+  logic wr_en_q;
+  logic wr_engine_q;
+  bank_addr_t wr_addr_q;
+  word_t wr_data_q;
+
+  // memory stage
+  logic [NumSources-1:0] rd_source_mem_q;
+  logic rd_inject_q;
+
+  logic store_rd_en;
+  bank_addr_t store_rd_addr;
+  word_t store_rd_data;
+  logic store_wr_en;
+  bank_addr_t store_wr_addr;
+  word_t store_wr_data;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      rd_source_q <= '0;
+      wr_en_q <= 1'b0;
+      wr_engine_q <= 1'b0;
+      rd_source_mem_q <= '0;
+      rd_inject_q <= 1'b0;
+    end else begin
+      rd_source_q <= rd_source_i;
+      wr_en_q <= wr_en_i;
+      wr_engine_q <= wr_engine_i;
+      rd_source_mem_q <= rd_source_q;
+      rd_inject_q <= rd_inject_o;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    rd_addr_q <= rd_addr_i;
+    wr_addr_q <= wr_addr_i;
+    wr_data_q <= wr_data_i;
+  end
+
+  // fault injection, ahead of the repair substitution so that a repaired word carries it too
+  assign wr_inject_o   = wr_inject_arm_i && wr_en_q && wr_engine_q && (wr_addr_q == inject_addr_i);
+  assign rd_inject_o   = rd_inject_arm_i && (|rd_source_q) && (rd_addr_q == inject_addr_i);
+
+  // repair substitution point: a repair lookup on these signals steers the word to its entry
+  assign store_rd_en   = |rd_source_q;
+  assign store_rd_addr = rd_addr_q;
+  assign store_wr_en   = wr_en_q;
+  assign store_wr_addr = wr_addr_q;
+  assign store_wr_data = wr_data_q ^ (wr_inject_o ? wr_inject_mask_i : '0);
+
+  pcs_ram_1r1w #(
+      .Words(BankWords),
+      .Width(WordWidth),
+      .MemId(mem_id_t'(BankIndex))
+  ) u_ram (
+      .clk_i    (clk_i),
+      .rd_en_i  (store_rd_en),
+      .rd_addr_i(store_rd_addr),
+      .rd_data_o(store_rd_data),
+      .wr_en_i  (store_wr_en),
+      .wr_addr_i(store_wr_addr),
+      .wr_data_i(store_wr_data)
+  );
+
+  assign rd_source_o = rd_source_mem_q;
+  assign rd_data_o   = store_rd_data ^ (rd_inject_q ? rd_inject_mask_i : '0);
+
+endmodule

@@ -1,0 +1,435 @@
+module pcs_bank_map_checker
+  import pcs_pkg::*;
+#(
+    parameter int unsigned NumChannels = 16,
+    parameter int unsigned NumBanks    = 2 * NumChannels + pcs_pkg::NumSpares
+) (
+    input logic                           clk_i,
+    input logic                           rst_ni,
+    input logic                           init_seen_q,
+    input logic        [ NumChannels-1:0] boundary,
+    input logic        [ NumChannels-1:0] drained,
+    input logic        [ NumChannels-1:0] seal,
+    input logic        [ NumChannels-1:0] enable_q,
+    input bank_role_e  [    NumBanks-1:0] role_q,
+    input channel_id_t [    NumBanks-1:0] owner_q,
+    input logic        [    NumBanks-1:0] draining_q,
+    input logic        [    NumBanks-1:0] queued_q,
+    input logic        [    NumBanks-1:0] cleared_q,
+    input logic        [ NumChannels-1:0] accum_valid_q,
+    input bank_id_t    [ NumChannels-1:0] accum_bank_q,
+    input bank_id_t    [ NumChannels-1:0] oldest_q,
+    input logic        [ NumChannels-1:0] second_valid_q,
+    input bank_id_t    [ NumChannels-1:0] second_q,
+    input logic        [ NumChannels-1:0] next_valid_q,
+    input bank_id_t    [ NumChannels-1:0] next_bank_q,
+    input logic        [ NumChannels-1:0] drain_wait_q,
+    input logic        [ NumChannels-1:0] drain_pending_q,
+    input bank_id_t    [ NumChannels-1:0] drain_bank_q,
+    input logic                           exchange,
+    input logic                           armed_valid_q,
+    input logic        [    NumBanks-1:0] armed_set_q,
+    input logic        [    NumBanks-1:0] eligible,
+    input logic        [    NumBanks-1:0] idle,
+    input logic        [    NumBanks-1:0] owner_boundary,
+    input logic        [    NumBanks-1:0] is_ready,
+    input logic                           in_test_q,
+    input bank_id_t                       in_test_bank_q,
+    input logic                           start_q,
+    input logic                           test_busy,
+    input logic                           test_done,
+    input logic                           job_valid,
+    input logic                           job_ready,
+    input channel_id_t                    job_channel,
+    input bank_id_t                       job_bank,
+    input hist_len_e                      job_length,
+    input logic        [SlotSeqWidth-1:0] job_seq,
+    input logic                           done,
+    input bank_id_t                       done_bank,
+    input logic                           job_order_overflow,
+    input logic        [ NumChannels-1:0] job_channel_overflow,
+    input logic                           report_overrun_lost
+);
+
+  localparam int unsigned SpareBanks = NumBanks - 2 * NumChannels;
+  localparam int unsigned DrainLimit = 16;
+  localparam int unsigned JobTrack = 2 * NumChannels;
+
+  function automatic logic bank_bit(logic [NumBanks-1:0] set, bank_id_t bank);
+    logic value;
+    value = 1'b0;
+    for (int unsigned index = 0; index < NumBanks; index++) begin
+      if (bank == bank_id_t'(index)) begin
+        value = set[index];
+      end
+    end
+    return value;
+  endfunction
+
+  function automatic bank_role_e bank_role(bank_role_e [NumBanks-1:0] roles, bank_id_t bank);
+    bank_role_e value;
+    value = RoleRetired;
+    for (int unsigned index = 0; index < NumBanks; index++) begin
+      if (bank == bank_id_t'(index)) begin
+        value = roles[index];
+      end
+    end
+    return value;
+  endfunction
+
+  function automatic channel_id_t bank_owner(channel_id_t [NumBanks-1:0] owners, bank_id_t bank);
+    channel_id_t value;
+    value = '0;
+    for (int unsigned index = 0; index < NumBanks; index++) begin
+      if (bank == bank_id_t'(index)) begin
+        value = owners[index];
+      end
+    end
+    return value;
+  endfunction
+
+  function automatic logic drain_holds(logic [NumChannels-1:0] pending,
+                                       bank_id_t [NumChannels-1:0] banks, channel_id_t channel,
+                                       bank_id_t bank);
+    logic value;
+    value = 1'b0;
+    for (int unsigned index = 0; index < NumChannels; index++) begin
+      if (channel == channel_id_t'(index)) begin
+        value = pending[index] && banks[index] == bank;
+      end
+    end
+    return value;
+  endfunction
+
+  // failures are counted so that a testbench can report them
+  int unsigned failures = 0;
+
+  function automatic void flag(string message);
+    failures++;
+    $error("%s", message);
+  endfunction
+
+  // channel views agree with the role table
+  for (genvar channel = 0; channel < NumChannels; channel++) begin : g_channel
+    localparam channel_id_t Channel = channel_id_t'(channel);
+    int unsigned accum_count;
+    int unsigned readout_count;
+    int unsigned drain_age;
+
+    always_comb begin
+      accum_count   = 0;
+      readout_count = 0;
+      for (int unsigned bank = 0; bank < NumBanks; bank++) begin
+        if (owner_q[bank] == Channel && role_q[bank] == RoleAccum) begin
+          accum_count++;
+        end
+        if (owner_q[bank] == Channel && role_q[bank] == RoleReadout) begin
+          readout_count++;
+        end
+      end
+    end
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni) accum_count <= 1)
+    else flag($sformatf("channel %0d has %0d accumulate banks", channel, accum_count));
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni) readout_count <= 2)
+    else flag($sformatf("channel %0d has %0d readout banks", channel, readout_count));
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni) accum_count + readout_count == 2)
+    else flag($sformatf("channel %0d owns %0d banks", channel, accum_count + readout_count));
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        accum_valid_q[channel] != second_valid_q[channel])
+    else
+      flag($sformatf(
+           "channel %0d has neither or both of an accumulate and a second readout bank", channel));
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni) accum_valid_q[channel] |-> bank_role(
+        role_q, accum_bank_q[channel]
+    ) == RoleAccum && bank_owner(
+        owner_q, accum_bank_q[channel]
+    ) == Channel)
+    else
+      flag($sformatf(
+           "channel %0d accumulate bank %0d not in the table", channel, accum_bank_q[channel]));
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni) bank_role(
+        role_q, oldest_q[channel]
+    ) == RoleReadout && bank_owner(
+        owner_q, oldest_q[channel]
+    ) == Channel)
+    else
+      flag($sformatf("channel %0d readout bank %0d not in the table", channel, oldest_q[channel]));
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni) second_valid_q[channel] |-> bank_role(
+        role_q, second_q[channel]
+    ) == RoleReadout && bank_owner(
+        owner_q, second_q[channel]
+    ) == Channel)
+    else
+      flag($sformatf(
+           "channel %0d second readout bank %0d not in the table", channel, second_q[channel]));
+
+    // the next-slot bank is what the registered state gives
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        next_valid_q[channel] == ((accum_valid_q[channel] && !enable_q[channel])
+                                  || bank_bit(
+        idle, oldest_q[channel]
+    )))
+    else flag($sformatf("channel %0d next-slot bank valid out of step", channel));
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        next_bank_q[channel] == ((accum_valid_q[channel] && !enable_q[channel])
+                                 ? accum_bank_q[channel] : oldest_q[channel]))
+    else flag($sformatf("channel %0d next-slot bank out of step", channel));
+
+    // drain handshake: one drained per boundary, within DrainLimit cycles
+    always_ff @(posedge clk_i) begin
+      if (!rst_ni || !drain_wait_q[channel]) begin
+        drain_age <= 0;
+      end else begin
+        drain_age <= drain_age + 1;
+      end
+    end
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni) drain_age <= DrainLimit)
+    else
+      flag($sformatf(
+           "channel %0d drained later than %0d cycles after its boundary", channel, DrainLimit));
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        drained[channel] |-> drain_wait_q[channel] || boundary[channel])
+    else flag($sformatf("channel %0d drained without a boundary", channel));
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        boundary[channel] && drain_wait_q[channel] |-> drained[channel])
+    else flag($sformatf("channel %0d boundary before the previous drained", channel));
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni) drain_pending_q[channel] |-> bank_bit(
+        draining_q, drain_bank_q[channel]
+    ) && drain_wait_q[channel])
+    else flag($sformatf("channel %0d drain bank %0d not draining", channel, drain_bank_q[channel]));
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !job_channel_overflow[channel])
+    else flag($sformatf("channel %0d readout job queue overflow", channel));
+  end
+
+  // flags of each bank
+  for (genvar bank = 0; bank < NumBanks; bank++) begin : g_bank
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        draining_q[bank] |-> role_q[bank] == RoleReadout
+        && drain_holds(
+        drain_pending_q, drain_bank_q, owner_q[bank], bank_id_t'(bank)
+    ))
+    else flag($sformatf("bank %0d draining outside a drain", bank));
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        queued_q[bank] |-> role_q[bank] == RoleReadout && !cleared_q[bank])
+    else flag($sformatf("bank %0d queued but not an unread readout bank", bank));
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        init_seen_q && role_q[bank] == RoleReadout && !cleared_q[bank] |-> queued_q[bank])
+    else flag($sformatf("bank %0d holds an unread slot without a job", bank));
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        role_q[bank] == RoleReady |-> cleared_q[bank])
+    else flag($sformatf("ready bank %0d not cleared", bank));
+  end
+
+  // spares: every bank that no channel owns is testing, ready or retired
+  int unsigned spare_count;
+
+  always_comb begin
+    spare_count = 0;
+    for (int unsigned bank = 0; bank < NumBanks; bank++) begin
+      if (role_q[bank] == RoleTesting || role_q[bank] == RoleReady || role_q[bank] == RoleRetired)
+      begin
+        spare_count++;
+      end
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) spare_count == SpareBanks)
+  else flag($sformatf("%0d banks outside the channels, expected %0d", spare_count, SpareBanks));
+
+  // exchange of an eligible idle bank, never at its channel's boundary
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      exchange |-> armed_valid_q && (|(armed_set_q & eligible)))
+  else flag($sformatf("exchange of a bank that is not eligible"));
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      exchange |-> (|(armed_set_q & idle)) && (|is_ready))
+  else flag($sformatf("exchange of a bank that is not idle, or without a ready bank"));
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      exchange |-> !(|(armed_set_q & owner_boundary)))
+  else flag($sformatf("exchange in a boundary cycle of the bank's channel"));
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(armed_set_q))
+  else flag($sformatf("more than one bank armed"));
+
+  // test handshake
+  assert property (@(posedge clk_i) disable iff (!rst_ni) start_q |-> $past(!test_busy))
+  else flag($sformatf("test started while the march engine was busy"));
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) in_test_q |-> bank_role(
+      role_q, in_test_bank_q
+  ) == RoleTesting)
+  else flag($sformatf("bank %0d under test is not in testing", in_test_bank_q));
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) test_done |-> in_test_q)
+  else flag($sformatf("test done without a test"));
+
+  // readout job handshake
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      job_valid && !job_ready |=> job_valid && $stable(
+      job_channel
+  ) && $stable(
+      job_bank
+  ) && $stable(
+      job_length
+  ) && $stable(
+      job_seq
+  ))
+  else flag($sformatf("readout job changed before it was taken"));
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) job_valid |-> bank_role(
+      role_q, job_bank
+  ) == RoleReadout && bank_owner(
+      owner_q, job_bank
+  ) == job_channel && bank_bit(
+      queued_q, job_bank
+  ) && !bank_bit(
+      draining_q, job_bank
+  ))
+  else flag($sformatf("readout job for bank %0d that is not a drained readout bank", job_bank));
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) done |-> bank_role(
+      role_q, done_bank
+  ) == RoleReadout && bank_bit(
+      queued_q, done_bank
+  ) && !bank_bit(
+      draining_q, done_bank
+  ))
+  else flag($sformatf("done for bank %0d that is not a queued readout bank", done_bank));
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !job_order_overflow)
+  else flag($sformatf("readout order queue overflow"));
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !report_overrun_lost)
+  else flag($sformatf("overrun report lost"));
+
+  // job order: the taken job is the oldest sealed slot, lowest channel first
+  logic [31:0] cycle_q;
+  logic [NumBanks-1:0] waiting_q;
+  logic [NumBanks-1:0][31:0] sealed_at_q;
+  bank_id_t [JobTrack-1:0] taken_q;
+  int unsigned taken_count_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      cycle_q <= '0;
+      waiting_q <= '0;
+      taken_count_q <= 0;
+    end else begin
+      cycle_q <= cycle_q + 1;
+      for (int unsigned bank = 0; bank < NumBanks; bank++) begin
+        if (job_valid && job_ready && job_bank == bank_id_t'(bank)) begin
+          for (int unsigned other = 0; other < NumBanks; other++) begin
+            if (waiting_q[other] && other != bank) begin
+              logic younger;
+              younger = sealed_at_q[other] > sealed_at_q[bank];
+              younger |= sealed_at_q[other] == sealed_at_q[bank] && owner_q[other] > owner_q[bank];
+              assert (younger)
+              else
+                flag($sformatf("readout job bank %0d taken ahead of older bank %0d", bank, other));
+            end
+          end
+          waiting_q[bank] <= 1'b0;
+        end
+        for (int unsigned channel = 0; channel < NumChannels; channel++) begin
+          if (seal[channel] && accum_bank_q[channel] == bank_id_t'(bank)) begin
+            waiting_q[bank]   <= 1'b1;
+            sealed_at_q[bank] <= cycle_q;
+          end
+        end
+      end
+
+      // done in the order the jobs were taken
+      if (done) begin
+        assert (taken_count_q > 0 && taken_q[0] == done_bank)
+        else flag($sformatf("done for bank %0d out of job order", done_bank));
+      end
+      begin
+        int unsigned count;
+        bank_id_t [JobTrack-1:0] list;
+        list  = taken_q;
+        count = taken_count_q;
+        if (done && count > 0) begin
+          for (int unsigned index = 0; index + 1 < JobTrack; index++) begin
+            list[index] = list[index+1];
+          end
+          count--;
+        end
+        if (job_valid && job_ready && count < JobTrack) begin
+          list[count] = job_bank;
+          count++;
+        end
+        taken_q <= list;
+        taken_count_q <= count;
+      end
+    end
+  end
+
+endmodule
+
+bind pcs_bank_map pcs_bank_map_checker #(
+    .NumChannels(NumChannels),
+    .NumBanks   (NumBanks)
+) u_checker (
+    .clk_i               (clk_i),
+    .rst_ni              (rst_ni),
+    .init_seen_q         (init_seen_q),
+    .boundary            (boundary),
+    .drained             (drained),
+    .seal                (seal),
+    .enable_q            (enable_q),
+    .role_q              (role_q),
+    .owner_q             (owner_q),
+    .draining_q          (draining_q),
+    .queued_q            (queued_q),
+    .cleared_q           (cleared_q),
+    .accum_valid_q       (accum_valid_q),
+    .accum_bank_q        (accum_bank_q),
+    .oldest_q            (oldest_q),
+    .second_valid_q      (second_valid_q),
+    .second_q            (second_q),
+    .next_valid_q        (next_valid_q),
+    .next_bank_q         (next_bank_q),
+    .drain_wait_q        (drain_wait_q),
+    .drain_pending_q     (drain_pending_q),
+    .drain_bank_q        (drain_bank_q),
+    .exchange            (exchange),
+    .armed_valid_q       (armed_valid_q),
+    .armed_set_q         (armed_set_q),
+    .eligible            (eligible),
+    .idle                (idle),
+    .owner_boundary      (owner_boundary),
+    .is_ready            (is_ready),
+    .in_test_q           (in_test_q),
+    .in_test_bank_q      (in_test_bank_q),
+    .start_q             (start_q),
+    .test_busy           (test.busy),
+    .test_done           (test.done),
+    .job_valid           (job.job_valid),
+    .job_ready           (job.job_ready),
+    .job_channel         (job.job_channel),
+    .job_bank            (job.job_bank),
+    .job_length          (job.job_length),
+    .job_seq             (job.job_seq),
+    .done                (job.done),
+    .done_bank           (job.done_bank),
+    .job_order_overflow  (job_order_overflow),
+    .job_channel_overflow(job_channel_overflow),
+    .report_overrun_lost (report_overrun_lost)
+);

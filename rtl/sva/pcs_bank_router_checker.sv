@@ -1,0 +1,207 @@
+module pcs_bank_router_checker
+  import pcs_pkg::*;
+#(
+    parameter int unsigned NumChannels = 16,
+    parameter int unsigned NumBanks    = 2 * NumChannels + pcs_pkg::NumSpares,
+    parameter int unsigned NumSources  = NumChannels + 2
+) (
+    input logic                                         clk_i,
+    input logic                                         rst_ni,
+    input bank_role_e  [  NumBanks-1:0]                 role,
+    input channel_id_t [  NumBanks-1:0]                 owner,
+    input logic        [  NumBanks-1:0]                 draining,
+    input logic        [  NumBanks-1:0]                 queued,
+    input logic                                         init_done_q,
+    input logic        [NumSources-1:0]                 src_rd_en,
+    input bank_id_t    [NumSources-1:0]                 src_rd_bank,
+    input logic        [NumSources-1:0]                 src_wr_en,
+    input bank_id_t    [NumSources-1:0]                 src_wr_bank,
+    input logic        [  NumBanks-1:0][NumSources-1:0] rd_hit,
+    input logic        [  NumBanks-1:0][NumSources-1:0] wr_hit,
+    input logic        [NumSources-1:0]                 return_valid_q
+);
+
+  localparam int unsigned SourceReadout = NumChannels;
+  localparam int unsigned SourceMarch = NumChannels + 1;
+
+  typedef logic [NumSources-1:0] source_set_t;
+
+  // owner of each bank by the architecture's table, from the live role table; the readout
+  // engine has no business on a readout bank without a job
+  source_set_t [NumBanks-1:0] table_owner;
+  logic [NumSources-1:0] rd_legal;
+  logic [NumSources-1:0] wr_legal;
+  logic [NumSources-1:0] rd_reached;
+  logic drops_expected;
+
+  initial drops_expected = $test$plusargs("pcs_router_drops");
+
+  // failures are counted so that a testbench can report them
+  int unsigned failures = 0;
+
+  function automatic void flag(string message);
+    failures++;
+    $error("%s", message);
+  endfunction
+
+  always_comb begin
+    for (int unsigned bank = 0; bank < NumBanks; bank++) begin
+      source_set_t engine;
+      for (int unsigned source = 0; source < NumSources; source++) begin
+        engine[source] = init_done_q && source < NumChannels
+            && owner[bank] == channel_id_t'(source);
+      end
+      table_owner[bank] = '0;
+      case (role[bank])
+        RoleAccum: table_owner[bank] = engine;
+        RoleReadout: begin
+          if (draining[bank]) begin
+            table_owner[bank] = engine;
+          end else begin
+            table_owner[bank][SourceReadout] = init_done_q && queued[bank];
+          end
+        end
+        RoleTesting: table_owner[bank][SourceMarch] = 1'b1;
+        default: table_owner[bank] = '0;
+      endcase
+    end
+    for (int unsigned source = 0; source < NumSources; source++) begin
+      rd_legal[source]   = 1'b0;
+      wr_legal[source]   = 1'b0;
+      rd_reached[source] = 1'b0;
+      for (int unsigned bank = 0; bank < NumBanks; bank++) begin
+        if (src_rd_bank[source] == bank_id_t'(bank)) begin
+          rd_legal[source] = table_owner[bank][source];
+        end
+        if (src_wr_bank[source] == bank_id_t'(bank)) begin
+          wr_legal[source] = table_owner[bank][source];
+        end
+        rd_reached[source] |= rd_hit[bank][source];
+      end
+    end
+  end
+
+  // requests outside the table are dropped by the router and flagged here, and counted for a
+  // testbench that sends them on purpose
+  int unsigned illegal_requests;
+
+  always_ff @(posedge clk_i) begin
+    int unsigned count;
+    count = 0;
+    for (int unsigned source = 0; source < NumSources; source++) begin
+      count += (src_rd_en[source] && !rd_legal[source]) ? 1 : 0;
+      count += (src_wr_en[source] && !wr_legal[source]) ? 1 : 0;
+    end
+    if (!rst_ni) begin
+      illegal_requests <= 0;
+    end else begin
+      illegal_requests <= illegal_requests + count;
+    end
+  end
+
+  for (genvar source = 0; source < NumSources; source++) begin : g_source
+    assert property (@(posedge clk_i) disable iff (!rst_ni || drops_expected)
+        src_rd_en[source] |-> rd_legal[source])
+    else
+      flag($sformatf(
+           "source %0d reads bank %0d that the role table does not give it",
+           source,
+           src_rd_bank[source]
+           ));
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni || drops_expected)
+        src_wr_en[source] |-> wr_legal[source])
+    else
+      flag($sformatf(
+           "source %0d writes bank %0d that the role table does not give it",
+           source,
+           src_wr_bank[source]
+           ));
+
+    // read latency
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        rd_reached[source] |-> ##3 return_valid_q[source])
+    else flag($sformatf("source %0d read data not returned after three cycles", source));
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni) return_valid_q[source] |-> $past(
+        rd_reached[source], 3
+    ))
+    else flag($sformatf("source %0d read data without a read", source));
+  end
+
+  for (genvar bank = 0; bank < NumBanks; bank++) begin : g_bank
+    // a bank in testing is reached by the march engine alone, also in the cycle its write lands
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        (|((rd_hit[bank] | wr_hit[bank]) & ~(source_set_t'(1) << SourceMarch))) |->
+        role[bank] != RoleTesting ##1 role[bank] != RoleTesting)
+    else
+      flag($sformatf("bank %0d in testing reached by an engine other than the march engine", bank));
+
+    // a readout bank that is not draining is written by the readout engine alone
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        role[bank] == RoleReadout && !draining[bank] |->
+        (wr_hit[bank] & ~(source_set_t'(1) << SourceReadout)) == '0)
+    else
+      flag($sformatf("readout bank %0d written by an engine other than the readout engine", bank));
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !init_done_q && role[bank] != RoleTesting |-> rd_hit[bank] == '0 && wr_hit[bank] == '0)
+    else flag($sformatf("bank %0d reached by an engine during the initialization clear", bank));
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(rd_hit[bank]))
+    else flag($sformatf("bank %0d read by two sources", bank));
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(wr_hit[bank]))
+    else flag($sformatf("bank %0d written by two sources", bank));
+  end
+
+  // owner-derived views of the channels
+  for (genvar channel = 0; channel < NumChannels; channel++) begin : g_channel
+    int unsigned accum_count;
+    int unsigned readout_count;
+
+    always_comb begin
+      accum_count   = 0;
+      readout_count = 0;
+      for (int unsigned bank = 0; bank < NumBanks; bank++) begin
+        if (owner[bank] == channel_id_t'(channel) && role[bank] == RoleAccum) begin
+          accum_count++;
+        end
+        if (owner[bank] == channel_id_t'(channel) && role[bank] == RoleReadout) begin
+          readout_count++;
+        end
+      end
+    end
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni) accum_count <= 1)
+    else flag($sformatf("channel %0d has %0d accumulate banks", channel, accum_count));
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni) readout_count <= 2)
+    else flag($sformatf("channel %0d has %0d readout banks", channel, readout_count));
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) init_done_q |=> init_done_q)
+  else flag($sformatf("initialization done dropped"));
+
+endmodule
+
+bind pcs_bank_router pcs_bank_router_checker #(
+    .NumChannels(NumChannels),
+    .NumBanks   (NumBanks),
+    .NumSources (NumSources)
+) u_checker (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .role          (role.role),
+    .owner         (role.owner),
+    .draining      (role.draining),
+    .queued        (role.queued),
+    .init_done_q   (init_done_q),
+    .src_rd_en     (src_rd_en),
+    .src_rd_bank   (src_rd_bank),
+    .src_wr_en     (src_wr_en),
+    .src_wr_bank   (src_wr_bank),
+    .rd_hit        (rd_hit),
+    .wr_hit        (wr_hit),
+    .return_valid_q(return_valid_q)
+);
