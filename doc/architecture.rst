@@ -106,8 +106,12 @@ Ownership follows the role table alone:
      - read and write port belong to
    * - accumulate, or readout with ``draining`` set
      - ``pcs_accum`` of the owner channel
-   * - readout, not draining
+   * - readout, not draining, with a job queued or in progress
      - ``pcs_readout``
+   * - readout, idle
+     - ``pcs_accum`` of the owner channel, because the router's selects are
+       registered and the bank can become the accumulate bank at the next
+       boundary
    * - testing
      - ``pcs_march``
    * - ready, retired

@@ -367,9 +367,10 @@ bank in testing is accessed by the march engine alone. Roles are visible in
 While rotation is enabled (``TEST_CTRL.rotation``) and a bank is ready, the
 rotation controller arms an eligible bank. The eligible banks are the readout
 bank of every channel whose current slot is enabled and both banks of every
-channel whose current slot is disabled. It arms the eligible bank whose last
-completed test is oldest (lowest ``BANK_STATE.test_seq``, then lowest bank
-number), except that a bank that has had an uncorrectable error since its
+channel whose current slot is disabled. A channel before its first boundary
+counts as disabled. Turning rotation off drops the arming. It arms the eligible bank whose last
+completed test is oldest (largest ``ROT_STATUS.tests_done - test_seq``
+modulo 65,536, then lowest bank number), except that a bank that has had an uncorrectable error since its
 last test (``BANK_STATE.suspect``) goes first. The exchange takes place in
 the first cycle in which all of the following hold:
 
@@ -378,7 +379,7 @@ the first cycle in which all of the following hold:
   waiting or in progress;
 * its channel has no boundary in that cycle.
 
-In the exchange, a ready bank takes the armed bank's role and owner, is
+In the exchange, the lowest-numbered ready bank takes the armed bank's role and owner, is
 marked read out and cleared, and the armed bank goes to testing. A bank that
 passes its test in cycle t can be exchanged from cycle t+1, and an exchange
 may take place in a boundary cycle of another channel. At most one exchange takes place per cycle. A
@@ -606,9 +607,10 @@ of their range is unmapped.
    * - 0x41C + 32c
      - ``CH_STATE[c]``
      - RO
-     - 0
+     - see fields
      - [0] in slot, [1] enable, [3:2] length, [4] has accumulate bank,
-       [13:8] accumulate bank, [31:16] slot sequence number
+       [13:8] accumulate bank, [31:16] slot sequence number; after reset
+       [4] is 1 and [13:8] is 2c
    * - 0x600
      - ``ALARM_STATUS``
      - W1C
@@ -873,15 +875,15 @@ the reference store), a word address and a syndrome.
      - 1
    * - 4
      - ``march_fail``
-     - failed bank test (address = first failing word)
+     - failed bank test (memory = bank, address = first failing word)
      - 2
    * - 5
      - ``retire``
-     - bank retired
+     - bank retired (memory = bank, address 0)
      - 3
    * - 6
      - ``no_spare``
-     - rotation stopped, no bank ready or in testing
+     - rotation stopped, no bank ready or in testing (memory and address 0)
      - 4
    * - 7
      - ``signature``
