@@ -25,8 +25,8 @@ gatesyn lint --top "$top" "${params[@]}" --rules chip --no-latches \
 findings=$(grep -c '^ERROR' "$log" || true)
 warnings=$(grep -c '^Warning' "$log" || true)
 grep -E '^(ERROR|Warning)' "$log" || true
-if [ "$status" -ne 0 ] || [ "$findings" -ne 0 ]; then
-  echo "elab $top ${params[*]}: failed (exit $status, $findings errors), see $log"
+if [ "$status" -ne 0 ] || [ "$findings" -ne 0 ] || [ "$warnings" -ne 0 ]; then
+  echo "elab $top ${params[*]}: failed (exit $status, $findings errors, $warnings warnings), see $log"
   exit 1
 fi
 echo "elab $top ${params[*]}: clean ($warnings warnings), see $log"
