@@ -18,7 +18,7 @@ CELL_LIST := syn/cells.f
 
 # lint and elaboration tops; set LINT_TOPS = pcs_mbist once the top elaborates
 UNIT_TOPS := pcs_regs pcs_accum pcs_bank_map pcs_bank_router pcs_readout pcs_march pcs_ref_store pcs_err_log
-LINT_TOPS ?= $(UNIT_TOPS)
+LINT_TOPS ?= pcs_mbist
 
 # tops with a channel count are checked at the full size and at the layout size
 SIZES := 16 4

@@ -16,13 +16,14 @@ module pcs_march
 
   // decoded element as the issue stage uses it
   typedef struct packed {
-    logic                    pause;
-    logic                    down;
-    logic                    fast_row;
-    logic [OpIndexWidth-1:0] last_op;
-    march_op_t [MaxOps-1:0]  ops;
-    logic [PauseWidth-1:0]   pause_length;
-    logic [BgIndexWidth-1:0] bg;
+    logic                            pause;
+    logic                            down;
+    logic                            fast_row;
+    logic [OpIndexWidth-1:0]         last_op;
+    // padded to a power of two so that every index is defined
+    march_op_t [2**OpIndexWidth-1:0] ops;
+    logic [PauseWidth-1:0]           pause_length;
+    logic [BgIndexWidth-1:0]         bg;
   } step_t;
 
   typedef enum logic [2:0] {
@@ -34,10 +35,11 @@ module pcs_march
     StDone
   } state_e;
 
-  typedef word_t [NumBackgrounds-1:0] bg_table_t;
+  typedef word_t [2**BgIndexWidth-1:0] bg_table_t;
 
   function automatic bg_table_t bg_table_init();
     bg_table_t table_value;
+    table_value = '0;
     for (int unsigned index = 0; index < NumBackgrounds; index++) begin
       table_value[index] = background(index);
     end
@@ -61,6 +63,7 @@ module pcs_march
     end else begin
       step.last_op = OpIndexWidth'(count - 1'b1);
     end
+    step.ops = '0;
     for (int unsigned index = 0; index < MaxOps; index++) begin
       step.ops[index] = element_op(element, index);
     end

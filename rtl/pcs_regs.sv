@@ -371,18 +371,30 @@ module pcs_regs
     end
   end
 
+  // bank state words, padded to a power of two so that every index is defined
+  logic [2**BankIndexWidth-1:0][31:0] bank_state_table;
+
+  for (genvar bank = 0; bank < 2 ** BankIndexWidth; bank++) begin : g_bank_state
+    if (bank < NumBanks) begin : g_bank
+      assign bank_state_table[bank] = {
+        role.test_seq[bank],
+        3'b0,
+        role.armed_valid && (role.armed_bank == BankIdWidth'(bank)),
+        role.suspect[bank],
+        role.cleared[bank],
+        role.queued[bank],
+        role.draining[bank],
+        role.owner[bank],
+        1'b0,
+        role.role[bank]
+      };
+    end else begin : g_unused
+      assign bank_state_table[bank] = '0;
+    end
+  end
+
   function automatic logic [31:0] bank_state(logic [BankIndexWidth-1:0] index);
-    logic [31:0] value;
-    value = '0;
-    value[2:0] = role.role[index];
-    value[7:4] = role.owner[index];
-    value[8] = role.draining[index];
-    value[9] = role.queued[index];
-    value[10] = role.cleared[index];
-    value[11] = role.suspect[index];
-    value[12] = role.armed_valid && (role.armed_bank == BankIdWidth'(index));
-    value[31:16] = role.test_seq[index];
-    return value;
+    return bank_state_table[index];
   endfunction
 
   function automatic logic [31:0] channel_register(logic [WordIndexWidth-1:0] offset);
