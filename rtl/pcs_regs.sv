@@ -89,7 +89,6 @@ module pcs_regs
   localparam int unsigned AddrCamEntry = 512;
   localparam int unsigned AddrCamStatus = 528;
 
-  localparam int unsigned ChBlockWords = 8;
   localparam logic [31:0] IdValue = 32'h5043_5331;
   localparam logic [7:0] VersionValue = 8'd1;
 
@@ -191,7 +190,7 @@ module pcs_regs
   assign setup = psel_i && !penable_i;
   assign access_done = psel_i && penable_i && pready_q;
   assign word_index = word_index_q;
-  assign channel_index = ChannelIndexWidth'(word_index - WordIndexWidth'(AddrChCfg));
+  assign channel_index = ChannelIndexWidth'(word_index[3:0]);
   assign element_index = word_index[ElementIndexWidth-1:0];
   assign class_index = word_index[ErrClassWidth-1:0];
   assign cam_index = word_index[3:0];
@@ -203,147 +202,238 @@ module pcs_regs
   end
 
   // read view and write checks
+  // the address selects one region from its upper bits, and every region builds its
+  // value in parallel, so the read path is a balanced mux rather than a compare chain
+  typedef enum logic [3:0] {
+    RegionNone,
+    RegionGlobal,
+    RegionChCfg,
+    RegionMarchElem,
+    RegionTteElem,
+    RegionRef,
+    RegionBankState,
+    RegionRot,
+    RegionChannel,
+    RegionLog,
+    RegionErrCount,
+    RegionErrThresh,
+    RegionInject,
+    RegionCam,
+    RegionCamStatus
+  } region_e;
+
+  region_e region;
+  logic [31:0] global_value;
+  logic global_mapped;
+  logic global_read_only;
+  logic [31:0] ref_value;
+  logic ref_mapped;
+  logic ref_read_only;
+  logic [31:0] log_value;
+  logic log_mapped;
+  logic log_read_only;
+  logic [31:0] inject_value;
+
+  // the regions are disjoint, so the order of these compares does not matter
+  always_comb begin
+    region = RegionNone;
+    if (word_index[9:4] == 6'(AddrId >> 4)) region = RegionGlobal;
+    if (word_index[9:4] == 6'(AddrChCfg >> 4)) region = RegionChCfg;
+    if (word_index[9:4] == 6'(AddrMarchElem >> 4)) region = RegionMarchElem;
+    if (word_index[9:4] == 6'(AddrTteElem >> 4)) region = RegionTteElem;
+    if (word_index[9:4] == 6'(AddrRefAddr >> 4)) region = RegionRef;
+    if (word_index[9:6] == 4'(AddrBankState >> 6)) region = RegionBankState;
+    if (word_index == WordIndexWidth'(AddrRotStatus)) region = RegionRot;
+    if (word_index[9:7] == 3'(AddrChBlock >> 7)) region = RegionChannel;
+    if (word_index[9:4] == 6'(AddrAlarmStatus >> 4)) region = RegionLog;
+    if (word_index[9:4] == 6'(AddrErrCount >> 4)) region = RegionErrCount;
+    if (word_index[9:4] == 6'(AddrErrThresh >> 4)) region = RegionErrThresh;
+    if (word_index[9:3] == 7'(AddrFiBankSel >> 3)) region = RegionInject;
+    if (word_index[9:4] == 6'(AddrCamEntry >> 4)) region = RegionCam;
+    if (word_index == WordIndexWidth'(AddrCamStatus)) region = RegionCamStatus;
+  end
+
+  // global registers
+  always_comb begin
+    global_mapped = 1'b1;
+    global_read_only = 1'b1;
+    global_value = '0;
+    case (word_index[3:0])
+      4'(AddrId): global_value = IdValue;
+      4'(AddrBuild): global_value = {VersionValue, 8'(NumSpares), 8'(NumBanks), 8'(NumChannels)};
+      4'(AddrStatus): begin
+        global_value = {
+          10'b0,
+          retired_count_q,
+          testing_count_q,
+          ready_count_q,
+          5'b0,
+          global_pending,
+          role.no_spare,
+          init_done_i
+        };
+      end
+      4'(AddrTestCtrl): begin
+        global_value = {
+          29'b0, shadow_q.scrub_enable, shadow_q.tte_enable, shadow_q.rotation_enable
+        };
+        global_read_only = 1'b0;
+      end
+      4'(AddrCommit): global_read_only = 1'b0;
+      4'(AddrCommitPending): global_value = 32'(pending);
+      4'(AddrScrubInterval): begin
+        global_value = 32'(shadow_q.scrub_interval);
+        global_read_only = 1'b0;
+      end
+      4'(AddrMarchCtrl): begin
+        global_value = {17'b0, shadow_q.march_backgrounds, 4'b0, shadow_q.march_last};
+        global_read_only = 1'b0;
+      end
+      4'(AddrTteCtrl): begin
+        global_value = {28'b0, shadow_q.tte_last};
+        global_read_only = 1'b0;
+      end
+      4'(AddrActiveTestCtrl): begin
+        global_value = {
+          29'b0, active_global.scrub_enable, active_global.tte_enable, active_global.rotation_enable
+        };
+      end
+      4'(AddrActiveMarchCtrl): begin
+        global_value = {17'b0, active_global.march_backgrounds, 4'b0, active_global.march_last};
+      end
+      default: global_mapped = 1'b0;
+    endcase
+  end
+
+  // reference store window
+  always_comb begin
+    ref_mapped = 1'b1;
+    ref_read_only = 1'b0;
+    ref_value = '0;
+    case (word_index[3:0])
+      4'(AddrRefAddr - AddrRefAddr): ref_value = 32'(ref_addr_q);
+      4'(AddrRefWdata0 - AddrRefAddr): ref_value = ref_wdata_q[31:0];
+      4'(AddrRefWdata1 - AddrRefAddr): ref_value = {16'b0, ref_wdata_q[47:32]};
+      4'(AddrRefCmd - AddrRefAddr): ref_value = '0;
+      4'(AddrRefRdata0 - AddrRefAddr): begin
+        ref_value = ref_rdata_q[31:0];
+        ref_read_only = 1'b1;
+      end
+      4'(AddrRefRdata1 - AddrRefAddr): begin
+        ref_value = {9'b0, ref_rcheck_q, ref_rdata_q[47:32]};
+        ref_read_only = 1'b1;
+      end
+      4'(AddrRefRstatus - AddrRefAddr): begin
+        ref_value = {17'b0, ref_rsyndrome_q, 6'b0, ref_rstate_q};
+        ref_read_only = 1'b1;
+      end
+      default: ref_mapped = 1'b0;
+    endcase
+  end
+
+  // logger status and control
+  always_comb begin
+    log_mapped = 1'b1;
+    log_read_only = 1'b0;
+    log_value = '0;
+    case (word_index[3:0])
+      4'(AddrAlarmStatus - AddrAlarmStatus): log_value = 32'(log.alarm_status);
+      4'(AddrAlarmEnable - AddrAlarmStatus): log_value = 32'(alarm_enable_q);
+      4'(AddrIrqStatus - AddrAlarmStatus): log_value = 32'(log.irq_status);
+      4'(AddrIrqEnable - AddrAlarmStatus): log_value = 32'(irq_enable_q);
+      4'(AddrFaultForce - AddrAlarmStatus): log_value = 32'(fault_force_q);
+      4'(AddrFifoStatus - AddrAlarmStatus): begin
+        log_value = {22'b0, log.fifo_full, log.fifo_empty, 2'b0, log.fifo_count};
+        log_read_only = 1'b1;
+      end
+      4'(AddrFifoLost - AddrAlarmStatus): begin
+        log_value = log.fifo_lost;
+        log_read_only = 1'b1;
+      end
+      4'(AddrFifoHead - AddrAlarmStatus): begin
+        log_value = {
+          !log.fifo_empty, log.head_syndrome, log.head_addr, log.head_mem, log.head_class
+        };
+        log_read_only = 1'b1;
+      end
+      4'(AddrFifoPop - AddrAlarmStatus), 4'(AddrCountClear - AddrAlarmStatus): log_value = '0;
+      default: log_mapped = 1'b0;
+    endcase
+  end
+
+  // fault injection
+  always_comb begin
+    case (word_index[2:0])
+      3'(AddrFiBankSel - AddrFiBankSel): inject_value = {6'b0, fi_bank_word_q, 10'b0, fi_bank_q};
+      3'(AddrFiBankMask0 - AddrFiBankSel): inject_value = fi_bank_mask_q[31:0];
+      3'(AddrFiBankMask1 - AddrFiBankSel): inject_value = 32'(fi_bank_mask_q[WordWidth-1:32]);
+      3'(AddrFiBankArm - AddrFiBankSel): inject_value = 32'(fi_bank_arm_q);
+      3'(AddrFiRefSel - AddrFiBankSel): inject_value = 32'(fi_ref_addr_q);
+      3'(AddrFiRefMask0 - AddrFiBankSel): inject_value = fi_ref_mask_q[31:0];
+      3'(AddrFiRefMask1 - AddrFiBankSel): inject_value = 32'(fi_ref_mask_q[WordWidth-1:32]);
+      default: inject_value = 32'(fi_ref_arm_q);
+    endcase
+  end
+
+  // region select
   always_comb begin
     mapped = 1'b1;
     read_only = 1'b0;
     read_value = '0;
-    old_value = '0;
-
-    if (word_index == WordIndexWidth'(AddrId)) begin
-      read_value = IdValue;
-      read_only  = 1'b1;
-    end else if (word_index == WordIndexWidth'(AddrBuild)) begin
-      read_value = {VersionValue, 8'(NumSpares), 8'(NumBanks), 8'(NumChannels)};
-      read_only  = 1'b1;
-    end else if (word_index == WordIndexWidth'(AddrStatus)) begin
-      read_value = {
-        10'b0,
-        retired_count_q,
-        testing_count_q,
-        ready_count_q,
-        5'b0,
-        global_pending,
-        role.no_spare,
-        init_done_i
-      };
-      read_only = 1'b1;
-    end else if (word_index == WordIndexWidth'(AddrTestCtrl)) begin
-      read_value = {29'b0, shadow_q.scrub_enable, shadow_q.tte_enable, shadow_q.rotation_enable};
-    end else if (word_index == WordIndexWidth'(AddrCommit)) begin
-      read_value = '0;
-    end else if (word_index == WordIndexWidth'(AddrCommitPending)) begin
-      read_value = 32'(pending);
-      read_only  = 1'b1;
-    end else if (word_index == WordIndexWidth'(AddrScrubInterval)) begin
-      read_value = 32'(shadow_q.scrub_interval);
-    end else if (word_index == WordIndexWidth'(AddrMarchCtrl)) begin
-      read_value = {17'b0, shadow_q.march_backgrounds, 4'b0, shadow_q.march_last};
-    end else if (word_index == WordIndexWidth'(AddrTteCtrl)) begin
-      read_value = {28'b0, shadow_q.tte_last};
-    end else if (word_index == WordIndexWidth'(AddrActiveTestCtrl)) begin
-      read_value = {
-        29'b0, active_global.scrub_enable, active_global.tte_enable, active_global.rotation_enable
-      };
-      read_only = 1'b1;
-    end else if (word_index == WordIndexWidth'(AddrActiveMarchCtrl)) begin
-      read_value = {17'b0, active_global.march_backgrounds, 4'b0, active_global.march_last};
-      read_only  = 1'b1;
-    end else if (word_index >= WordIndexWidth'(AddrChCfg)
-                 && word_index < WordIndexWidth'(AddrChCfg + NumChannels)) begin
-      read_value = {29'b0, ch_length_q[channel_index], ch_enable_q[channel_index]};
-    end else if (word_index >= WordIndexWidth'(AddrMarchElem)
-                 && word_index < WordIndexWidth'(AddrMarchElem + MaxElements)) begin
-      read_value = shadow_q.march_program[element_index];
-    end else if (word_index >= WordIndexWidth'(AddrTteElem)
-                 && word_index < WordIndexWidth'(AddrTteElem + MaxElements)) begin
-      read_value = shadow_q.tte_program[element_index];
-    end else if (word_index == WordIndexWidth'(AddrRefAddr)) begin
-      read_value = 32'(ref_addr_q);
-    end else if (word_index == WordIndexWidth'(AddrRefWdata0)) begin
-      read_value = ref_wdata_q[31:0];
-    end else if (word_index == WordIndexWidth'(AddrRefWdata1)) begin
-      read_value = {16'b0, ref_wdata_q[47:32]};
-    end else if (word_index == WordIndexWidth'(AddrRefCmd)) begin
-      read_value = '0;
-    end else if (word_index == WordIndexWidth'(AddrRefRdata0)) begin
-      read_value = ref_rdata_q[31:0];
-      read_only  = 1'b1;
-    end else if (word_index == WordIndexWidth'(AddrRefRdata1)) begin
-      read_value = {9'b0, ref_rcheck_q, ref_rdata_q[47:32]};
-      read_only  = 1'b1;
-    end else if (word_index == WordIndexWidth'(AddrRefRstatus)) begin
-      read_value = {17'b0, ref_rsyndrome_q, 6'b0, ref_rstate_q};
-      read_only  = 1'b1;
-    end else if (word_index >= WordIndexWidth'(AddrBankState)
-                 && word_index < WordIndexWidth'(AddrBankState + NumBanks)) begin
-      read_value = bank_state(BankIndexWidth'(word_index - WordIndexWidth'(AddrBankState)));
-      read_only  = 1'b1;
-    end else if (word_index == WordIndexWidth'(AddrRotStatus)) begin
-      read_value = {role.tests_done, 8'b0, role.no_spare, role.armed_valid, role.armed_bank};
-      read_only  = 1'b1;
-    end else if (word_index >= WordIndexWidth'(AddrChBlock)
-                 && word_index < WordIndexWidth'(AddrChBlock + ChBlockWords * NumChannels)) begin
-      read_value = channel_register(word_index - WordIndexWidth'(AddrChBlock));
-      read_only  = 1'b1;
-    end else if (word_index == WordIndexWidth'(AddrAlarmStatus)) begin
-      read_value = 32'(log.alarm_status);
-    end else if (word_index == WordIndexWidth'(AddrAlarmEnable)) begin
-      read_value = 32'(alarm_enable_q);
-    end else if (word_index == WordIndexWidth'(AddrIrqStatus)) begin
-      read_value = 32'(log.irq_status);
-    end else if (word_index == WordIndexWidth'(AddrIrqEnable)) begin
-      read_value = 32'(irq_enable_q);
-    end else if (word_index == WordIndexWidth'(AddrFaultForce)) begin
-      read_value = 32'(fault_force_q);
-    end else if (word_index == WordIndexWidth'(AddrFifoStatus)) begin
-      read_value = {22'b0, log.fifo_full, log.fifo_empty, 2'b0, log.fifo_count};
-      read_only  = 1'b1;
-    end else if (word_index == WordIndexWidth'(AddrFifoLost)) begin
-      read_value = log.fifo_lost;
-      read_only  = 1'b1;
-    end else if (word_index == WordIndexWidth'(AddrFifoHead)) begin
-      read_value = {
-        !log.fifo_empty, log.head_syndrome, log.head_addr, log.head_mem, log.head_class
-      };
-      read_only = 1'b1;
-    end else if (word_index == WordIndexWidth'(AddrFifoPop)
-                 || word_index == WordIndexWidth'(AddrCountClear)) begin
-      read_value = '0;
-    end else if (word_index >= WordIndexWidth'(AddrErrCount)
-                 && word_index < WordIndexWidth'(AddrErrCount + NumErrClasses)) begin
-      read_value = log.count[class_index];
-      read_only  = 1'b1;
-    end else if (word_index >= WordIndexWidth'(AddrErrThresh)
-                 && word_index < WordIndexWidth'(AddrErrThresh + NumErrClasses)) begin
-      read_value = 32'(threshold_q[class_index]);
-    end else if (word_index == WordIndexWidth'(AddrFiBankSel)) begin
-      read_value = {6'b0, fi_bank_word_q, 10'b0, fi_bank_q};
-    end else if (word_index == WordIndexWidth'(AddrFiBankMask0)) begin
-      read_value = fi_bank_mask_q[31:0];
-    end else if (word_index == WordIndexWidth'(AddrFiBankMask1)) begin
-      read_value = 32'(fi_bank_mask_q[WordWidth-1:32]);
-    end else if (word_index == WordIndexWidth'(AddrFiBankArm)) begin
-      read_value = 32'(fi_bank_arm_q);
-    end else if (word_index == WordIndexWidth'(AddrFiRefSel)) begin
-      read_value = 32'(fi_ref_addr_q);
-    end else if (word_index == WordIndexWidth'(AddrFiRefMask0)) begin
-      read_value = fi_ref_mask_q[31:0];
-    end else if (word_index == WordIndexWidth'(AddrFiRefMask1)) begin
-      read_value = 32'(fi_ref_mask_q[WordWidth-1:32]);
-    end else if (word_index == WordIndexWidth'(AddrFiRefArm)) begin
-      read_value = 32'(fi_ref_arm_q);
-    end else if (word_index >= WordIndexWidth'(AddrCamEntry)
-                 && word_index < WordIndexWidth'(AddrCamEntry + CamEntries)) begin
-      read_value = {
-        6'b0, cam_word_i[cam_index], 9'b0, cam_bank_i[cam_index], cam_valid_i[cam_index]
-      };
-      read_only = 1'b1;
-    end else if (word_index == WordIndexWidth'(AddrCamStatus)) begin
-      read_value = 32'(CamEntries - $countones(cam_valid_i));
-      read_only  = 1'b1;
-    end else begin
-      mapped = 1'b0;
-    end
+    case (region)
+      RegionGlobal: begin
+        mapped = global_mapped;
+        read_only = global_read_only;
+        read_value = global_value;
+      end
+      RegionChCfg: begin
+        mapped = 32'(word_index[3:0]) < NumChannels;
+        read_value = {29'b0, ch_length_q[channel_index], ch_enable_q[channel_index]};
+      end
+      RegionMarchElem: read_value = shadow_q.march_program[element_index];
+      RegionTteElem: read_value = shadow_q.tte_program[element_index];
+      RegionRef: begin
+        mapped = ref_mapped;
+        read_only = ref_read_only;
+        read_value = ref_value;
+      end
+      RegionBankState: begin
+        mapped = 32'(word_index[5:0]) < NumBanks;
+        read_only = 1'b1;
+        read_value = bank_state(BankIndexWidth'(word_index[5:0]));
+      end
+      RegionRot: begin
+        read_only  = 1'b1;
+        read_value = {role.tests_done, 8'b0, role.no_spare, role.armed_valid, role.armed_bank};
+      end
+      RegionChannel: begin
+        mapped = 32'(word_index[6:3]) < NumChannels;
+        read_only = 1'b1;
+        read_value = channel_register(word_index);
+      end
+      RegionLog: begin
+        mapped = log_mapped;
+        read_only = log_read_only;
+        read_value = log_value;
+      end
+      RegionErrCount: begin
+        read_only  = 1'b1;
+        read_value = log.count[class_index];
+      end
+      RegionErrThresh: read_value = 32'(threshold_q[class_index]);
+      RegionInject: read_value = inject_value;
+      RegionCam: begin
+        read_only = 1'b1;
+        read_value = {
+          6'b0, cam_word_i[cam_index], 9'b0, cam_bank_i[cam_index], cam_valid_i[cam_index]
+        };
+      end
+      RegionCamStatus: begin
+        read_only  = 1'b1;
+        read_value = 32'(CamEntries - $countones(cam_valid_i));
+      end
+      default: mapped = 1'b0;
+    endcase
 
     // write-only and command registers read as zero but merge against zero
     old_value = read_value;
