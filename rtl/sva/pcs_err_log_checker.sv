@@ -29,10 +29,18 @@ module pcs_err_log_checker
     input logic [FifoCountWidth-1:0]                           fifo_count
 );
 
-  logic past_valid;
+  // outputs are undefined until the first reset edge, so checking starts after one.
+  // these two checker flags need a start value because no reset has reached them yet.
+  /* verilator lint_off PROCASSINIT */
+  bit reset_seen = 1'b0;
+  bit past_valid = 1'b0;
+  /* verilator lint_on PROCASSINIT */
 
-  always_ff @(posedge clk_i) begin
-    past_valid <= rst_ni;
+  always @(posedge clk_i) begin
+    if (!rst_ni) begin
+      reset_seen <= 1'b1;
+    end
+    past_valid <= rst_ni && reset_seen;
   end
 
   // dual-rail output
@@ -41,6 +49,9 @@ module pcs_err_log_checker
 
   a_fault_in_reset :
   assert property (@(posedge clk_i) !rst_ni |=> fault_o == FaultCodeFault);
+
+  a_fault_legal_in_reset :
+  assert property (@(posedge clk_i) reset_seen |-> fault_o inside {FaultCodeOk, FaultCodeFault});
 
   a_fault_before_init :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !init_done_i |=> fault_o == FaultCodeFault);
