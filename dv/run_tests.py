@@ -36,21 +36,32 @@ def read_list(path, min_fields):
     return rows
 
 
-def resolve_file_list(source, root, destination):
-    """Copy a file list with every path made absolute against root."""
+def expand_file_list(source, root):
+    """The lines of a file list with nested -f lists inlined and every path made absolute."""
     lines = []
     for line in Path(source).read_text().splitlines():
-        text = line.strip()
-        if not text or text.startswith("//") or text.startswith("#"):
+        text = line.split("//", 1)[0].strip()
+        if not text or text.startswith("#"):
+            continue
+        words_in = text.split()
+        if words_in[0] in ("-f", "-F") and len(words_in) == 2:
+            lines.extend(expand_file_list(Path(root, words_in[1]), root))
             continue
         words = []
-        for word in text.split():
-            if word.startswith(("-", "+")) or os.path.isabs(word):
+        for word in words_in:
+            if word.startswith("+incdir+"):
+                words.append("+incdir+" + str(Path(root, word[len("+incdir+"):]).resolve()))
+            elif word.startswith(("-", "+")) or os.path.isabs(word):
                 words.append(word)
             else:
                 words.append(str(Path(root, word).resolve()))
         lines.append(" ".join(words))
-    Path(destination).write_text("\n".join(lines) + "\n")
+    return lines
+
+
+def resolve_file_list(source, root, destination):
+    """Copy a file list with nested lists inlined and every path made absolute against root."""
+    Path(destination).write_text("\n".join(expand_file_list(source, root)) + "\n")
 
 
 def run_test(test, args):

@@ -15,6 +15,10 @@ import sys
 import tempfile
 from pathlib import Path
 
+sys.dont_write_bytecode = True
+sys.path.insert(0, str(Path(__file__).resolve().parent.parent))
+import run_tests  # noqa: E402
+
 HEADER = [
     "# Deliberate test bugs: every row is a one-line fault that dv/mutants/run.py applies",
     "# to a copy of rtl/ to check that the named test catches it. Never apply them to rtl/.",
@@ -184,7 +188,10 @@ def test_for(root, relative, tests_list):
     rows.sort(key=lambda fields: 0 if unit in fields[0] else 1)
     for fields in rows:
         file_list = Path(root, fields[2])
-        if file_list.is_file() and relative in file_list.read_text().split():
+        if not file_list.is_file():
+            continue
+        listed = " ".join(run_tests.expand_file_list(file_list, root)).split()
+        if str(Path(root, relative).resolve()) in listed:
             return fields[0]
     return "none"
 
