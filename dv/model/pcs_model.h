@@ -1,0 +1,100 @@
+#ifndef PCS_MODEL_H
+#define PCS_MODEL_H
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+/* expected counter selectors */
+#define MODEL_ACCEPTED 0
+#define MODEL_REJ_NOSLOT 1
+#define MODEL_REJ_DISABLED 2
+#define MODEL_REJ_NOBANK 3
+#define MODEL_REJ_RANGE 4
+#define MODEL_POISON_HITS 5
+#define MODEL_OVERRUNS 6
+
+/* statistics selectors */
+#define MODEL_STAT_OFFERED 0
+#define MODEL_STAT_SLOTS 1
+#define MODEL_STAT_PACKETS 2
+#define MODEL_STAT_DROPPED 3
+#define MODEL_STAT_BEATS 4
+#define MODEL_STAT_DISABLED_SLOTS 5
+#define MODEL_STAT_SKIPPED_CHECKS 6
+
+/* march fault kinds understood by the march outcome model */
+#define MARCH_FAULT_STUCK_AT 0
+#define MARCH_FAULT_TRANSITION 1
+
+/* diagnostics */
+void pcs_model_fail(const char *format, ...);
+int pcs_model_errors(void);
+void pcs_model_clear_errors(void);
+const char *pcs_model_first_error(void);
+void pcs_model_set_verbose(int level);
+
+/* register header */
+int pcs_hdr(const char *name);
+
+/* code */
+long long pcs_model_encode(long long data, int addr);
+long long pcs_model_poison(long long data, int addr);
+int pcs_model_decode_state(long long word, int addr);
+int pcs_model_decode_syndrome(long long word, int addr);
+long long pcs_model_decode_data(long long word, int addr);
+
+/* block model, inputs in cycle order */
+void pcs_model_configure(int channels, int spares, int drop_slack);
+void pcs_model_reset(long long cycle);
+void pcs_model_boundary(int channel, long long cycle);
+void pcs_model_event(int channel, int bin, long long cycle);
+int pcs_model_apb(int write, int addr, int wdata, int strb, int rdata, int slverr, long long cycle);
+int pcs_model_beat(int tid, int tuser, int tlast, int data0, int data1, int data2, int data3,
+                   long long cycle);
+
+/* corruption applied by the testbench */
+int pcs_model_hist_flip(int channel, int word, long long mask, long long cycle);
+int pcs_model_hist_inject(int channel, int word, long long mask, int read, long long cycle);
+int pcs_model_ref_flip(int addr, long long mask, long long cycle);
+void pcs_model_slot_bank(int channel, int bank);
+
+/* views */
+long long pcs_model_hist_word(int channel, int word);
+long long pcs_model_ref_word(int addr);
+int pcs_model_open_seq(int channel);
+int pcs_model_open_enabled(int channel);
+int pcs_model_open_length(int channel);
+int pcs_model_outstanding(void);
+int pcs_model_in_packet(void);
+void pcs_model_observe_bank(int channel, int has_bank, long long cycle);
+void pcs_model_finalize(void);
+long long pcs_model_expect(int channel, int counter);
+long long pcs_model_stat(int channel, int which);
+long long pcs_model_class_count(int error_class);
+long long pcs_model_max_beat_gap(void);
+
+/* expected error reports, matched against the fail-address fifo */
+int pcs_model_report_count(void);
+int pcs_model_report_take(int error_class, int memory, int addr, int syndrome);
+void pcs_model_report_add(int error_class, int memory, int addr, int syndrome);
+void pcs_model_report_dump(void);
+void pcs_model_report_clear(void);
+
+/* march outcome */
+void pcs_march_element(int index, int element);
+void pcs_march_control(int last, int background_mask);
+void pcs_march_clear_faults(void);
+int pcs_march_add_fault(int kind, int addr, int bit_index, int value);
+int pcs_march_run(void);
+int pcs_march_first_fail(void);
+long long pcs_march_operations(void);
+
+/* self test */
+int pcs_model_selftest(void);
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif

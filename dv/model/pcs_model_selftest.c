@@ -1,0 +1,291 @@
+#include <stdint.h>
+#include <stdio.h>
+
+#include "pcs_model.h"
+#include "pcs_secded.h"
+#include "../../sw/pcs_regs.h"
+
+static int failures;
+static int checks;
+
+#define EXPECT(condition, ...)        \
+  do {                                \
+    checks++;                         \
+    if (!(condition)) {               \
+      failures++;                     \
+      printf("selftest: ");           \
+      printf(__VA_ARGS__);            \
+      printf("\n");                   \
+    }                                 \
+  } while (0)
+
+static int weight(unsigned value) {
+  int count = 0;
+  while (value) {
+    count += value & 1u;
+    value >>= 1;
+  }
+  return count;
+}
+
+static uint64_t next_random(uint64_t *state) {
+  *state ^= *state >> 12;
+  *state ^= *state << 25;
+  *state ^= *state >> 27;
+  return *state * 0x2545F4914F6CDD1Dull;
+}
+
+static void check_code(void) {
+  static const int row_ones[7] = {25, 25, 24, 24, 24, 24, 24};
+  int rows[7] = {0};
+  int bit;
+  int other;
+  int row;
+  uint64_t state = 0x1234567ull;
+  int sample;
+
+  /* matrix properties stated by the ECC document */
+  for (bit = 0; bit < SECDED_DATA_BITS; bit++) {
+    unsigned column = secded_data_column[bit];
+    EXPECT(weight(column) == 3 || weight(column) == 5, "data column %d has weight %d", bit, weight(column));
+    EXPECT(bit >= 35 ? weight(column) == 5 : weight(column) == 3, "data column %d out of order", bit);
+    for (other = 0; other < bit; other++) {
+      EXPECT(secded_data_column[other] != column, "data columns %d and %d equal", other, bit);
+    }
+    for (row = 0; row < 7; row++) {
+      rows[row] += (column >> row) & 1u;
+    }
+  }
+  for (row = 0; row < 7; row++) {
+    EXPECT(rows[row] == row_ones[row], "row %d carries %d ones", row, rows[row]);
+  }
+  for (bit = 0; bit < SECDED_ADDR_BITS; bit++) {
+    EXPECT(weight(secded_addr_column[bit]) % 2 == 0, "address column %d has odd weight", bit);
+  }
+
+  /* clean, single and double errors over random data */
+  for (sample = 0; sample < 200; sample++) {
+    uint64_t data = next_random(&state) & SECDED_DATA_MASK;
+    unsigned addr = sample < 100 ? 0u : (unsigned)(next_random(&state) & 0x3FFFu);
+    uint64_t word = secded_encode(data, addr);
+    secded_result_t result = secded_decode(word, addr);
+    EXPECT(result.state == PCS_STATE_CLEAN && result.data == data && result.syndrome == 0,
+           "clean word decodes with state %u", result.state);
+    for (bit = 0; bit < 55; bit++) {
+      result = secded_decode(word ^ (1ull << bit), addr);
+      EXPECT(result.state == PCS_STATE_CORRECTED && result.data == data,
+             "single error at bit %d: state %u data %012llx", bit, result.state,
+             (unsigned long long)result.data);
+      EXPECT(result.syndrome == (bit < 48 ? secded_data_column[bit] : 1u << (bit - 48)),
+             "single error at bit %d: syndrome 0x%02x", bit, result.syndrome);
+      for (other = bit + 1; other < 55; other += 7) {
+        result = secded_decode(word ^ (1ull << bit) ^ (1ull << other), addr);
+        EXPECT(result.state == PCS_STATE_UNCORRECTABLE, "double error %d,%d: state %u", bit, other,
+               result.state);
+      }
+    }
+    result = secded_decode(secded_poison(data, addr), addr);
+    EXPECT(result.state == PCS_STATE_POISONED && result.data == data && result.syndrome == 0x7F,
+           "poison decodes with state %u", result.state);
+    result = secded_decode(secded_poison(data, addr) ^ (1ull << (sample % 55)), addr);
+    EXPECT(result.state == PCS_STATE_UNCORRECTABLE, "single error on poison: state %u", result.state);
+  }
+
+  /* cleared words and the address fold */
+  EXPECT(secded_encode(0, 0) == 0, "cleared bank word is not zero");
+  EXPECT(secded_encode(0, 5) == ((uint64_t)(0x09 ^ 0x21) << 48), "fold of address 5");
+  for (sample = 0; sample < 500; sample++) {
+    unsigned addr = (unsigned)(next_random(&state) & 0x3FFFu);
+    unsigned first = (unsigned)(next_random(&state) % 14);
+    unsigned second = (unsigned)(next_random(&state) % 14);
+    unsigned third = (unsigned)(next_random(&state) % 14);
+    unsigned other_addr = addr ^ (1u << first);
+    uint64_t word = secded_encode(next_random(&state) & SECDED_DATA_MASK, addr);
+    EXPECT(secded_decode(word, other_addr).state == PCS_STATE_UNCORRECTABLE, "fold, one address bit");
+    if (second != first) {
+      other_addr ^= 1u << second;
+      EXPECT(secded_decode(word, other_addr).state == PCS_STATE_UNCORRECTABLE, "fold, two address bits");
+      if (third != first && third != second) {
+        other_addr ^= 1u << third;
+        EXPECT(secded_decode(word, other_addr).state == PCS_STATE_UNCORRECTABLE,
+               "fold, three address bits");
+      }
+    }
+  }
+  EXPECT(secded_decode(secded_encode(0x123, 0), 0x33).state == PCS_STATE_CLEAN,
+         "addresses differing in bits 0, 1, 4 and 5 alias");
+}
+
+static void beat(int channel, unsigned seq, int word, uint64_t bins, unsigned state, uint64_t ref_bins,
+                 unsigned ref_state, int last, int invalid, long long cycle) {
+  unsigned d0 = (unsigned)bins;
+  unsigned d1 = (unsigned)((bins >> 32) & 0xFFFFu) | (unsigned)((ref_bins & 0xFFFFu) << 16);
+  unsigned d2 = (unsigned)(ref_bins >> 16);
+  unsigned d3 = state | (ref_state << 2) | ((unsigned)word << 4);
+  pcs_model_beat(channel, (int)(seq | ((unsigned)invalid << 16)), last, (int)d0, (int)d1, (int)d2, (int)d3,
+                 cycle);
+}
+
+static void apb_write(int addr, unsigned data, long long cycle) {
+  pcs_model_apb(1, addr, (int)data, 0xF, 0, 0, cycle);
+}
+
+static void check_histograms(void) {
+  long long cycle = 2000;
+  int event;
+  int word;
+  uint64_t expected[256] = {0};
+  int errors;
+
+  pcs_model_configure(1, 2, 1200);
+  pcs_model_set_verbose(-1);
+  pcs_model_reset(0);
+  pcs_model_reset(1);
+
+  /* events before the first boundary, then 1,024 bins from the first slot on */
+  pcs_model_event(0, 3, cycle++);
+  apb_write((int)PCS_CH_CFG_OFFSET(0), PCS_LENGTH_1024 << 1 | 1, cycle++);
+  apb_write((int)PCS_COMMIT_OFFSET, 1, cycle++);
+  pcs_model_boundary(0, cycle);
+  EXPECT(pcs_model_open_seq(0) == 0, "first slot has sequence %d", pcs_model_open_seq(0));
+
+  /* saturation, range and a poisoned burst */
+  for (event = 0; event < 4100; event++) {
+    pcs_model_event(0, 5, cycle++);
+  }
+  expected[1] = 0xFFFull << 12;
+  pcs_model_event(0, 1023, cycle++);
+  expected[255] = 1ull << 36;
+  pcs_model_event(0, 1024, cycle++);
+  pcs_model_event(0, 4095, cycle++);
+  pcs_model_event(0, 40, cycle++);
+  pcs_model_event(0, 41, cycle++);
+  expected[10] = 1ull | (1ull << 12);
+  pcs_model_hist_flip(0, 10, (1ull << 3) | (1ull << 50), cycle);
+  expected[10] ^= 1ull << 3;
+  for (event = 0; event < 4; event++) {
+    pcs_model_event(0, 42, cycle++);
+  }
+  pcs_model_hist_flip(0, 20, 1ull << 7, cycle);
+  expected[20] = 0;
+  cycle += 100;
+  pcs_model_boundary(0, cycle);
+  EXPECT(pcs_model_outstanding() == 1, "one packet outstanding, model says %d", pcs_model_outstanding());
+
+  for (word = 0; word < 256; word++) {
+    unsigned state = word == 10 ? PCS_STATE_POISONED : (word == 20 ? PCS_STATE_CORRECTED : PCS_STATE_CLEAN);
+    beat(0, 0, word, expected[word], state, 0, 0, word == 255, word == 255, cycle + 10 + word);
+  }
+  EXPECT(pcs_model_errors() == 0, "expected packet flagged: %s", pcs_model_first_error());
+  EXPECT(pcs_model_outstanding() == 0, "packet still outstanding");
+  EXPECT(pcs_model_expect(0, MODEL_ACCEPTED) == 4100 + 1 + 2 + 4, "accepted %lld",
+         pcs_model_expect(0, MODEL_ACCEPTED));
+  EXPECT(pcs_model_expect(0, MODEL_REJ_RANGE) == 2, "range rejects %lld", pcs_model_expect(0, MODEL_REJ_RANGE));
+  EXPECT(pcs_model_expect(0, MODEL_REJ_NOSLOT) == 1, "no-slot rejects");
+  EXPECT(pcs_model_expect(0, MODEL_POISON_HITS) == 4, "poisoned hits %lld",
+         pcs_model_expect(0, MODEL_POISON_HITS));
+  EXPECT(pcs_model_class_count(PCS_CLASS_BANK_UE) == 1, "one bank_ue report");
+  EXPECT(pcs_model_class_count(PCS_CLASS_BANK_CE) == 1, "one bank_ce report");
+
+  /* a wrong bin is caught */
+  cycle += 1000;
+  pcs_model_event(0, 0, cycle++);
+  pcs_model_boundary(0, cycle);
+  for (word = 0; word < 256; word++) {
+    beat(0, 1, word, word == 0 ? 2 : 0, 0, 0, 0, word == 255, 0, cycle + 10 + word);
+  }
+  errors = pcs_model_errors();
+  EXPECT(errors == 1, "a wrong bin gave %d errors", errors);
+  pcs_model_clear_errors();
+
+  /* commit seen only from the cycle after the write */
+  cycle += 1000;
+  apb_write((int)PCS_CH_CFG_OFFSET(0), PCS_LENGTH_2048 << 1 | 1, cycle);
+  apb_write((int)PCS_COMMIT_OFFSET, 1, cycle + 2);
+  pcs_model_boundary(0, cycle + 2);
+  EXPECT(pcs_model_open_length(0) == 1024, "commit seen in its own cycle");
+  pcs_model_boundary(0, cycle + 100);
+  EXPECT(pcs_model_open_length(0) == 2048, "commit not seen in the next slot");
+  pcs_model_event(0, 2047, cycle + 101);
+  pcs_model_event(0, 2048, cycle + 102);
+  EXPECT(pcs_model_expect(0, MODEL_REJ_RANGE) == 3, "bin 2048 accepted at length 2048");
+
+  /* a skipped slot is dropped, and its events are no-bank rejects */
+  pcs_model_boundary(0, cycle + 200);
+  pcs_model_event(0, 1, cycle + 201);
+  pcs_model_boundary(0, cycle + 300);
+  for (word = 0; word < 256; word++) {
+    beat(0, 2, word, 0, 0, 0, 0, word == 255, 0, cycle + 310 + word);
+  }
+  pcs_model_observe_bank(0, 1, cycle + 590);
+  for (word = 0; word < 512; word++) {
+    beat(0, 4, word, word == 511 ? 1ull << 36 : 0, 0, 0, 0, word == 511, 0, cycle + 600 + word);
+  }
+  EXPECT(pcs_model_errors() == 0, "skipped slot flagged: %s", pcs_model_first_error());
+  pcs_model_observe_bank(0, 1, cycle + 1200);
+  pcs_model_finalize();
+  EXPECT(pcs_model_expect(0, MODEL_REJ_NOBANK) == 1, "no-bank rejects %lld",
+         pcs_model_expect(0, MODEL_REJ_NOBANK));
+  EXPECT(pcs_model_expect(0, MODEL_OVERRUNS) == 2, "overruns %lld", pcs_model_expect(0, MODEL_OVERRUNS));
+  EXPECT(pcs_model_errors() == 0, "finalize flagged: %s", pcs_model_first_error());
+  pcs_model_clear_errors();
+
+  /* register checks */
+  pcs_model_apb(1, (int)PCS_CH_CFG_OFFSET(0), 7, 0xF, 0, 0, cycle + 400);
+  EXPECT(pcs_model_errors() == 1, "length code 3 accepted without pslverr");
+  pcs_model_clear_errors();
+  pcs_model_apb(0, (int)PCS_ID_OFFSET, 0, 0, (int)PCS_ID_RESET, 0, cycle + 401);
+  pcs_model_apb(0, 0x02C, 0, 0, 0, 1, cycle + 402);
+  pcs_model_apb(1, (int)PCS_STATUS_OFFSET, 0, 0xF, 0, 1, cycle + 403);
+  EXPECT(pcs_model_errors() == 0, "register reads flagged: %s", pcs_model_first_error());
+  pcs_model_clear_errors();
+}
+
+static void check_march(void) {
+  pcs_march_clear_faults();
+  pcs_march_element(0, 0x90);
+  pcs_march_element(1, 0x10);
+  pcs_march_control(1, 0x01);
+  EXPECT(pcs_march_run() == 1, "fault-free bank fails");
+  EXPECT(pcs_march_operations() == 2048, "write then read takes %lld operations", pcs_march_operations());
+  pcs_march_add_fault(MARCH_FAULT_STUCK_AT, 100, 3, 0);
+  EXPECT(pcs_march_run() == 1, "stuck-at-0 seen under solid zero");
+  pcs_march_control(1, 0x03);
+  EXPECT(pcs_march_run() == 0 && pcs_march_first_fail() == 100, "stuck-at-0 missed under background 1");
+  pcs_march_clear_faults();
+  pcs_march_add_fault(MARCH_FAULT_STUCK_AT, 700, 54, 1);
+  pcs_march_control(1, 0x01);
+  EXPECT(pcs_march_run() == 0 && pcs_march_first_fail() == 700, "stuck-at-1 missed");
+  pcs_march_element(0, 0x80);
+  pcs_march_control(0, 0x01);
+  EXPECT(pcs_march_run() == 1, "a write-only element cannot fail");
+
+  /* default March C- over all backgrounds */
+  pcs_march_clear_faults();
+  pcs_march_element(0, (int)PCS_MARCH_ELEM_RESET_0);
+  pcs_march_element(1, (int)PCS_MARCH_ELEM_RESET_1);
+  pcs_march_element(2, (int)PCS_MARCH_ELEM_RESET_2);
+  pcs_march_element(3, (int)PCS_MARCH_ELEM_RESET_3);
+  pcs_march_element(4, (int)PCS_MARCH_ELEM_RESET_4);
+  pcs_march_element(5, (int)PCS_MARCH_ELEM_RESET_5);
+  pcs_march_control(5, 0x7F);
+  EXPECT(pcs_march_run() == 1, "default program fails a good bank");
+  EXPECT(pcs_march_operations() == 71680, "default program takes %lld operations", pcs_march_operations());
+  pcs_march_add_fault(MARCH_FAULT_TRANSITION, 513, 20, 1);
+  EXPECT(pcs_march_run() == 0 && pcs_march_first_fail() == 513, "transition fault missed");
+}
+
+int pcs_model_selftest(void) {
+  failures = 0;
+  checks = 0;
+  pcs_model_clear_errors();
+  check_code();
+  check_histograms();
+  check_march();
+  pcs_model_set_verbose(0);
+  failures += pcs_model_errors();
+  printf("model selftest: %d checks, %d failures\n", checks, failures);
+  fflush(stdout);
+  pcs_model_clear_errors();
+  return failures;
+}

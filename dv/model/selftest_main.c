@@ -1,0 +1,3 @@
+#include "pcs_model.h"
+
+int main(void) { return pcs_model_selftest() != 0; }

@@ -1,0 +1,7 @@
+dv/tb/tb_pkg.sv
+dv/tb/tb_model_selftest.sv
+dv/model/pcs_secded.c
+dv/model/pcs_model.c
+dv/model/pcs_march_model.c
+dv/model/pcs_hdr.c
+dv/model/pcs_model_selftest.c

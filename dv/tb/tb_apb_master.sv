@@ -1,0 +1,113 @@
+module tb_apb_master (
+    input  logic        clk,
+    input  logic        rst_n,
+    output logic        psel,
+    output logic        penable,
+    output logic        pwrite,
+    output logic [11:0] paddr,
+    output logic [31:0] pwdata,
+    output logic [ 3:0] pstrb,
+    output logic [ 2:0] pprot,
+    input  logic [31:0] prdata,
+    input  logic        pready,
+    input  logic        pslverr
+);
+
+  localparam int WaitLimit = 2000;
+
+  bit busy;
+  int unsigned transfers;
+  int unsigned max_waits;
+  longint last_done;
+  bit last_aborted;
+
+  initial begin
+    psel = 1'b0;
+    penable = 1'b0;
+    pwrite = 1'b0;
+    paddr = '0;
+    pwdata = '0;
+    pstrb = '0;
+    pprot = '0;
+  end
+
+  // setup phase at the next falling edge, access phase one cycle later;
+  // pready and the response are sampled at the rising edges
+  task automatic transfer(input bit write, input int unsigned addr, input int unsigned data,
+                          input bit [3:0] strobes, output int unsigned rdata, output bit slverr,
+                          output int waits);
+    while (busy) begin
+      @(negedge clk);
+    end
+    busy = 1'b1;
+    @(negedge clk);
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = write;
+    paddr = addr[11:0];
+    pwdata = write ? data : $urandom();
+    pstrb = write ? strobes : 4'h0;
+    pprot = 3'($urandom());
+    @(negedge clk);
+    penable = 1'b1;
+    waits = 0;
+    last_aborted = 1'b0;
+    forever begin
+      @(posedge clk);
+      if (!rst_n) begin
+        last_aborted = 1'b1;
+        break;
+      end
+      if (pready === 1'b1) begin
+        break;
+      end
+      waits++;
+      if (waits > WaitLimit) begin
+        tb_pkg::tb_error($sformatf(
+                         "APB access to 0x%03x not completed after %0d wait states", addr, waits));
+        last_aborted = 1'b1;
+        break;
+      end
+    end
+    rdata = prdata;
+    slverr = pslverr;
+    last_done = tb_pkg::cycle;
+    if (!last_aborted) begin
+      transfers++;
+      if (addr[11:0] != 12'(tb_pkg::hdr("PCS_REF_CMD_OFFSET")) && waits != 1) begin
+        tb_pkg::tb_error(
+            $sformatf("APB access to 0x%03x completed after %0d wait states, not one", addr, waits
+            ));
+      end
+      if (waits > max_waits) begin
+        max_waits = waits;
+      end
+      if ($isunknown({prdata, pslverr}) && !write) begin
+        tb_pkg::tb_error($sformatf("APB read of 0x%03x returned unknown bits", addr));
+      end
+    end
+    @(negedge clk);
+    psel = 1'b0;
+    penable = 1'b0;
+    busy = 1'b0;
+  endtask
+
+  task automatic write(input int unsigned addr, input int unsigned data, output bit slverr);
+    int unsigned rdata;
+    int waits;
+    transfer(1'b1, addr, data, 4'hf, rdata, slverr, waits);
+  endtask
+
+  task automatic write_strobed(input int unsigned addr, input int unsigned data,
+                               input bit [3:0] strobes, output bit slverr);
+    int unsigned rdata;
+    int waits;
+    transfer(1'b1, addr, data, strobes, rdata, slverr, waits);
+  endtask
+
+  task automatic read(input int unsigned addr, output int unsigned data, output bit slverr);
+    int waits;
+    transfer(1'b0, addr, 0, 4'h0, data, slverr, waits);
+  endtask
+
+endmodule

@@ -1,0 +1,252 @@
+package tb_pkg;
+
+  // register header and code, served by the C model
+  import "DPI-C" function int pcs_hdr(input string name);
+  import "DPI-C" function longint pcs_model_encode(
+    input longint data,
+    input int addr
+  );
+  import "DPI-C" function longint pcs_model_poison(
+    input longint data,
+    input int addr
+  );
+  import "DPI-C" function int pcs_model_decode_state(
+    input longint word,
+    input int addr
+  );
+  import "DPI-C" function int pcs_model_decode_syndrome(
+    input longint word,
+    input int addr
+  );
+  import "DPI-C" function longint pcs_model_decode_data(
+    input longint word,
+    input int addr
+  );
+
+  // block model
+  import "DPI-C" function void pcs_model_configure(
+    input int channels,
+    input int spares,
+    input int drop_slack
+  );
+  import "DPI-C" function void pcs_model_set_verbose(input int level);
+  import "DPI-C" function void pcs_model_reset(input longint cycle);
+  import "DPI-C" function void pcs_model_boundary(
+    input int channel,
+    input longint cycle
+  );
+  import "DPI-C" function void pcs_model_event(
+    input int channel,
+    input int bin,
+    input longint cycle
+  );
+  import "DPI-C" function int pcs_model_apb(
+    input int write,
+    input int addr,
+    input int wdata,
+    input int strb,
+    input int rdata,
+    input int slverr,
+    input longint cycle
+  );
+  import "DPI-C" function int pcs_model_beat(
+    input int tid,
+    input int tuser,
+    input int tlast,
+    input int data0,
+    input int data1,
+    input int data2,
+    input int data3,
+    input longint cycle
+  );
+  import "DPI-C" function int pcs_model_hist_flip(
+    input int channel,
+    input int word,
+    input longint mask,
+    input longint cycle
+  );
+  import "DPI-C" function int pcs_model_hist_inject(
+    input int channel,
+    input int word,
+    input longint mask,
+    input int read,
+    input longint cycle
+  );
+  import "DPI-C" function int pcs_model_ref_flip(
+    input int addr,
+    input longint mask,
+    input longint cycle
+  );
+  import "DPI-C" function void pcs_model_slot_bank(
+    input int channel,
+    input int bank
+  );
+  import "DPI-C" function longint pcs_model_hist_word(
+    input int channel,
+    input int word
+  );
+  import "DPI-C" function longint pcs_model_ref_word(input int addr);
+  import "DPI-C" function int pcs_model_open_seq(input int channel);
+  import "DPI-C" function int pcs_model_open_enabled(input int channel);
+  import "DPI-C" function int pcs_model_open_length(input int channel);
+  import "DPI-C" function int pcs_model_outstanding();
+  import "DPI-C" function int pcs_model_in_packet();
+  import "DPI-C" function void pcs_model_finalize();
+  import "DPI-C" function longint pcs_model_expect(
+    input int channel,
+    input int counter
+  );
+  import "DPI-C" function longint pcs_model_stat(
+    input int channel,
+    input int which
+  );
+  import "DPI-C" function longint pcs_model_class_count(input int error_class);
+  import "DPI-C" function int pcs_model_report_count();
+  import "DPI-C" function int pcs_model_report_take(
+    input int error_class,
+    input int memory,
+    input int addr,
+    input int syndrome
+  );
+  import "DPI-C" function void pcs_model_report_add(
+    input int error_class,
+    input int memory,
+    input int addr,
+    input int syndrome
+  );
+  import "DPI-C" function void pcs_model_report_dump();
+  import "DPI-C" function void pcs_model_report_clear();
+  import "DPI-C" function int pcs_model_errors();
+  import "DPI-C" function string pcs_model_first_error();
+  import "DPI-C" function int pcs_model_selftest();
+
+  // march outcome
+  import "DPI-C" function void pcs_march_element(
+    input int index,
+    input int element
+  );
+  import "DPI-C" function void pcs_march_control(
+    input int last,
+    input int background_mask
+  );
+  import "DPI-C" function void pcs_march_clear_faults();
+  import "DPI-C" function int pcs_march_add_fault(
+    input int kind,
+    input int addr,
+    input int bit_index,
+    input int value
+  );
+  import "DPI-C" function int pcs_march_run();
+  import "DPI-C" function int pcs_march_first_fail();
+  import "DPI-C" function longint pcs_march_operations();
+
+  // model selectors, as in the model's header
+  localparam int ModelAccepted = 0;
+  localparam int ModelRejNoSlot = 1;
+  localparam int ModelRejDisabled = 2;
+  localparam int ModelRejNoBank = 3;
+  localparam int ModelRejRange = 4;
+  localparam int ModelPoisonHits = 5;
+  localparam int ModelOverruns = 6;
+  localparam int StatOffered = 0;
+  localparam int StatSlots = 1;
+  localparam int StatPackets = 2;
+  localparam int StatDropped = 3;
+  localparam int StatBeats = 4;
+  localparam int StatDisabledSlots = 5;
+  localparam int StatSkippedChecks = 6;
+  localparam int ModeOff = 0;
+  localparam int ModeUniform = 1;
+  localparam int ModeBurst = 2;
+  localparam int ModeFull = 3;
+  localparam int ModeFullBurst = 4;
+  localparam int MarchStuckAt = 0;
+  localparam int MarchTransition = 1;
+
+  // current cycle: the cycle that ends at the next rising edge
+  longint cycle;
+
+  // testbench errors
+  int errors;
+  string first_error;
+
+  function automatic void tb_error(string text);
+    if (errors == 0) begin
+      first_error = text;
+    end
+    errors++;
+    if (errors <= 30) begin
+      $display("ERROR %0d: %s", cycle, text);
+    end
+  endfunction
+
+  function automatic int unsigned hdr(string name);
+    return int'(pcs_hdr(name));
+  endfunction
+
+  // memory access probes: the first read of a watched word after a given cycle
+  localparam int MaxWatches = 32;
+  bit watch_write[MaxWatches];
+  int watch_mem[MaxWatches];
+  int watch_addr[MaxWatches];
+  longint watch_after[MaxWatches];
+  longint watch_hit[MaxWatches];
+  bit watch_active[MaxWatches];
+  int active_watches;
+  longint reads[64];
+  longint writes[64];
+
+  function automatic int watch_word(int mem, int addr, longint after, bit write = 1'b0);
+    for (int index = 0; index < MaxWatches; index++) begin
+      if (!watch_active[index]) begin
+        watch_write[index] = write;
+        watch_mem[index] = mem;
+        watch_addr[index] = addr;
+        watch_after[index] = after;
+        watch_hit[index] = -1;
+        watch_active[index] = 1'b1;
+        active_watches++;
+        return index;
+      end
+    end
+    tb_error("no free memory watch");
+    return 0;
+  endfunction
+
+  function automatic longint watch_result(int index);
+    if (watch_active[index]) begin
+      active_watches--;
+    end
+    watch_active[index] = 1'b0;
+    return watch_hit[index];
+  endfunction
+
+  function automatic void watch_access(int mem, int addr, longint at, bit write);
+    for (int index = 0; index < MaxWatches; index++) begin
+      if (watch_active[index] && watch_hit[index] < 0 && watch_write[index] == write &&
+          watch_mem[index] == mem &&
+          watch_addr[index] == addr && at >= watch_after[index]) begin
+        watch_hit[index] = at;
+      end
+    end
+  endfunction
+
+  function automatic void probe_read(int mem, int addr, longint at);
+    if (mem < 64) begin
+      reads[mem]++;
+    end
+    if (active_watches != 0) begin
+      watch_access(mem, addr, at, 1'b0);
+    end
+  endfunction
+
+  function automatic void probe_write(int mem, int addr, longint at);
+    if (mem < 64) begin
+      writes[mem]++;
+    end
+    if (active_watches != 0) begin
+      watch_access(mem, addr, at, 1'b1);
+    end
+  endfunction
+
+endpackage

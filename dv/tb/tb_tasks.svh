@@ -1,0 +1,614 @@
+// register map, from the C header through the model
+function automatic int unsigned ch_reg(string name, int channel);
+  return hdr({"PCS_CH_", name, "_BASE"}) + channel * hdr("PCS_CH_COUNTERS_STRIDE");
+endfunction
+
+function automatic int unsigned ch_cfg_reg(int channel);
+  return hdr("PCS_CH_CFG_BASE") + channel * hdr("PCS_CH_CFG_STRIDE");
+endfunction
+
+function automatic int unsigned bank_state_reg(int bank);
+  return hdr("PCS_BANK_STATE_BASE") + bank * hdr("PCS_BANK_STATE_STRIDE");
+endfunction
+
+function automatic int unsigned march_elem_reg(int element);
+  return hdr("PCS_MARCH_ELEM_BASE") + element * hdr("PCS_MARCH_ELEM_STRIDE");
+endfunction
+
+function automatic int unsigned err_count_reg(int error_class);
+  return hdr("PCS_ERR_COUNT_BASE") + error_class * hdr("PCS_ERR_COUNT_STRIDE");
+endfunction
+
+function automatic int unsigned get_field(int unsigned value, string name, int width = 0);
+  int unsigned bits = width > 0 ? width : hdr({name, "_WIDTH"});
+  return (value >> hdr({name, "_SHIFT"})) & ((bits >= 32) ? 32'hffff_ffff : ((32'd1 << bits) - 1));
+endfunction
+
+function automatic int unsigned cfg_value(bit enable, int length_code);
+  return (int'(enable) << hdr("PCS_CH_CFG_ENABLE_SHIFT")) |
+      (length_code << hdr("PCS_CH_CFG_LENGTH_SHIFT"));
+endfunction
+
+// register access
+task automatic rd(input int unsigned addr, output int unsigned data);
+  bit slverr;
+  apb.read(addr, data, slverr);
+  if (slverr && !apb.last_aborted) begin
+    tb_error($sformatf("read of 0x%03x ended with pslverr", addr));
+  end
+endtask
+
+task automatic wr(input int unsigned addr, input int unsigned data);
+  bit slverr;
+  apb.write(addr, data, slverr);
+  if (slverr && !apb.last_aborted) begin
+    tb_error($sformatf("write of 0x%08x to 0x%03x ended with pslverr", data, addr));
+  end
+endtask
+
+task automatic wr_refused(input int unsigned addr, input int unsigned data);
+  bit slverr;
+  apb.write(addr, data, slverr);
+  if (!slverr) begin
+    tb_error($sformatf("write of 0x%08x to 0x%03x was accepted, pslverr expected", data, addr));
+  end
+endtask
+
+task automatic wait_cycles(input longint count);
+  repeat (count) @(negedge clk);
+endtask
+
+task automatic wait_until(input longint target);
+  while (cycle < target) begin
+    @(negedge clk);
+  end
+endtask
+
+// reset and initialization
+longint release_cycle;
+longint init_cycle;
+
+task automatic apply_reset(input int cycles);
+  @(negedge clk);
+  rst_n = 1'b0;
+  repeat (cycles) @(negedge clk);
+  rst_n = 1'b1;
+  release_cycle = cycle;
+endtask
+
+task automatic wait_init();
+  int unsigned status;
+  longint limit = RefWords + 32;
+  do begin
+    rd(hdr("PCS_STATUS_OFFSET"), status);
+    if (cycle - release_cycle > limit + 64) begin
+      tb_error($sformatf("STATUS.init_done still 0 %0d cycles after reset", cycle - release_cycle));
+      return;
+    end
+  end while (!get_field(
+      status, "PCS_STATUS_INIT_DONE", 1
+  ));
+  init_cycle = apb.last_done;
+  $display("init_done read at %0d cycles after reset (limit %0d)", init_cycle - release_cycle,
+           limit);
+  if (init_cycle - release_cycle > limit + 4) begin
+    tb_error($sformatf(
+             "initialization took %0d cycles, more than %0d", init_cycle - release_cycle, limit));
+  end
+  wait_cycles(8);
+endtask
+
+task automatic reset_and_init();
+  apply_reset(4);
+  wait_init();
+endtask
+
+// channel configuration through the shadow registers and a commit
+task automatic configure_channels(input int unsigned enable_mask, input int length_code);
+  for (int channel = 0; channel < NumChannels; channel++) begin
+    wr(ch_cfg_reg(channel), cfg_value(enable_mask[channel], length_code));
+  end
+  wr(hdr("PCS_COMMIT_OFFSET"), (1 << NumChannels) - 1);
+endtask
+
+task automatic program_march(input int unsigned elements[$], input int background_mask);
+  for (int index = 0; index < elements.size(); index++) begin
+    wr(march_elem_reg(index), elements[index]);
+    pcs_march_element(index, int'(elements[index]));
+  end
+  wr(hdr("PCS_MARCH_CTRL_OFFSET"), (elements.size() - 1) | (background_mask << hdr(
+     "PCS_MARCH_CTRL_BG_MASK_SHIFT")));
+  pcs_march_control(elements.size() - 1, background_mask);
+endtask
+
+// one element: up, write background then read it
+task automatic program_short_march();
+  int unsigned elements[$];
+  elements.push_back(32'h0000_00a0);
+  program_march(elements, 1);
+endtask
+
+// the model checks both against the committed values
+task automatic check_active_program();
+  int unsigned data;
+  rd(hdr("PCS_ACTIVE_MARCH_CTRL_OFFSET"), data);
+  $display("ACTIVE_MARCH_CTRL 0x%08x", data);
+  rd(hdr("PCS_ACTIVE_TEST_CTRL_OFFSET"), data);
+  rd(hdr("PCS_STATUS_OFFSET"), data);
+  rd(hdr("PCS_COMMIT_PENDING_OFFSET"), data);
+endtask
+
+task automatic begin_slots(input longint first, input int length, input bit aligned,
+                           input int jitter = 0);
+  for (int channel = 0; channel < NumChannels; channel++) begin
+    tdc.start_slots(channel, first + (aligned ? 0 : $urandom_range(length - 1)), length, jitter);
+  end
+endtask
+
+// bank of the open slot of every channel, told to the model
+task automatic observe_channels(output int bank[NumChannels]);
+  int unsigned state;
+  for (int channel = 0; channel < NumChannels; channel++) begin
+    rd(ch_reg("STATE", channel), state);
+    bank[channel] = get_field(state, "PCS_CH_STATE_HAS_BANK", 1) ?
+        get_field(state, "PCS_CH_STATE_BANK") : -1;
+    if (bank[channel] >= 0) begin
+      pcs_model_slot_bank(channel, bank[channel]);
+    end
+  end
+endtask
+
+// end of traffic: a last boundary on every channel, then every packet
+task automatic flush(input int unsigned channel_mask = '1, input longint idle_limit = 30000);
+  longint final_start;
+  longint idle_since;
+  longint beats_seen;
+  int bank[NumChannels];
+  tdc.all_off();
+  tdc.stop_slots();
+  wait_cycles(2);
+  final_start = cycle + 4;
+  for (int channel = 0; channel < NumChannels; channel++) begin
+    if (channel_mask[channel]) begin
+      longint at;
+      at = final_start;
+      // late enough that the last readout has finished and the final slot gets its bank
+      if (at < tdc.last_slot[channel] + 1500) begin
+        at = tdc.last_slot[channel] + 1500;
+      end
+      tdc.schedule_slot(at, channel);
+      if (at > final_start) begin
+        final_start = at;
+      end
+    end
+  end
+  axis.always_ready();
+  wait_until(final_start + 8);
+  idle_since = cycle;
+  beats_seen = axis.beats;
+  while (pcs_model_outstanding() > 0 && cycle - idle_since < idle_limit) begin
+    wait_cycles(64);
+    if (axis.beats != beats_seen) begin
+      beats_seen = axis.beats;
+      idle_since = cycle;
+    end
+  end
+  wait_cycles(200);
+  observe_channels(bank);
+  pcs_model_finalize();
+endtask
+
+// every per-channel counter against the model
+task automatic check_counters(input bit print = 1'b1);
+  string names[7] = '{
+      "ACCEPTED",
+      "REJ_NOSLOT",
+      "REJ_DISABLED",
+      "REJ_NOBANK",
+      "REJ_RANGE",
+      "POISON_HITS",
+      "OVERRUNS"
+  };
+  for (int channel = 0; channel < NumChannels; channel++) begin
+    longint value[7];
+    for (int counter = 0; counter < 7; counter++) begin
+      int unsigned data;
+      longint expected;
+      expected = pcs_model_expect(channel, counter);
+      rd(ch_reg(names[counter], channel), data);
+      value[counter] = data;
+      if (longint'(data) != expected) begin
+        tb_error(
+            $sformatf(
+            "channel %0d CH_%s is %0d, model expects %0d", channel, names[counter], data, expected
+            ));
+      end
+    end
+    if (print) begin
+      $display(
+          "channel %2d: offered %0d accepted %0d rejected noslot %0d disabled %0d nobank %0d range %0d, poisoned hits %0d, overruns %0d, slots %0d, packets %0d, dropped %0d, lost accept cycles %0d",
+          channel, pcs_model_stat(channel, StatOffered), value[0], value[1], value[2], value[3],
+          value[4], value[5], value[6], pcs_model_stat(channel, StatSlots), pcs_model_stat(
+          channel, StatPackets), pcs_model_stat(channel, StatDropped), pcs_model_expect(
+          channel, ModelAccepted) - value[0]);
+    end
+  end
+endtask
+
+// error class counters that the model predicts
+task automatic check_class_counts(input int unsigned classes);
+  for (int error_class = 0; error_class < 16; error_class++) begin
+    int unsigned data;
+    if (!classes[error_class]) begin
+      continue;
+    end
+    rd(err_count_reg(error_class), data);
+    if (longint'(data) != pcs_model_class_count(error_class)) begin
+      tb_error($sformatf(
+               "ERR_COUNT[%0d] is %0d, model expects %0d",
+               error_class,
+               data,
+               pcs_model_class_count(
+                   error_class
+               )
+               ));
+    end
+  end
+endtask
+
+task automatic check_zero_counts(input int unsigned classes);
+  for (int error_class = 0; error_class < 16; error_class++) begin
+    int unsigned data;
+    if (classes[error_class]) begin
+      rd(err_count_reg(error_class), data);
+      if (data != 0) begin
+        tb_error($sformatf("ERR_COUNT[%0d] is %0d, expected none", error_class, data));
+      end
+    end
+  end
+endtask
+
+// bank roles, sampled twice so that a change in the middle of a sweep is not judged
+int role[NumBanks];
+int owner[NumBanks];
+int test_seq[NumBanks];
+int first_test_seq[NumBanks];
+bit seen_testing[NumBanks];
+bit back_in_service[NumBanks];
+bit seen_retired[NumBanks];
+int exchanges_seen;
+int exchanges_of[NumChannels];
+int snapshots;
+int unstable_snapshots;
+bit sampler_on;
+
+task automatic sample_roles(output bit stable);
+  int unsigned first[NumBanks + 1];
+  int unsigned second[NumBanks + 1];
+  int accumulate[NumChannels];
+  int owned[NumChannels];
+  int count[5];
+  int armed;
+  int unsigned mask = 32'hffff_1fff;
+  for (int pass = 0; pass < 2; pass++) begin
+    for (int bank = 0; bank <= NumBanks; bank++) begin
+      int unsigned data;
+      rd(bank < NumBanks ? bank_state_reg(bank) : hdr("PCS_STATUS_OFFSET"), data);
+      if (pass == 0) begin
+        first[bank] = data;
+      end else begin
+        second[bank] = data;
+      end
+    end
+  end
+  stable = 1'b1;
+  for (int bank = 0; bank < NumBanks; bank++) begin
+    if ((first[bank] & mask) != (second[bank] & mask)) begin
+      stable = 1'b0;
+    end
+  end
+  if ((first[NumBanks] & 32'h003f_ff00) != (second[NumBanks] & 32'h003f_ff00)) begin
+    stable = 1'b0;
+  end
+  if (!stable) begin
+    unstable_snapshots++;
+    return;
+  end
+  snapshots++;
+  for (int index = 0; index < 5; index++) begin
+    count[index] = 0;
+  end
+  for (int channel = 0; channel < NumChannels; channel++) begin
+    accumulate[channel] = 0;
+    owned[channel] = 0;
+  end
+  armed = 0;
+  for (int bank = 0; bank < NumBanks; bank++) begin
+    int unsigned data;
+    int bank_role;
+    int bank_owner;
+    int seq;
+    data = second[bank];
+    bank_role = get_field(data, "PCS_BANK_STATE_ROLE");
+    bank_owner = get_field(data, "PCS_BANK_STATE_OWNER");
+    seq = get_field(data, "PCS_BANK_STATE_TEST_SEQ");
+    if (bank_role > 4) begin
+      tb_error($sformatf("bank %0d has role code %0d", bank, bank_role));
+      continue;
+    end
+    count[bank_role]++;
+    if (bank_role <= 1) begin
+      if (bank_owner >= NumChannels) begin
+        tb_error($sformatf("bank %0d owned by channel %0d", bank, bank_owner));
+      end else begin
+        owned[bank_owner]++;
+        accumulate[bank_owner] += bank_role == 0;
+      end
+    end
+    if (get_field(data, "PCS_BANK_STATE_DRAINING", 1) && bank_role != 1) begin
+      tb_error($sformatf("bank %0d draining in role %0d", bank, bank_role));
+    end
+    if (get_field(data, "PCS_BANK_STATE_QUEUED", 1) && bank_role != 1) begin
+      tb_error($sformatf("bank %0d queued for readout in role %0d", bank, bank_role));
+    end
+    if (get_field(data, "PCS_BANK_STATE_ARMED", 1)) begin
+      armed++;
+      if (bank_role > 1) begin
+        tb_error($sformatf("bank %0d armed in role %0d", bank, bank_role));
+      end
+    end
+    if (bank_role == 2) begin
+      seen_testing[bank] = 1'b1;
+    end
+    if (bank_role == 4) begin
+      seen_retired[bank] = 1'b1;
+    end
+    if (bank_role <= 1 && (seen_testing[bank] || seq != first_test_seq[bank])) begin
+      back_in_service[bank] = 1'b1;
+    end
+    if (bank_role != role[bank] && bank_role == 2 && role[bank] <= 1) begin
+      exchanges_seen++;
+      if (owner[bank] < NumChannels) begin
+        exchanges_of[owner[bank]]++;
+      end
+    end
+    role[bank] = bank_role;
+    owner[bank] = bank_owner;
+    test_seq[bank] = seq;
+  end
+  for (int channel = 0; channel < NumChannels; channel++) begin
+    if (owned[channel] != 2) begin
+      tb_error($sformatf("channel %0d owns %0d banks", channel, owned[channel]));
+    end
+    if (accumulate[channel] > 1) begin
+      tb_error($sformatf("channel %0d has %0d accumulate banks", channel, accumulate[channel]));
+    end
+  end
+  if (count[2] + count[3] + count[4] != NumSpares) begin
+    tb_error($sformatf(
+             "%0d banks testing, ready or retired, expected %0d",
+             count[2] + count[3] + count[4],
+             NumSpares
+             ));
+  end
+  if (armed > 1) begin
+    tb_error($sformatf("%0d banks armed", armed));
+  end
+  if (get_field(
+          second[NumBanks], "PCS_STATUS_READY"
+      ) != count[3] || get_field(
+          second[NumBanks], "PCS_STATUS_TESTING"
+      ) != count[2] || get_field(
+          second[NumBanks], "PCS_STATUS_RETIRED"
+      ) != count[4]) begin
+    tb_error($sformatf(
+             "STATUS 0x%08x disagrees with BANK_STATE: %0d ready, %0d testing, %0d retired",
+             second[NumBanks],
+             count[3],
+             count[2],
+             count[4]
+             ));
+  end
+endtask
+
+task automatic init_roles();
+  for (int bank = 0; bank < NumBanks; bank++) begin
+    role[bank] = bank < 2 * NumChannels ? bank % 2 : 2;
+    owner[bank] = bank < 2 * NumChannels ? bank / 2 : 0;
+    test_seq[bank] = 0;
+    first_test_seq[bank] = 0;
+    seen_testing[bank] = bank >= 2 * NumChannels;
+    back_in_service[bank] = 1'b0;
+    seen_retired[bank] = 1'b0;
+  end
+endtask
+
+task automatic check_initial_roles();
+  for (int bank = 0; bank < NumBanks; bank++) begin
+    int unsigned data;
+    rd(bank_state_reg(bank), data);
+    if (get_field(
+            data, "PCS_BANK_STATE_ROLE"
+        ) != (bank < 2 * NumChannels ? bank % 2 : 2) || (bank < 2 * NumChannels && get_field(
+            data, "PCS_BANK_STATE_OWNER"
+        ) != bank / 2)) begin
+      tb_error($sformatf("bank %0d starts as 0x%08x, not in its initial role", bank, data));
+    end
+  end
+endtask
+
+// background role sampling until sampler_on clears
+task automatic start_sampler(input int period);
+  sampler_on = 1'b1;
+  fork
+    begin
+      bit stable;
+      while (sampler_on) begin
+        sample_roles(stable);
+        wait_cycles(period);
+      end
+    end
+  join_none
+endtask
+
+task automatic stop_sampler();
+  sampler_on = 1'b0;
+  wait_cycles(4 * NumBanks + 16);
+endtask
+
+task automatic tests_done(output int done);
+  int unsigned data;
+  rd(hdr("PCS_ROT_STATUS_OFFSET"), data);
+  done = get_field(data, "PCS_ROT_STATUS_TESTS_DONE");
+endtask
+
+// alarms
+task automatic clear_alarms();
+  wr(hdr("PCS_ALARM_STATUS_OFFSET"), 32'hffff_ffff);
+  wr(hdr("PCS_IRQ_STATUS_OFFSET"), 32'hffff_ffff);
+  wait_cycles(4);
+  if (safety.shows_fault()) begin
+    tb_error("fault_o still shows fault after the alarms were cleared");
+  end
+endtask
+
+task automatic measure_alarm(input longint cause, input string what, input int limit,
+                             output longint latency);
+  longint seen = -1;
+  for (int wait_count = 0; wait_count < 200 && seen < 0; wait_count++) begin
+    seen = safety.fault_from(cause);
+    if (seen < 0) begin
+      wait_cycles(1);
+    end
+  end
+  latency = seen < 0 ? -1 : seen - cause;
+  $display("alarm latency, %s: %0d cycles (limit %0d)", what, latency, limit);
+  if (seen < 0) begin
+    tb_error($sformatf("%s: fault_o never showed the fault", what));
+  end else if (latency > limit) begin
+    tb_error($sformatf("%s: fault_o after %0d cycles, more than %0d", what, latency, limit));
+  end
+endtask
+
+// every fifo entry against the reports the model expects
+task automatic drain_fifo(output int popped, input bit expect_all = 1'b1);
+  int unsigned head;
+  int unsigned lost;
+  popped = 0;
+  rd(hdr("PCS_FIFO_LOST_OFFSET"), lost);
+  if (model_verbose > 0) begin
+    int unsigned status;
+    rd(hdr("PCS_FIFO_STATUS_OFFSET"), status);
+    $display("fifo before draining: FIFO_STATUS 0x%03x, FIFO_LOST %0d, %0d reports expected",
+             status, lost, pcs_model_report_count());
+    pcs_model_report_dump();
+  end
+  forever begin
+    rd(hdr("PCS_FIFO_HEAD_OFFSET"), head);
+    if (!get_field(head, "PCS_FIFO_HEAD_VALID", 1)) begin
+      break;
+    end
+    popped++;
+    if (model_verbose > 0) begin
+      $display("fifo entry %0d: class %0d memory %0d word %0d syndrome 0x%02x", popped, get_field(
+               head, "PCS_FIFO_HEAD_CLASS"), get_field(head, "PCS_FIFO_HEAD_MEMORY"), get_field(
+               head, "PCS_FIFO_HEAD_ADDR"), get_field(head, "PCS_FIFO_HEAD_SYNDROME"));
+    end
+    if (!pcs_model_report_take(
+            get_field(
+                head, "PCS_FIFO_HEAD_CLASS"
+            ),
+            get_field(
+                head, "PCS_FIFO_HEAD_MEMORY"
+            ),
+            get_field(
+                head, "PCS_FIFO_HEAD_ADDR"
+            ),
+            get_field(
+                head, "PCS_FIFO_HEAD_SYNDROME")
+        )) begin
+      tb_error($sformatf(
+               "unexpected fifo report: class %0d memory %0d word %0d syndrome 0x%02x",
+               get_field(
+                   head, "PCS_FIFO_HEAD_CLASS"
+               ),
+               get_field(
+                   head, "PCS_FIFO_HEAD_MEMORY"
+               ),
+               get_field(
+                   head, "PCS_FIFO_HEAD_ADDR"
+               ),
+               get_field(
+                   head, "PCS_FIFO_HEAD_SYNDROME"
+               )
+               ));
+      pcs_model_report_dump();
+    end
+    wr(hdr("PCS_FIFO_POP_OFFSET"), 1);
+    // the effect of a pop on FIFO_HEAD is checked on its own in ecc_errors
+    wait_cycles(4);
+    if (model_verbose > 0) begin
+      int unsigned status;
+      rd(hdr("PCS_FIFO_STATUS_OFFSET"), status);
+      $display("fifo after pop %0d: FIFO_STATUS 0x%03x", popped, status);
+    end
+    if (popped > 64) begin
+      tb_error("fifo does not empty");
+      break;
+    end
+  end
+  if (expect_all && pcs_model_report_count() != int'(lost)) begin
+    tb_error(
+        $sformatf(
+        "%0d expected reports never reached the fifo, FIFO_LOST %0d", pcs_model_report_count(), lost
+        ));
+    pcs_model_report_dump();
+  end
+endtask
+
+// reference store through REF_CMD
+task automatic ref_write(input int addr, input longint data);
+  wr(hdr("PCS_REF_ADDR_OFFSET"), addr);
+  wr(hdr("PCS_REF_WDATA0_OFFSET"), data[31:0]);
+  wr(hdr("PCS_REF_WDATA1_OFFSET"), data[47:32]);
+  wr(hdr("PCS_REF_CMD_OFFSET"), 1 << hdr("PCS_REF_CMD_WRITE_SHIFT"));
+endtask
+
+task automatic ref_read(input int addr, output longint data, output int state, output int waits);
+  int unsigned low;
+  int unsigned high;
+  int unsigned status;
+  int unsigned rdata;
+  bit slverr;
+  wr(hdr("PCS_REF_ADDR_OFFSET"), addr);
+  apb.transfer(1'b1, hdr("PCS_REF_CMD_OFFSET"), 1 << hdr("PCS_REF_CMD_READ_SHIFT"), 4'hf, rdata,
+               slverr, waits);
+  if (slverr) begin
+    tb_error($sformatf("REF_CMD read of word %0d ended with pslverr", addr));
+  end
+  rd(hdr("PCS_REF_RDATA0_OFFSET"), low);
+  rd(hdr("PCS_REF_RDATA1_OFFSET"), high);
+  rd(hdr("PCS_REF_RSTATUS_OFFSET"), status);
+  data  = {16'h0, high[15:0], low};
+  state = get_field(status, "PCS_REF_RSTATUS_STATE");
+endtask
+
+// end of every test
+task automatic end_test();
+  int model_errors;
+  if (finished) begin
+    return;
+  end
+  finished = 1'b1;
+  model_errors = pcs_model_errors();
+  $display("simulated %0d cycles, %0d packets, %0d beats, %0d APB transfers (longest wait %0d)",
+           cycle, axis.packets, axis.beats, apb.transfers, apb.max_waits);
+  if (errors == 0 && model_errors == 0) begin
+    $display("PASS %s", test_name);
+    $finish;
+  end else begin
+    $display("FAIL %s: %s (%0d testbench errors, %0d model errors)", test_name,
+             errors != 0 ? first_error : pcs_model_first_error(), errors, model_errors);
+    $fatal(1, "test failed");
+  end
+endtask

@@ -1,0 +1,203 @@
+module tb_top #(
+    parameter int NumChannels = 4,
+    parameter int NumSpares   = 2
+);
+  import tb_pkg::*;
+
+  localparam int NumBanks = 2 * NumChannels + NumSpares;
+  localparam int RefWords = 1024 * NumChannels;
+  localparam int MemRef = 63;
+
+  logic clk;
+  logic rst_n;
+
+  logic [NumChannels-1:0] evt_valid;
+  logic [NumChannels*12-1:0] evt_bin;
+  logic [NumChannels-1:0] slot_start;
+
+  logic m_axis_tvalid;
+  logic m_axis_tready;
+  logic [127:0] m_axis_tdata;
+  logic m_axis_tlast;
+  logic [3:0] m_axis_tid;
+  logic [16:0] m_axis_tuser;
+
+  logic psel;
+  logic penable;
+  logic pwrite;
+  logic [11:0] paddr;
+  logic [31:0] pwdata;
+  logic [3:0] pstrb;
+  logic [2:0] pprot;
+  logic [31:0] prdata;
+  logic pready;
+  logic pslverr;
+
+  logic [1:0] fault;
+  logic irq;
+
+  string test_name;
+  longint watchdog_limit;
+  int model_verbose;
+  bit finished;
+
+  initial begin
+    clk = 1'b0;
+    forever begin
+      #5 clk = ~clk;
+    end
+  end
+
+  always @(posedge clk) begin
+    tb_pkg::cycle <= tb_pkg::cycle + 1;
+  end
+
+  pcs_mbist #(
+      .NumChannels(NumChannels),
+      .NumSpares  (NumSpares)
+  ) dut (
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .evt_valid_i  (evt_valid),
+      .evt_bin_i    (evt_bin),
+      .slot_start_i (slot_start),
+      .m_axis_tvalid(m_axis_tvalid),
+      .m_axis_tready(m_axis_tready),
+      .m_axis_tdata (m_axis_tdata),
+      .m_axis_tlast (m_axis_tlast),
+      .m_axis_tid   (m_axis_tid),
+      .m_axis_tuser (m_axis_tuser),
+      .psel_i       (psel),
+      .penable_i    (penable),
+      .pwrite_i     (pwrite),
+      .paddr_i      (paddr),
+      .pwdata_i     (pwdata),
+      .pstrb_i      (pstrb),
+      .pprot_i      (pprot),
+      .prdata_o     (prdata),
+      .pready_o     (pready),
+      .pslverr_o    (pslverr),
+      .fault_o      (fault),
+      .irq_o        (irq)
+  );
+
+  tb_tdc #(
+      .NumChannels(NumChannels)
+  ) tdc (
+      .clk       (clk),
+      .evt_valid (evt_valid),
+      .evt_bin   (evt_bin),
+      .slot_start(slot_start)
+  );
+
+  tb_axis_sink axis (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .tvalid(m_axis_tvalid),
+      .tready(m_axis_tready),
+      .tdata (m_axis_tdata),
+      .tlast (m_axis_tlast),
+      .tid   (m_axis_tid),
+      .tuser (m_axis_tuser)
+  );
+
+  tb_apb_master apb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .psel   (psel),
+      .penable(penable),
+      .pwrite (pwrite),
+      .paddr  (paddr),
+      .pwdata (pwdata),
+      .pstrb  (pstrb),
+      .pprot  (pprot),
+      .prdata (prdata),
+      .pready (pready),
+      .pslverr(pslverr)
+  );
+
+  tb_safety #(
+      .RefWords(RefWords)
+  ) safety (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .fault(fault),
+      .irq  (irq)
+  );
+
+  tb_monitor #(
+      .NumChannels(NumChannels)
+  ) monitor (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .evt_valid (evt_valid),
+      .evt_bin   (evt_bin),
+      .slot_start(slot_start),
+      .psel      (psel),
+      .penable   (penable),
+      .pwrite    (pwrite),
+      .paddr     (paddr),
+      .pwdata    (pwdata),
+      .pstrb     (pstrb),
+      .prdata    (prdata),
+      .pready    (pready),
+      .pslverr   (pslverr)
+  );
+
+  `include "tb_tasks.svh"
+  `include "../tests/test_smoke.svh"
+  `include "../tests/test_full_rate.svh"
+  `include "../tests/test_rotation.svh"
+  `include "../tests/test_backpressure.svh"
+  `include "../tests/test_commit.svh"
+  `include "../tests/test_dr1_drain.svh"
+  `include "../tests/test_dr2_disable.svh"
+  `include "../tests/test_dr4_ref_race.svh"
+  `include "../tests/test_dr5_poison.svh"
+  `include "../tests/test_ecc_errors.svh"
+  `include "../tests/test_reset_traffic.svh"
+  `include "../tests/test_random_init.svh"
+  `include "../tests/test_dr8_ref_wait.svh"
+
+  // cycle watchdog
+  always @(posedge clk) begin
+    if (!finished && watchdog_limit > 0 && cycle >= watchdog_limit) begin
+      tb_error($sformatf("watchdog: test still running after %0d cycles", cycle));
+      end_test();
+    end
+  end
+
+  initial begin
+    rst_n = 1'b0;
+    if (!$value$plusargs("test=%s", test_name)) begin
+      test_name = "smoke";
+    end
+    if (!$value$plusargs("watchdog=%d", watchdog_limit)) begin
+      watchdog_limit = 2_000_000;
+    end
+    pcs_model_configure(NumChannels, NumSpares, 0);
+    if ($value$plusargs("model_verbose=%d", model_verbose)) begin
+      pcs_model_set_verbose(model_verbose);
+    end
+    $display("test %s: %0d channels, %0d spares, %0d banks", test_name, NumChannels, NumSpares,
+             NumBanks);
+    case (test_name)
+      "smoke": test_smoke();
+      "full_rate": test_full_rate();
+      "rotation": test_rotation();
+      "backpressure": test_backpressure();
+      "commit": test_commit();
+      "dr1_drain": test_dr1_drain();
+      "dr2_disable": test_dr2_disable();
+      "dr4_ref_race": test_dr4_ref_race();
+      "dr5_poison": test_dr5_poison();
+      "ecc_errors": test_ecc_errors();
+      "reset_traffic": test_reset_traffic();
+      "random_init": test_random_init();
+      "dr8_ref_wait": test_dr8_ref_wait();
+      default: tb_error($sformatf("unknown test %s", test_name));
+    endcase
+    end_test();
+  end
+
+endmodule
