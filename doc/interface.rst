@@ -154,8 +154,9 @@ Reset and initialization
 ------------------------
 
 A cycle with ``rst_ni`` low resets the whole block at the rising edge that
-ends it. Reset must be held for at least two cycles. From that first edge
-until reset is released the block accepts no transfer:
+ends it. Reset must be held for at least two cycles. An APB transfer that
+completes in that first cycle has no effect. From that first edge until reset
+is released the block accepts no transfer:
 ``pready_o`` and ``m_axis_tvalid`` are low, events and slot starts are
 ignored, ``fault_o`` shows the fault code and ``irq_o`` is low. Reset clears
 all configuration to its reset values, every counter, the fail-address FIFO,
@@ -730,7 +731,8 @@ readout banks.
 Program elements
 ----------------
 
-``MARCH_ELEM`` and ``TTE_ELEM`` share one format:
+``MARCH_ELEM`` and ``TTE_ELEM`` share one format. All 32 bits are stored and
+read back as written.
 
 .. list-table::
    :header-rows: 1
@@ -817,7 +819,7 @@ operation. A read loads the decoded data into ``REF_RDATA0`` and
 ``REF_RDATA1``, the stored check bits into ``REF_RDATA1[22:16]`` and the word
 state and syndrome into ``REF_RSTATUS``, and logs ``ref_ce`` or ``ref_ue`` if
 the word has an error. The access holds ``pready_o`` low until the store has
-taken it, at most 64 cycles for a read plus the read latency.
+taken it, at most 64 cycles for a read plus ten cycles.
 
 Order on one reference word: every read returns the value of the last write
 to that word that was granted before the read was granted, and a read is
@@ -936,7 +938,9 @@ Interrupt bits in ``IRQ_STATUS``:
    * - 4
      - a report was lost
 
-Alarm and interrupt bits are sticky. A W1C clear in the same cycle as a new
+Alarm and interrupt bits are sticky. The no-spare alarm is set by its
+report, which is logged once when rotation stops, so after a W1C clear it
+stays clear while ``STATUS.no_spare`` still shows the condition. A W1C clear in the same cycle as a new
 cause leaves the bit set. ``irq_o`` is high while any bit of ``IRQ_STATUS``
 and ``IRQ_ENABLE`` are both set.
 
