@@ -275,3 +275,33 @@ Budgets
      - at most 16 cycles to ``fault_o``
    * - accumulate throughput
      - one event per cycle per channel
+
+Timing
+------
+
+``make synth`` synthesizes the full size on the ASAP7 slow corner at
+2.353 ns and times it with the synthesis tool's layout estimate. The last run
+gave 183,475 cells, 400 macros and +50 ps of setup slack by the estimate
+(+16 ps with ideal clocks before buffering). Synthesis optimizes for area, so
+the thinnest paths are long but not deep in logic. They are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - path
+     - cause
+   * - bank map, current enable to the precomputed next-slot bank valid
+     - the next context of every channel looks up its readout bank's state
+       in the role table
+   * - bank map, job heads to the boundary-order FIFO
+     - pick of the lowest channel of the oldest boundary and the FIFO's pop
+       and push
+   * - initialization flag to the accumulate engines' 32-bit counters
+     - the reject priority feeds a 32-bit increment in the same cycle
+
+These paths were shortened once already: the register read path decodes its
+region in parallel behind a registered address, the reference word is
+registered before its syndrome, the drain state of every job head is looked
+up in parallel, the threshold crossing and the initialization flag are
+registered. Hold at the fast corner with ideal clocks is +2.1 ps before any
+hold repair.

@@ -1,0 +1,207 @@
+Verification
+============
+
+The block is verified against the interface specification by a
+SystemVerilog testbench with a C reference model over DPI-C. The model and
+the top-level tests were written from the specification by verifiers who did
+not read the RTL. The hardest units also have testbenches of their own, each
+with an independent model in the testbench. Expected values always come from
+a model, never from the design. Two Murphi models check the bank handover and
+the accumulate pipeline (``model/README.rst``).
+
+Every test runs under the project simulator (``make test``) and compiles and
+runs under Verilator (``make test-verilator``), with the bound checkers of
+``rtl/sva`` active. Every test has a cycle watchdog, prints what it measured
+and ends with ``PASS`` or ``FAIL``.
+
+Testbench
+---------
+
+``dv/tb/tb_top.sv`` instantiates ``pcs_mbist`` with the behavioral memory
+model behind every RAM wrapper and selects a test with ``+test=``. Its
+components:
+
+.. list-table::
+   :header-rows: 1
+
+   * - component
+     - job
+   * - ``tb_tdc``
+     - TDC front end: per-channel events, uniform, peaked (same-word bursts) or
+       every cycle, slot starts aligned or at random phases
+   * - ``tb_axis_sink``
+     - peak detector: random and long backpressure, AXI4-Stream rules, every
+       packet compared with the model
+   * - ``tb_safety``
+     - safety island: ``fault_o`` always a valid dual-rail code after reset,
+       alarm times
+   * - ``tb_apb_master``
+     - APB4 master; addresses and fields come from ``sw/pcs_regs.h`` through
+       DPI getters, so the header is checked by every test
+   * - ``tb_monitor``
+     - scoreboard: every accepted event counted once, reject and poison
+       counters, role invariants from ``BANK_STATE`` snapshots
+   * - ``tb_sram_probe``
+     - bound into the memory model, times corrupt reads for the alarm latency
+   * - ``dv/model``
+     - C model: SECDED in both variants, acceptance, histograms with
+       saturation and poison, sequence numbers, expected packets, reference
+       store, register reads and ``pslverr``, expected reports, expected march
+       outcome for stuck-at and transition faults
+
+Where the specification allows two outcomes (a reference write seen or not
+by a packet in flight, an overrun when the readout finishes near a
+boundary), the model accepts either and decides from what the design shows.
+A dropped slot must then have no packet, and every event of the slot must
+appear in ``CH_REJ_NOBANK``.
+
+The behavioral memory model (``dv/models``) injects stuck-at, transition,
+address-decoder, intra-word and inter-word coupling and retention faults and
+bit flips in operation, with backdoor access by memory number.
+
+Tests
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - level
+     - what it checks and measures
+   * - ``secded``
+     - unit
+     - every single and double error, poison, address folding at distance 1 to
+       3, against an independent C implementation
+   * - ``fifo``, ``sram``, ``sram_tiling``
+     - unit
+     - FIFO order and full and empty cases, the memory model's fault classes,
+       the macro tiling's read hold
+   * - ``accum``
+     - unit
+     - bursts of 1 to 9 hits, forwarding window (7), saturation, errors under
+       bursts, poison, boundaries in mid-burst, drain delay (8), reject
+       reasons, reset in traffic
+   * - ``tb_bank_map``
+     - unit
+     - boundaries on all channels at once, overrun, exchange timing, the
+       armed-bank case of the second review, disable and enable, retirement,
+       no spare, longest test interval
+   * - ``tb_router``
+     - unit
+     - ownership, latencies of 3 and 1 cycles, dropped illegal requests,
+       injection, initialization clear
+   * - ``readout``, ``ref_store``
+     - unit
+     - beat format, backpressure, invalid flag, clear and done; arbiter order,
+       read-write ordering on one word, wait bound, conditional write-back
+   * - ``tb_march``
+     - unit
+     - every element form against a model of the operation sequence, 42 cases,
+       faults of each class, fail log and overflow, default program length
+   * - ``err_log``
+     - unit
+     - counters and saturation, FIFO order and loss, W1C races, alarm latency
+   * - ``model_selftest``
+     - model
+     - the C model against hand-worked cases
+   * - ``smoke``
+     - top
+     - identification, ``pslverr`` rules, two exact packets
+   * - ``full_rate``
+     - top, 16 channels
+     - every channel at one event per cycle with same-word bursts, rotation
+       running; lost accept cycles, exchanges, banks tested
+   * - ``rotation``
+     - top
+     - every bank through testing, suspect first, a failing spare retired,
+       the last spare failing, no-spare alarm, histograms still exact
+   * - ``backpressure``
+     - top
+     - long stalls, overruns and dropped slots, tests during stalls
+   * - ``commit``
+     - top
+     - length and enable commits at offsets -1 to +2 from a boundary, events
+       in the boundary cycle, a length change on an exchanged bank
+   * - ``dr1_drain``, ``dr2_disable``, ``dr4_ref_race``, ``dr5_poison``,
+       ``dr8_ref_wait``
+     - top
+     - the design-review cases of the same number
+   * - ``ecc_errors``
+     - top
+     - corrected and uncorrectable words, injection registers, FIFO, counters,
+       thresholds, alarm latency
+   * - ``reset_traffic``
+     - top
+     - reset in mid-traffic, then an access, an event and ``tready`` in the
+       first cycle after reset
+   * - ``random_init``
+     - top
+     - memories and flops from random values before reset
+
+Cover points
+------------
+
+Each point is counted by the test named and printed in its log.
+
+.. list-table::
+   :header-rows: 1
+
+   * - point
+     - test
+   * - same-word burst of every length up to the window plus two
+     - ``accum``
+   * - read and write of one word in one cycle, read replaced
+     - ``accum`` (2,065 at seed 1)
+   * - boundary on every channel in one cycle
+     - ``tb_bank_map`` (369)
+   * - exchange of a disabled channel's bank and of a second readout bank
+     - ``tb_bank_map`` (116 and 79)
+   * - armed bank read out and cleared in its boundary cycle
+     - ``tb_bank_map`` (36)
+   * - overrun and dropped slot
+     - ``tb_bank_map``, ``backpressure`` (51)
+   * - swap falling due while readout is stalled
+     - ``backpressure``, ``dr2_disable``
+   * - last spare failing its test
+     - ``rotation``
+   * - length change landing on an exchange
+     - ``commit``
+   * - APB reference write against a readout read at every offset
+     - ``dr4_ref_race``, ``ref_store``
+   * - scrub write-back racing a write to the same word
+     - ``ref_store`` (65 of 1,719 dropped)
+   * - FIFO full and reports lost
+     - ``ecc_errors``, ``err_log``
+
+Fault campaigns
+---------------
+
+The campaigns are not built yet. They will run 2,000 single faults from a
+fixed seed, drawn over the classes of the memory model, on the march engine
+with one full bank and on the transparent test engine with the full store,
+and print every miss. Retention faults will hold their data for a time drawn
+from the live hold times of a histogram word, a slot of 200 us to 1 ms plus
+the wait for readout, and not from the pause lengths of the program, so that
+the default program's pauses are judged against real leakage. Pause elements
+that run once, outside the background loop, are provided for this.
+
+Mutants
+-------
+
+``dv/mutants/table.tsv`` holds 30 one-line faults drawn by
+``dv/mutants/draw.py`` across the units, half in control logic. They are
+deliberate test bugs, applied to a copy of ``rtl/`` by ``dv/mutants/run.py``,
+and each names the test that must catch it. The units listed in
+``dv/mutants/enabled.list`` run in CI.
+
+Not verified
+------------
+
+* The transparent test engine, the scrubber and the repair CAM do not exist,
+  so DR-3, DR-7 for the transparent test and DR-9's campaign are open.
+* A W1C clear in the same cycle as a new cause is covered in the logger's
+  unit test only.
+* Rotation at slots of 200 us with the default program is measured with the
+  bank map's testbench and a march engine stand-in, not at the top level,
+  because 40 slots of 85,000 cycles on 16 channels is too long for CI.
+* No line or branch coverage and no formal proof has been run.
