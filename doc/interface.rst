@@ -391,8 +391,8 @@ Banks in testing are tested one at a time, in the order in which they
 entered testing, with the march program in force when the test starts. A bank
 that passes is cleared and becomes ready, and its ``test_seq`` is set to the
 new value of ``ROT_STATUS.tests_done``. A bank that fails is logged as
-``march_fail`` and retired (``retire`` is logged). Word repair from the CAM is
-not built yet. When no bank is ready or in testing, rotation stops, the
+``march_fail``, and is repaired and tested again or retired (``retire`` is
+logged) as described under word repair. When no bank is ready or in testing, rotation stops, the
 no-spare alarm is raised and ``no_spare`` is logged once, and histogramming
 continues on the remaining banks.
 
@@ -509,6 +509,16 @@ of their range is unmapped.
      - RO
      - 0x7F05
      - ``MARCH_CTRL`` in force
+   * - 0x02C
+     - ``TTE_STATUS``
+     - RO
+     - 0
+     - [7:0] segment under test, [8] segment locked, [31:16] sweeps completed
+   * - 0x030
+     - ``SCRUB_STATUS``
+     - RO
+     - 0
+     - [13:0] next address, [31:16] write-backs done
    * - 0x040 + 4c
      - ``CH_CFG[c]``
      - SH
@@ -827,11 +837,62 @@ never granted while a write to that word is waiting or in flight. An APB
 write and any other write to the same word in the same cycle are ordered APB
 first. A scrub write-back is dropped if any other write to its word was
 waiting or in flight when the scrubber read the word, or was granted after
-that read, so an APB write always wins over a scrub write-back. The
-transparent test and scrubber are not built yet. Their rules at the ports
-are: an APB write to a word of a segment under transparent test is never
-lost and is seen by every later read, and no reader ever sees a word in its
-inverted test state.
+that read, so an APB write always wins over a scrub write-back.
+
+Transparent test
+----------------
+
+While ``TEST_CTRL.tte`` is in force, the transparent test engine walks the
+reference store one segment of 64 words at a time, in increasing segment
+order, and starts again at segment 0 after the last one. The engine latches
+the transparent program between segments. For each segment it:
+
+1. locks the segment;
+2. reads every word once, decodes it, logs ``ref_ce`` or ``ref_ue`` for an
+   error it finds, and keeps the corrected word (an uncorrectable word as
+   read) in a 64-word buffer;
+3. runs the transparent program over the segment twice, first with writes
+   suppressed to compress the expected reads into a predicted signature, then
+   on the raw words to compress the actual reads into a MISR;
+4. compares the two signatures after the last test read, and logs a
+   ``signature`` report (memory 63, address of the segment's first word) on a
+   mismatch, which raises the alarm;
+5. writes every word back from the buffer and unlocks the segment.
+
+While a segment is locked, a read by any other client returns the buffered
+word once the engine has read that word, and the memory word before, so no
+reader ever sees a word in its inverted test state. An APB write to a locked
+word goes to the buffer and reaches the memory through the write-back, or
+directly once the word has been written back, and is never lost. After a
+segment the store holds exactly what it held before, except that corrected
+errors are written back corrected and APB writes are applied.
+``TTE_STATUS`` shows the segment under test and the sweeps completed.
+
+Patrol scrubber
+---------------
+
+While ``TEST_CTRL.scrub`` is in force, the scrubber reads one reference word
+every ``SCRUB_INTERVAL`` cycles, in increasing address order, wrapping at the
+end of the store. A corrected word is written back corrected through a
+conditional write, which is dropped when any other write to that word was
+waiting or in flight at the scrubber's read or was granted after it, or when
+the word's segment is locked by the transparent test. A write-back that is
+done is logged as ``scrub_fix``. The read itself logs ``ref_ce`` or ``ref_ue``
+like any other. ``SCRUB_STATUS`` shows the next address and the write-backs
+done.
+
+Word repair
+-----------
+
+A bank that fails its test is repaired when its fail log has not overflowed
+and its distinct failing words fit in the free CAM entries. Each failing word
+then gets one entry (bank and word), a ``repair`` report is logged for it, and
+the bank is tested again with the repair in place. A bank that passes the
+retest becomes ready. A bank that fails the retest, or whose failing words do
+not fit, is retired and its entries are freed. Reads of a repaired word return
+the entry's data and writes update the entry, for every engine. Write and read
+injection apply to repaired words as to any other. Entries are shown in
+``CAM_ENTRY`` and ``CAM_STATUS``.
 
 Fault injection
 ---------------
