@@ -23,6 +23,10 @@ module pcs_regs
     output logic        pready_o,
     output logic        pslverr_o,
 
+    // transparent test and scrubber status, formatted as their registers
+    input logic [31:0] tte_status_i,
+    input logic [31:0] scrub_status_i,
+
     // repair cam view
     input logic [CamEntries-1:0] cam_valid_i,
     input bank_id_t [CamEntries-1:0] cam_bank_i,
@@ -53,6 +57,8 @@ module pcs_regs
   localparam int unsigned AddrTteCtrl = 8;
   localparam int unsigned AddrActiveTestCtrl = 9;
   localparam int unsigned AddrActiveMarchCtrl = 10;
+  localparam int unsigned AddrTteStatus = 11;
+  localparam int unsigned AddrScrubStatus = 12;
   localparam int unsigned AddrChCfg = 16;
   localparam int unsigned AddrMarchElem = 64;
   localparam int unsigned AddrTteElem = 80;
@@ -301,6 +307,8 @@ module pcs_regs
       4'(AddrActiveMarchCtrl): begin
         global_value = {17'b0, active_global.march_backgrounds, 4'b0, active_global.march_last};
       end
+      4'(AddrTteStatus): global_value = tte_status_i;
+      4'(AddrScrubStatus): global_value = scrub_status_i;
       default: global_mapped = 1'b0;
     endcase
   end
