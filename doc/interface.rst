@@ -370,7 +370,7 @@ rotation controller arms an eligible bank. The eligible banks are the readout
 bank of every channel whose current slot is enabled and both banks of every
 channel whose current slot is disabled. A channel before its first boundary
 counts as disabled. Turning rotation off drops the arming. It arms the eligible bank whose last
-completed test is oldest (largest ``ROT_STATUS.tests_done - test_seq``
+completed test is oldest, as the ages stood up to four cycles earlier (largest ``ROT_STATUS.tests_done - test_seq``
 modulo 65,536, then lowest bank number), except that a bank that has had an uncorrectable error since its
 last test (``BANK_STATE.suspect``) goes first. The exchange takes place in
 the first cycle in which all of the following hold:
@@ -413,9 +413,11 @@ An APB write that completes in cycle c (``psel_i``, ``penable_i`` and
 ``c + 1`` or later, and by none before. This holds for the commit and for the
 shadow values: a boundary applies the shadow values as they stand after every
 write seen by it. A commit that no boundary has seen yet stays pending, and
-its bit in ``COMMIT_PENDING`` clears in the cycle after the boundary that
-applies it. Writing ``COMMIT`` for a channel that is already pending has no
-further effect. ``STATUS.global_pending`` shows a global commit that has not
+its bit in ``COMMIT_PENDING`` clears two cycles after the slot start of the
+boundary that applies it. A channel that is committed again while pending
+stays pending until a boundary has seen the latest commit, so a commit in the
+cycle of a slot start or the one before keeps the channel pending for one
+more boundary. ``STATUS.global_pending`` shows a global commit that has not
 yet been applied. A new commit while one is pending replaces the global
 values that will be put in force and keeps the lowest channel of the first
 mask.
@@ -426,7 +428,9 @@ Registers
 The register file is 32 bits wide at byte addresses with a 12-bit
 ``paddr_i``. Every access has exactly one wait state, so it completes in the
 third cycle of ``psel_i`` (setup, then two access cycles), except ``REF_CMD``,
-which waits until the store has taken it.
+which waits until the store has taken it, and writes to ``ALARM_STATUS``,
+``IRQ_STATUS``, ``FIFO_POP`` and ``COUNT_CLEAR``, which have five wait states
+so that their effect is visible to the next access.
 ``pstrb_i`` selects the bytes written; unselected bytes keep their value, and
 for command and clear registers they count as zero. Reads of write-only
 registers and of unused bits return zero. ``pslverr_o`` is raised, and the
@@ -967,8 +971,8 @@ the reference store), a word address and a syndrome.
 
 Alarm bit 6 is the forced fault (``FAULT_FORCE``). A report reaches its
 counter, the FIFO and the alarm and interrupt bits within four cycles of
-leaving its unit, and a W1C, ``FIFO_POP`` or ``COUNT_CLEAR`` write takes
-effect within two cycles of its completion. Every report increments
+leaving its unit, and a W1C, ``FIFO_POP`` or ``COUNT_CLEAR`` write has taken
+effect when it completes. Every report increments
 its class counter, and the counters saturate at 0xFFFFFFFF. Reports in the
 same cycle are all counted. A ``COUNT_CLEAR`` in the same cycle as new
 reports leaves the counter at the number of that cycle's reports. When a

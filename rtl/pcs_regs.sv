@@ -41,6 +41,7 @@ module pcs_regs
 );
 
   localparam int unsigned WordIndexWidth = 10;
+  localparam logic [1:0] SettleCycles = 2'd3;
   localparam int unsigned ChannelIndexWidth = (NumChannels > 1) ? $clog2(NumChannels) : 1;
   localparam int unsigned BankIndexWidth = $clog2(NumBanks);
   localparam int unsigned RefWords = RefWordsPerChannel * NumChannels;
@@ -102,6 +103,7 @@ module pcs_regs
   typedef enum logic [2:0] {
     ApbIdle,
     ApbDecode,
+    ApbSettle,
     ApbRespond,
     ApbRefWrite,
     ApbRefReadRequest,
@@ -109,7 +111,6 @@ module pcs_regs
   } apb_state_e;
 
   // apb phase
-  logic setup;
   logic access_done;
   logic [WordIndexWidth-1:0] word_index;
   logic [31:0] byte_mask;
@@ -135,6 +136,12 @@ module pcs_regs
   word_state_e ref_rstate_q;
   check_t ref_rsyndrome_q;
   apb_state_e apb_state_q;
+  logic [1:0] settle_q;
+  logic log_command;
+  logic [1:0] fi_bank_rearm_q;
+  logic [1:0] fi_ref_rearm_q;
+  logic [1:0] fi_bank_fired;
+  logic [1:0] fi_ref_fired;
   logic [WordIndexWidth-1:0] word_index_q;
   logic [31:0] merged_q;
   // command registers use their low bits
@@ -193,7 +200,6 @@ module pcs_regs
   logic [ErrClassWidth-1:0] class_index;
   logic [3:0] cam_index;
 
-  assign setup = psel_i && !penable_i;
   assign access_done = psel_i && penable_i && pready_q;
   assign word_index = word_index_q;
   assign channel_index = ChannelIndexWidth'(word_index[3:0]);
@@ -447,10 +453,19 @@ module pcs_regs
     old_value = read_value;
   end
 
-  assign merged_value  = (old_value & ~byte_mask) | (pwdata_i & byte_mask);
+  // logger commands act from the decode cycle so that the access can wait for their effect
+  assign log_command = apb_state_q == ApbDecode && pwrite_i && mapped && !read_only
+      && !write_invalid && (word_index == WordIndexWidth'(AddrAlarmStatus)
+      || word_index == WordIndexWidth'(AddrIrqStatus) || word_index == WordIndexWidth'(AddrFifoPop)
+      || word_index == WordIndexWidth'(AddrCountClear));
+
+  assign merged_value = (old_value & ~byte_mask) | (pwdata_i & byte_mask);
   assign command_value = pwdata_i & byte_mask;
-  assign ref_command   = word_index == WordIndexWidth'(AddrRefCmd);
-  assign commit_write  = access_done && write_q && word_index == WordIndexWidth'(AddrCommit);
+  assign ref_command = word_index == WordIndexWidth'(AddrRefCmd);
+  assign fi_bank_fired = {inject.bank_rd_fired, inject.bank_wr_fired};
+  assign fi_ref_fired = {inject.ref_rd_fired, inject.ref_wr_fired};
+
+  assign commit_write = access_done && write_q && word_index == WordIndexWidth'(AddrCommit);
 
   always_comb begin
     ref_command_error = !init_done_i || (command_value[1:0] == 2'b00)
@@ -529,14 +544,17 @@ module pcs_regs
       pslverr_q <= 1'b0;
       prdata_q <= '0;
       apb_state_q <= ApbIdle;
+      settle_q <= '0;
       word_index_q <= '0;
       merged_q <= '0;
       command_q <= '0;
       write_q <= 1'b0;
     end else begin
       case (apb_state_q)
+        // an access phase without its setup, as when a transfer straddles reset release,
+        // is decoded like a setup
         ApbIdle: begin
-          if (setup) begin
+          if (psel_i) begin
             word_index_q <= paddr_i[11:2];
             apb_state_q  <= ApbDecode;
           end
@@ -546,12 +564,23 @@ module pcs_regs
           command_q <= command_value;
           if (pwrite_i && mapped && !read_only && !write_invalid && ref_command) begin
             apb_state_q <= command_value[0] ? ApbRefWrite : ApbRefReadRequest;
+          end else if (log_command) begin
+            apb_state_q <= ApbSettle;
+            settle_q <= '0;
           end else begin
             apb_state_q <= ApbRespond;
             pready_q <= 1'b1;
             pslverr_q <= !mapped || (pwrite_i && (read_only || write_invalid));
             prdata_q <= pwrite_i ? '0 : read_value;
             write_q <= pwrite_i && mapped && !read_only && !write_invalid;
+          end
+        end
+        // logger commands complete only once their effect shows in every status register
+        ApbSettle: begin
+          settle_q <= settle_q + 1'b1;
+          if (settle_q == SettleCycles) begin
+            apb_state_q <= ApbRespond;
+            pready_q <= 1'b1;
           end
         end
         ApbRefWrite: begin
@@ -642,13 +671,30 @@ module pcs_regs
       fi_ref_addr_q <= '0;
       fi_ref_mask_q <= '0;
       fi_ref_arm_q <= '0;
+      fi_bank_rearm_q <= '0;
+      fi_ref_rearm_q <= '0;
     end else begin
       alarm_clear_q <= '0;
       irq_clear_q <= '0;
       fifo_pop_q <= 1'b0;
       count_clear_q <= '0;
-      fi_bank_arm_q <= fi_bank_arm_q & ~{inject.bank_rd_fired, inject.bank_wr_fired};
-      fi_ref_arm_q <= fi_ref_arm_q & ~{inject.ref_rd_fired, inject.ref_wr_fired};
+      fi_bank_arm_q <= (fi_bank_arm_q & ~fi_bank_fired) | fi_bank_rearm_q;
+      fi_ref_arm_q <= (fi_ref_arm_q & ~fi_ref_fired) | fi_ref_rearm_q;
+      fi_bank_rearm_q <= '0;
+      fi_ref_rearm_q <= '0;
+
+      if (log_command && word_index == WordIndexWidth'(AddrAlarmStatus)) begin
+        alarm_clear_q <= command_value[NumAlarms-1:0];
+      end
+      if (log_command && word_index == WordIndexWidth'(AddrIrqStatus)) begin
+        irq_clear_q <= command_value[NumIrqs-1:0];
+      end
+      if (log_command && word_index == WordIndexWidth'(AddrFifoPop)) begin
+        fifo_pop_q <= command_value[0];
+      end
+      if (log_command && word_index == WordIndexWidth'(AddrCountClear)) begin
+        count_clear_q <= command_value[NumErrClasses-1:0];
+      end
 
       if (access_done && write_q) begin
         if (word_index == WordIndexWidth'(AddrTestCtrl)) begin
@@ -688,26 +734,14 @@ module pcs_regs
         if (word_index == WordIndexWidth'(AddrRefWdata1)) begin
           ref_wdata_q[DataWidth-1:32] <= merged_q[DataWidth-33:0];
         end
-        if (word_index == WordIndexWidth'(AddrAlarmStatus)) begin
-          alarm_clear_q <= command_q[NumAlarms-1:0];
-        end
         if (word_index == WordIndexWidth'(AddrAlarmEnable)) begin
           alarm_enable_q <= merged_q[NumAlarms-1:0];
-        end
-        if (word_index == WordIndexWidth'(AddrIrqStatus)) begin
-          irq_clear_q <= command_q[NumIrqs-1:0];
         end
         if (word_index == WordIndexWidth'(AddrIrqEnable)) begin
           irq_enable_q <= merged_q[NumIrqs-1:0];
         end
         if (word_index == WordIndexWidth'(AddrFaultForce)) begin
           fault_force_q <= merged_q[0];
-        end
-        if (word_index == WordIndexWidth'(AddrFifoPop)) begin
-          fifo_pop_q <= command_q[0];
-        end
-        if (word_index == WordIndexWidth'(AddrCountClear)) begin
-          count_clear_q <= command_q[NumErrClasses-1:0];
         end
         if (word_index >= WordIndexWidth'(AddrErrThresh)
             && word_index < WordIndexWidth'(AddrErrThresh + NumErrClasses)) begin
@@ -724,7 +758,10 @@ module pcs_regs
           fi_bank_mask_q[WordWidth-1:32] <= merged_q[WordWidth-33:0];
         end
         if (word_index == WordIndexWidth'(AddrFiBankArm)) begin
-          fi_bank_arm_q <= merged_q[1:0];
+          // an arm bit that fires in this cycle drops for one cycle and rises again,
+          // so the injection point sees a fresh arm
+          fi_bank_arm_q   <= merged_q[1:0] & ~fi_bank_fired;
+          fi_bank_rearm_q <= merged_q[1:0] & fi_bank_fired;
         end
         if (word_index == WordIndexWidth'(AddrFiRefSel)) begin
           fi_ref_addr_q <= merged_q[RefAddrWidth-1:0];
@@ -736,7 +773,8 @@ module pcs_regs
           fi_ref_mask_q[WordWidth-1:32] <= merged_q[WordWidth-33:0];
         end
         if (word_index == WordIndexWidth'(AddrFiRefArm)) begin
-          fi_ref_arm_q <= merged_q[1:0];
+          fi_ref_arm_q   <= merged_q[1:0] & ~fi_ref_fired;
+          fi_ref_rearm_q <= merged_q[1:0] & fi_ref_fired;
         end
       end
     end

@@ -31,6 +31,17 @@ module tb_apb_master (
     pprot = '0;
   end
 
+  // every access has one wait state, and writes to the logger's command registers five
+  function automatic int expected_waits(input int unsigned addr, input bit write);
+    if (write && (addr[11:0] == 12'(tb_pkg::hdr("PCS_ALARM_STATUS_OFFSET"))
+        || addr[11:0] == 12'(tb_pkg::hdr("PCS_IRQ_STATUS_OFFSET"))
+        || addr[11:0] == 12'(tb_pkg::hdr("PCS_FIFO_POP_OFFSET"))
+        || addr[11:0] == 12'(tb_pkg::hdr("PCS_COUNT_CLEAR_OFFSET")))) begin
+      return 5;
+    end
+    return 1;
+  endfunction
+
   // setup phase at the next falling edge, access phase one cycle later;
   // pready and the response are sampled at the rising edges
   task automatic transfer(input bit write, input int unsigned addr, input int unsigned data,
@@ -74,9 +85,10 @@ module tb_apb_master (
     last_done = tb_pkg::cycle;
     if (!last_aborted) begin
       transfers++;
-      if (addr[11:0] != 12'(tb_pkg::hdr("PCS_REF_CMD_OFFSET")) && waits != 1) begin
+      if (addr[11:0] != 12'(tb_pkg::hdr("PCS_REF_CMD_OFFSET")) && waits != expected_waits(addr, write)) begin
         tb_pkg::tb_error(
-            $sformatf("APB access to 0x%03x completed after %0d wait states, not one", addr, waits
+            $sformatf("APB access to 0x%03x completed after %0d wait states, not %0d", addr, waits,
+                      expected_waits(addr, write)
             ));
       end
       if (waits > max_waits) begin
