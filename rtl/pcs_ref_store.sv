@@ -11,6 +11,7 @@ module pcs_ref_store
            pcs_ref_if.arbiter      tte_port,
            pcs_inject_if.ref_store inject,
            pcs_err_if.source       err,
+           pcs_seg_if.store        seg,
     output logic                   init_done_o
 );
 
@@ -35,7 +36,20 @@ module pcs_ref_store
   word_t       [NumClients-1:0] wr_word;
   logic        [NumClients-1:0] wr_cond;
   logic        [NumClients-1:0] wr_gnt;
+  logic                         arbiter_drop;
   logic                         wr_drop;
+
+  // segment buffer of the transparent test
+  logic                         apb_buffer_only;
+  logic                         from_buffer;
+  word_t                        buffer_word;
+  logic                         scrub_locked;
+  logic                         restore_req;
+  ref_addr_t                    restore_addr;
+  word_t                        restore_word;
+  logic                         data_from_buffer_q;
+  word_t                        data_buffer_word_q;
+  ref_addr_t                    rsp_addr_q;
 
   // initialization clear
   logic        [MemAddrWidth:0] init_count_q;
@@ -93,13 +107,21 @@ module pcs_ref_store
   ref_addr_t                    err_addr_q;
   check_t                       err_syndrome_q;
 
-  assign rd_req  = {tte_port.rd_req, scrub_port.rd_req, apb_port.rd_req, readout_port.rd_req};
+  assign rd_req = {tte_port.rd_req, scrub_port.rd_req, apb_port.rd_req, readout_port.rd_req};
   assign rd_addr = {tte_port.rd_addr, scrub_port.rd_addr, apb_port.rd_addr, readout_port.rd_addr};
 
   // readout is a read-only client
-  assign wr_req  = {tte_port.wr_req, scrub_port.wr_req, apb_port.wr_req, 1'b0};
-  assign wr_addr = {tte_port.wr_addr, scrub_port.wr_addr, apb_port.wr_addr, ref_addr_t'(0)};
-  assign wr_word = {tte_port.wr_word, scrub_port.wr_word, apb_port.wr_word, word_t'(0)};
+  // the buffer write-back takes the test engine's write slot
+  assign wr_req = {tte_port.wr_req || restore_req, scrub_port.wr_req, apb_port.wr_req, 1'b0};
+  assign wr_addr = {
+    restore_req ? restore_addr : tte_port.wr_addr,
+    scrub_port.wr_addr,
+    apb_port.wr_addr,
+    ref_addr_t'(0)
+  };
+  assign wr_word = {
+    restore_req ? restore_word : tte_port.wr_word, scrub_port.wr_word, apb_port.wr_word, word_t'(0)
+  };
   assign wr_cond = {tte_port.wr_cond, scrub_port.wr_cond, apb_port.wr_cond, 1'b0};
 
   pcs_ref_arbiter u_arbiter (
@@ -113,7 +135,7 @@ module pcs_ref_store
       .wr_addr_i (wr_addr),
       .wr_cond_i (wr_cond),
       .wr_gnt_o  (wr_gnt),
-      .wr_drop_o (wr_drop),
+      .wr_drop_o (arbiter_drop),
       .init_req_i(init_req),
       .init_gnt_o(init_gnt)
   );
@@ -126,15 +148,45 @@ module pcs_ref_store
   assign readout_port.wr_gnt = 1'b0;
   assign apb_port.wr_gnt = wr_gnt[ClientApb];
   assign scrub_port.wr_gnt = wr_gnt[ClientScrub];
-  assign tte_port.wr_gnt = wr_gnt[ClientTte];
+  assign tte_port.wr_gnt = wr_gnt[ClientTte] && !restore_req;
 
   assign readout_port.wr_drop = 1'b0;
   assign apb_port.wr_drop = 1'b0;
   assign scrub_port.wr_drop = wr_drop;
   assign tte_port.wr_drop = 1'b0;
 
+  // segment lock, buffer and write-back
+  pcs_ref_segment u_segment (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .seg              (seg),
+      .apb_gnt_i        (wr_gnt[ClientApb]),
+      .apb_addr_i       (wr_addr[ClientApb]),
+      .apb_word_i       (wr_word[ClientApb]),
+      .apb_buffer_only_o(apb_buffer_only),
+      .copy_valid_i     (rsp_valid_q[ClientTte]),
+      .copy_addr_i      (rsp_addr_q),
+      .copy_word_i      (rsp_word_q),
+      .copy_data_i      (rsp_data_q),
+      .copy_state_i     (rsp_state_q),
+      .access_valid_i   (access_valid_q),
+      .access_other_i   (access_client_q != client_t'(ClientTte)),
+      .access_addr_i    (access_addr_q),
+      .from_buffer_o    (from_buffer),
+      .buffer_word_o    (buffer_word),
+      .scrub_segment_i  (wr_addr[ClientScrub][RefAddrWidth-1:SegmentAddrWidth]),
+      .scrub_locked_o   (scrub_locked),
+      .restore_req_o    (restore_req),
+      .restore_addr_o   (restore_addr),
+      .restore_word_o   (restore_word),
+      .restore_gnt_i    (wr_gnt[ClientTte] && restore_req)
+  );
+
+  // a scrub write-back into a locked segment is dropped
+  assign wr_drop   = arbiter_drop || (wr_gnt[ClientScrub] && wr_cond[ClientScrub] && scrub_locked);
+
   // initialization clear, one word per cycle
-  assign init_req = !init_done_q;
+  assign init_req  = !init_done_q;
   assign init_addr = ref_addr_t'(init_count_q[MemAddrWidth-1:0]);
 
   pcs_secded_enc u_init_enc (
@@ -183,6 +235,7 @@ module pcs_ref_store
       data_client_q <= '0;
       data_addr_q <= '0;
       data_mask_q <= '0;
+      data_from_buffer_q <= 1'b0;
       read_hold_q <= 1'b0;
       read_fired_q <= 1'b0;
     end else begin
@@ -191,12 +244,13 @@ module pcs_ref_store
         access_client_q <= read_client;
         access_addr_q   <= read_addr;
       end
-      data_valid_q  <= access_valid_q;
+      data_valid_q <= access_valid_q;
       data_client_q <= access_client_q;
-      data_addr_q   <= access_addr_q;
-      data_mask_q   <= read_inject ? inject.ref_mask : '0;
-      read_hold_q   <= inject.ref_rd_arm && (read_hold_q || read_inject);
-      read_fired_q  <= read_inject;
+      data_addr_q <= access_addr_q;
+      data_mask_q <= read_inject ? inject.ref_mask : '0;
+      data_from_buffer_q <= from_buffer;
+      read_hold_q <= inject.ref_rd_arm && (read_hold_q || read_inject);
+      read_fired_q <= read_inject;
     end
   end
 
@@ -235,9 +289,16 @@ module pcs_ref_store
     end
   end
 
+  // the buffer word is sampled with the memory access, so it obeys the same write order
+  always_ff @(posedge clk_i) begin
+    if (from_buffer) begin
+      data_buffer_word_q <= buffer_word;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (data_valid_q) begin
-      raw_word_q <= memory_word ^ data_mask_q;
+      raw_word_q <= (data_from_buffer_q ? data_buffer_word_q : memory_word) ^ data_mask_q;
     end
   end
 
@@ -284,6 +345,7 @@ module pcs_ref_store
       rsp_data_q <= '0;
       rsp_state_q <= WsClean;
       rsp_syndrome_q <= '0;
+      rsp_addr_q <= '0;
     end else begin
       for (int unsigned client = 0; client < NumClients; client++) begin
         rsp_valid_q[client] <= check_valid_q && (check_client_q == client_t'(client));
@@ -293,6 +355,7 @@ module pcs_ref_store
         rsp_data_q <= corrected_data;
         rsp_state_q <= corrected_state;
         rsp_syndrome_q <= check_syndrome_q;
+        rsp_addr_q <= check_addr_q;
       end
     end
   end
@@ -346,8 +409,8 @@ module pcs_ref_store
   assign err.addr = err_addr_q;
   assign err.syndrome = err_syndrome_q;
 
-  // write grant, a dropped write-back never reaches the memory
-  assign write_grant = ((wr_gnt != '0) && !wr_drop) || init_gnt;
+  // write grant, a dropped write-back or a buffered apb write never reaches the memory
+  assign write_grant = ((wr_gnt != '0) && !wr_drop && !apb_buffer_only) || init_gnt;
 
   always_comb begin
     write_addr = init_addr;

@@ -1,31 +1,77 @@
 module pcs_ref_store_checker
   import pcs_pkg::*;
 #(
-    parameter int unsigned NumClients   = 4,
-    parameter int unsigned MemAddrWidth = 14
+    parameter int unsigned NumClients = 4,
+    parameter int unsigned MemAddrWidth = 14,
+    parameter int unsigned ClientWidthMax = 2
 ) (
-    input logic                         clk_i,
-    input logic                         rst_ni,
-    input logic                         init_done,
-    input logic      [  NumClients-1:0] rd_req,
-    input ref_addr_t [  NumClients-1:0] rd_addr,
-    input logic      [  NumClients-1:0] rd_gnt,
-    input logic      [  NumClients-1:0] wr_req,
-    input ref_addr_t [  NumClients-1:0] wr_addr,
-    input word_t     [  NumClients-1:0] wr_word,
-    input logic      [  NumClients-1:0] wr_cond,
-    input logic      [  NumClients-1:0] wr_gnt,
-    input logic                         wr_drop,
-    input logic                         init_gnt,
-    input logic                         readout_wr_req,
-    input logic      [  NumClients-1:0] rsp_valid,
-    input logic                         ram_rd_en,
-    input logic      [MemAddrWidth-1:0] ram_rd_addr,
-    input logic                         ram_wr_en,
-    input logic      [MemAddrWidth-1:0] ram_wr_addr
+    input logic                           clk_i,
+    input logic                           rst_ni,
+    input logic                           init_done,
+    input logic      [    NumClients-1:0] rd_req,
+    input ref_addr_t [    NumClients-1:0] rd_addr,
+    input logic      [    NumClients-1:0] rd_gnt,
+    input logic      [    NumClients-1:0] wr_req,
+    input ref_addr_t [    NumClients-1:0] wr_addr,
+    input word_t     [    NumClients-1:0] wr_word,
+    input logic      [    NumClients-1:0] wr_cond,
+    input logic      [    NumClients-1:0] wr_gnt,
+    input logic                           wr_drop,
+    input logic                           init_gnt,
+    input logic                           readout_wr_req,
+    input logic      [    NumClients-1:0] rsp_valid,
+    input logic                           ram_rd_en,
+    input logic      [  MemAddrWidth-1:0] ram_rd_addr,
+    input logic                           ram_wr_en,
+    input logic      [  MemAddrWidth-1:0] ram_wr_addr,
+    input logic                           seg_lock,
+    input logic      [SegmentIdWidth-1:0] seg_segment,
+    input logic                           restore_req,
+    input logic                           access_valid,
+    input logic      [ClientWidthMax-1:0] access_client,
+    input ref_addr_t                      access_addr,
+    input logic                           from_buffer
 );
 
   localparam int unsigned ClientScrub = 2;
+  localparam int unsigned ClientTte = 3;
+  logic [SegmentWords-1:0] tte_dirty;
+
+  function automatic logic locked_word(logic [SegmentIdWidth-1:0] addr_segment, logic lock,
+                                       logic [SegmentIdWidth-1:0] segment);
+    return lock && addr_segment == segment;
+  endfunction
+
+  // words the test engine has written and the write-back has not yet restored
+  always @(posedge clk_i) begin
+    if (!rst_ni || !seg_lock) begin
+      tte_dirty <= '0;
+    end else if (wr_gnt[ClientTte]) begin
+      tte_dirty[wr_addr[ClientTte][SegmentAddrWidth-1:0]] <= !restore_req;
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      wr_gnt[ClientTte] && !restore_req && seg_lock |-> locked_word(
+      wr_addr[ClientTte][RefAddrWidth-1:SegmentAddrWidth], seg_lock, seg_segment
+  ))
+  else $error("test engine write outside its locked segment");
+
+  // no other reader ever takes a word in its test state
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      access_valid && access_client != ClientWidthMax'(ClientTte) &&
+      locked_word(
+      access_addr[RefAddrWidth-1:SegmentAddrWidth], seg_lock, seg_segment
+  ) && tte_dirty[access_addr[SegmentAddrWidth-1:0]] |-> from_buffer)
+  else $error("word %0d read from memory while in its test state", access_addr);
+
+  // a scrub write-back never lands in a locked segment
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      wr_gnt[ClientScrub] && !wr_drop |-> !locked_word(
+      wr_addr[ClientScrub][RefAddrWidth-1:SegmentAddrWidth], seg_lock, seg_segment
+  ))
+  else $error("scrub write-back into locked word %0d", wr_addr[ClientScrub]);
+
 
   int unsigned wait_count[NumClients];
 
@@ -68,7 +114,8 @@ module pcs_ref_store_checker
     else $error("client %0d withdrew or changed a read before its grant", client);
 
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        wr_req[client] && !wr_gnt[client] |=> wr_req[client] && $stable(
+        wr_req[client] && !wr_gnt[client] && !(client == ClientTte && restore_req)
+        |=> wr_req[client] && $stable(
         wr_addr[client]
     ) && $stable(
         wr_word[client]
@@ -115,8 +162,9 @@ module pcs_ref_store_checker
 endmodule
 
 bind pcs_ref_store pcs_ref_store_checker #(
-    .NumClients  (NumClients),
-    .MemAddrWidth(MemAddrWidth)
+    .NumClients(NumClients),
+    .MemAddrWidth(MemAddrWidth),
+    .ClientWidthMax(ClientWidth)
 ) u_pcs_ref_store_checker (
     .clk_i         (clk_i),
     .rst_ni        (rst_ni),
@@ -136,5 +184,12 @@ bind pcs_ref_store pcs_ref_store_checker #(
     .ram_rd_en     (access_valid_q),
     .ram_rd_addr   (access_addr_q[MemAddrWidth-1:0]),
     .ram_wr_en     (store_valid_q),
-    .ram_wr_addr   (store_addr_q[MemAddrWidth-1:0])
+    .ram_wr_addr   (store_addr_q[MemAddrWidth-1:0]),
+    .seg_lock      (seg.lock),
+    .seg_segment   (seg.segment),
+    .restore_req   (restore_req),
+    .access_valid  (access_valid_q),
+    .access_client (access_client_q),
+    .access_addr   (access_addr_q),
+    .from_buffer   (from_buffer)
 );

@@ -7,10 +7,13 @@ rtl/common/pcs_ram_1r1w.sv
 dv/models/pcs_sram_fault_pkg.sv
 dv/models/pcs_sram_cell.sv
 rtl/if/pcs_ref_if.sv
+rtl/if/pcs_seg_if.sv
 rtl/if/pcs_err_if.sv
 rtl/if/pcs_inject_if.sv
 rtl/pcs_ref_arbiter.sv
+rtl/pcs_ref_segment.sv
 rtl/pcs_ref_store.sv
 rtl/sva/pcs_ref_store_checker.sv
+rtl/sva/pcs_ref_segment_checker.sv
 dv/unit/ref_store/tb_ref_client.sv
 dv/unit/ref_store/tb_ref_store.sv

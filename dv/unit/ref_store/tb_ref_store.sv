@@ -21,6 +21,13 @@ module tb_ref_store;
   pcs_ref_if client_bus[NumClients] ();
   pcs_inject_if inject ();
   pcs_err_if err_bus ();
+  pcs_seg_if seg_bus ();
+
+  // no transparent test in this bench, the segment stays unlocked
+  assign seg_bus.lock = 1'b0;
+  assign seg_bus.segment = '0;
+  assign seg_bus.copy = 1'b0;
+  assign seg_bus.restore = 1'b0;
   logic init_done;
 
   pcs_ref_store #(
@@ -34,6 +41,7 @@ module tb_ref_store;
       .tte_port    (client_bus[ClientTte]),
       .inject      (inject),
       .err         (err_bus),
+      .seg         (seg_bus),
       .init_done_o (init_done)
   );
 

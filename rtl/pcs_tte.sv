@@ -1,0 +1,308 @@
+module pcs_tte
+  import pcs_pkg::*;
+#(
+    parameter int unsigned NumChannels = 16
+) (
+    input  logic                    clk_i,
+    input  logic                    rst_ni,
+    input  logic                    init_done_i,
+           pcs_cfg_if.engine        cfg,
+           pcs_ref_if.client        ref_port,
+           pcs_seg_if.engine        seg,
+           pcs_err_if.source        err,
+    output logic             [31:0] status_o
+);
+
+  localparam int unsigned Segments = RefWordsPerChannel * NumChannels / SegmentWords;
+  localparam int unsigned SweepWidth = 16;
+  localparam int unsigned OpIndexWidth = 3;
+  localparam int unsigned ReadCountWidth = 12;
+  localparam int unsigned OpCountWidth = 3;
+
+  // misr polynomial x^55 + x^24 + 1, primitive, in galois form
+  localparam word_t MisrTaps = word_t'((1 << 24) | 1);
+
+  typedef enum logic [2:0] {
+    StIdle,
+    StCopy,
+    StPredict,
+    StTest,
+    StCompare,
+    StRestore,
+    StUnlock
+  } state_e;
+
+  typedef logic [SegmentAddrWidth-1:0] offset_t;
+  typedef logic [SegmentAddrWidth:0] count_t;
+  typedef logic [SegmentIdWidth-1:0] segment_t;
+
+  state_e                             state_q;
+  segment_t                           segment_q;
+  logic       [       SweepWidth-1:0] sweeps_q;
+  element_t   [      MaxElements-1:0] program_q;
+  logic       [ElementIndexWidth-1:0] last_q;
+
+  // copy pass
+  count_t                             issued_q;
+  count_t                             copied_q;
+  word_t                              original_q      [SegmentWords];
+
+  // program walk
+  logic       [ElementIndexWidth-1:0] element_index_q;
+  offset_t                            step_q;
+  logic       [     OpIndexWidth-1:0] op_index_q;
+  logic       [       PauseWidth-1:0] pause_q;
+  logic                               walk_done_q;
+  element_t                           element;
+  logic                               element_pause;
+  logic       [     OpCountWidth-1:0] op_count;
+  march_op_t                          op;
+  offset_t                            ordered;
+  offset_t                            offset;
+  word_t                              expected;
+  logic                               op_fire;
+  logic                               op_last;
+  logic                               pause_done;
+  logic                               walk_active;
+
+  // signatures
+  word_t                              predicted_q;
+  word_t                              misr_q;
+  logic       [   ReadCountWidth-1:0] reads_issued_q;
+  logic       [   ReadCountWidth-1:0] reads_back_q;
+
+  // error report
+  logic                               err_valid_q;
+  err_class_e                         err_class_q;
+  ref_addr_t                          err_addr_q;
+  check_t                             err_syndrome_q;
+
+  function automatic word_t misr_step(word_t signature, word_t data);
+    return ({signature[WordWidth-2:0], 1'b0} ^ (signature[WordWidth-1] ? MisrTaps : '0)) ^ data;
+  endfunction
+
+  // current element and operation
+  assign element = program_q[element_index_q];
+  assign element_pause = element[ElemPauseBit];
+  always_comb begin
+    op_count = element[ElemOpCountLsb+:OpCountWidth];
+    if (op_count == '0) begin
+      op_count = OpCountWidth'(1);
+    end else if (op_count > OpCountWidth'(MaxOps)) begin
+      op_count = OpCountWidth'(MaxOps);
+    end
+  end
+  assign op = element_op(element, 32'(op_index_q));
+
+  // fast row visits 0, 32, 1, 33 and so on in the segment
+  assign ordered = element[ElemDownBit] ? ~step_q : step_q;
+  assign offset = element[ElemFastRowBit] ? {ordered[0], ordered[SegmentAddrWidth-1:1]} : ordered;
+  assign expected = original_q[offset] ^ (op.invert ? '1 : '0);
+
+  assign walk_active = (state_q == StPredict || state_q == StTest) && !walk_done_q;
+  assign pause_done = (pause_q == element[ElemPauseLsb+:PauseWidth]);
+
+  always_comb begin
+    op_fire = 1'b0;
+    if (walk_active) begin
+      if (element_pause) begin
+        op_fire = (state_q == StPredict) || pause_done;
+      end else if (state_q == StPredict) begin
+        op_fire = 1'b1;
+      end else begin
+        op_fire = op.write ? ref_port.wr_gnt : ref_port.rd_gnt;
+      end
+    end
+  end
+
+  assign op_last = element_pause || (op_index_q == op_count - 1'b1);
+
+  // reference requests
+  assign ref_port.rd_req = (state_q == StCopy && !issued_q[SegmentAddrWidth]) ||
+      (state_q == StTest && walk_active && !element_pause && !op.write);
+  assign ref_port.rd_addr = {
+    segment_q, (state_q == StCopy) ? issued_q[SegmentAddrWidth-1:0] : offset
+  };
+  assign ref_port.wr_req = state_q == StTest && walk_active && !element_pause && op.write;
+  assign ref_port.wr_addr = {segment_q, offset};
+  assign ref_port.wr_word = expected;
+  assign ref_port.wr_cond = 1'b0;
+
+  assign seg.lock = (state_q != StIdle);
+  assign seg.segment = segment_q;
+  assign seg.copy = (state_q == StCopy);
+  assign seg.restore = (state_q == StCompare);
+
+  // segment sequence
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      state_q   <= StIdle;
+      segment_q <= '0;
+      sweeps_q  <= '0;
+      last_q    <= '0;
+      issued_q  <= '0;
+      copied_q  <= '0;
+    end else begin
+      case (state_q)
+        StIdle: begin
+          issued_q <= '0;
+          copied_q <= '0;
+          if (cfg.tte_enable && init_done_i) begin
+            last_q  <= cfg.tte_last;
+            state_q <= StCopy;
+          end
+        end
+        StCopy: begin
+          if (ref_port.rd_gnt) begin
+            issued_q <= issued_q + 1'b1;
+          end
+          if (ref_port.rsp_valid) begin
+            copied_q <= copied_q + 1'b1;
+          end
+          if (copied_q == count_t'(SegmentWords)) begin
+            state_q <= StPredict;
+          end
+        end
+        StPredict: begin
+          if (walk_done_q) begin
+            state_q <= StTest;
+          end
+        end
+        StTest: begin
+          if (walk_done_q && reads_back_q == reads_issued_q) begin
+            state_q <= StCompare;
+          end
+        end
+        StCompare: state_q <= StRestore;
+        StRestore: begin
+          if (seg.restore_done) begin
+            state_q <= StUnlock;
+          end
+        end
+        StUnlock: begin
+          state_q <= StIdle;
+          if (segment_q == segment_t'(Segments - 1)) begin
+            segment_q <= '0;
+            sweeps_q  <= sweeps_q + 1'b1;
+          end else begin
+            segment_q <= segment_q + 1'b1;
+          end
+        end
+        default:   state_q <= StIdle;
+      endcase
+    end
+  end
+
+  // program latched between segments
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      program_q <= '0;
+    end else if (state_q == StIdle) begin
+      program_q <= cfg.tte_program;
+    end
+  end
+
+  // copy of the raw words, the background of every operation
+  always_ff @(posedge clk_i) begin
+    if (state_q == StCopy && ref_port.rsp_valid) begin
+      original_q[copied_q[SegmentAddrWidth-1:0]] <= ref_port.rsp_word;
+    end
+  end
+
+  // program walk, run once per pass
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      element_index_q <= '0;
+      step_q <= '0;
+      op_index_q <= '0;
+      pause_q <= '0;
+      walk_done_q <= 1'b0;
+    end else if (state_q == StCopy || (state_q == StPredict && walk_done_q)) begin
+      element_index_q <= '0;
+      step_q <= '0;
+      op_index_q <= '0;
+      pause_q <= '0;
+      walk_done_q <= 1'b0;
+    end else if (walk_active) begin
+      if (element_pause && !op_fire) begin
+        pause_q <= pause_q + 1'b1;
+      end
+      if (op_fire) begin
+        pause_q <= '0;
+        if (!op_last) begin
+          op_index_q <= op_index_q + 1'b1;
+        end else begin
+          op_index_q <= '0;
+          if (element_pause || step_q == offset_t'(SegmentWords - 1)) begin
+            step_q <= '0;
+            if (element_index_q == last_q) begin
+              walk_done_q <= 1'b1;
+            end else begin
+              element_index_q <= element_index_q + 1'b1;
+            end
+          end else begin
+            step_q <= step_q + 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // predicted signature and misr
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      predicted_q <= '0;
+      misr_q <= '0;
+      reads_issued_q <= '0;
+      reads_back_q <= '0;
+    end else if (state_q == StCopy) begin
+      predicted_q <= '0;
+      misr_q <= '0;
+      reads_issued_q <= '0;
+      reads_back_q <= '0;
+    end else begin
+      if (state_q == StPredict && op_fire && !element_pause && !op.write) begin
+        predicted_q <= misr_step(predicted_q, expected);
+      end
+      if (state_q == StTest && ref_port.rd_gnt) begin
+        reads_issued_q <= reads_issued_q + 1'b1;
+      end
+      if (state_q == StTest && ref_port.rsp_valid) begin
+        misr_q <= misr_step(misr_q, ref_port.rsp_word);
+        reads_back_q <= reads_back_q + 1'b1;
+      end
+    end
+  end
+
+  // error reports: the copy pass decodes, the compare checks the signature
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      err_valid_q <= 1'b0;
+      err_class_q <= ErrSignature;
+      err_addr_q <= '0;
+      err_syndrome_q <= '0;
+    end else begin
+      err_valid_q <= 1'b0;
+      if (state_q == StCopy && ref_port.rsp_valid && ref_port.rsp_state != WsClean) begin
+        err_valid_q <= 1'b1;
+        err_class_q <= (ref_port.rsp_state == WsCorrected) ? ErrRefCe : ErrRefUe;
+        err_addr_q <= {segment_q, copied_q[SegmentAddrWidth-1:0]};
+        err_syndrome_q <= ref_port.rsp_syndrome;
+      end else if (state_q == StCompare && misr_q != predicted_q) begin
+        err_valid_q <= 1'b1;
+        err_class_q <= ErrSignature;
+        err_addr_q <= {segment_q, offset_t'(0)};
+        err_syndrome_q <= '0;
+      end
+    end
+  end
+
+  assign err.valid = err_valid_q;
+  assign err.err_class = err_class_q;
+  assign err.mem = MemIdRef;
+  assign err.addr = err_addr_q;
+  assign err.syndrome = err_syndrome_q;
+
+  assign status_o = {sweeps_q, 7'd0, seg.lock, 8'(segment_q)};
+
+endmodule
