@@ -8,6 +8,7 @@ module pcs_bank_map
     input logic                            rst_ni,
     input logic                            init_done_i,
     input logic             [NumBanks-1:0] suspect_i,
+          pcs_repair_if.map                repair,
           pcs_slot_if.map                  slot       [NumChannels],
           pcs_cfg_if.map                   cfg,
           pcs_role_if.map                  role,
@@ -112,6 +113,8 @@ module pcs_bank_map
   logic in_test_q;
   bank_id_t in_test_bank_q;
   logic start_q;
+  logic verdict_wait_q;
+  logic retest_wait_q;
 
   // boundary decisions
   logic [NumChannels-1:0] boundary;
@@ -161,6 +164,9 @@ module pcs_bank_map
 
   logic test_end;
   logic test_pass;
+  logic verdict;
+  logic retire;
+  logic retest_start;
   logic start;
   logic any_spare;
   logic no_spare_rise;
@@ -309,7 +315,22 @@ module pcs_bank_map
   assign test_end = test.done && in_test_q;
   assign test_pass = test_end && test.pass;
   assign pass_set = test_pass ? bank_bit(in_test_bank_q) : '0;
-  assign fail_set = (test_end && !test.pass) ? bank_bit(in_test_bank_q) : '0;
+  assign fail_set = retire ? bank_bit(in_test_bank_q) : '0;
+
+  // a failed test waits for the allocator: the bank is tested again with its repair, or retired
+  assign verdict = verdict_wait_q && repair.verdict;
+  assign retire = verdict && !repair.retest;
+  assign retest_start = retest_wait_q && !test.busy && cfg.rotation_enable;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      verdict_wait_q <= 1'b0;
+      retest_wait_q  <= 1'b0;
+    end else begin
+      verdict_wait_q <= (test_end && !test.pass) || (verdict_wait_q && !verdict);
+      retest_wait_q  <= (verdict && repair.retest) || (retest_wait_q && !retest_start);
+    end
+  end
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -337,11 +358,11 @@ module pcs_bank_map
       in_test_bank_q <= '0;
       tests_done_q <= '0;
     end else begin
-      start_q <= start;
+      start_q <= start || retest_start;
       if (start) begin
         in_test_q <= 1'b1;
         in_test_bank_q <= test_queue_q[0];
-      end else if (test_end) begin
+      end else if (test_pass || retire) begin
         in_test_q <= 1'b0;
       end
       if (test_pass) begin
@@ -570,7 +591,7 @@ module pcs_bank_map
   ) u_report (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .retire_i      (test_end && !test.pass),
+      .retire_i      (retire),
       .retire_bank_i (in_test_bank_q),
       .no_spare_i    (no_spare_rise),
       .overrun_i     (overrun),
@@ -608,7 +629,7 @@ module pcs_bank_map
   logic unused_signals;
   assign unused_signals = ^{
     test.fail_count, test.fail_overflow, job_order_overflow, job_channel_overflow,
-    report_overrun_lost
+    report_overrun_lost, repair.bank
   };
   /* verilator lint_on UNUSEDSIGNAL */
 

@@ -11,7 +11,8 @@ module pcs_bank_router
            pcs_bank_if.router readout,
            pcs_bank_if.router march,
            pcs_inject_if.bank inject,
-    output logic              init_done_o
+    output logic              init_done_o,
+           pcs_cam_if.router  cam
 );
 
   // sources: the accumulate engines by channel, then the readout and march engines
@@ -89,6 +90,12 @@ module pcs_bank_router
   logic [NumBanks-1:0] port_rd_inject;
   logic [NumBanks-1:0] wr_inject_arm;
   logic [NumBanks-1:0] rd_inject_arm;
+
+  // repair entries
+  logic [NumBanks-1:0][CamEntries-1:0] cam_match;
+  logic [NumBanks-1:0][CamEntries-1:0] cam_wr_hit;
+  word_t [NumBanks-1:0] cam_wr_data;
+  word_t [CamEntries-1:0] cam_data;
 
   // initialization clear
   logic init_done_q;
@@ -250,12 +257,30 @@ module pcs_bank_router
         .inject_addr_i   (inject.bank_addr),
         .wr_inject_mask_i(inject.bank_mask),
         .rd_inject_mask_i(rd_mask_q),
+        .cam_match_i     (cam_match[bank]),
+        .cam_word_i      (cam.word),
+        .cam_data_i      (cam_data),
+        .cam_wr_hit_o    (cam_wr_hit[bank]),
+        .cam_wr_data_o   (cam_wr_data[bank]),
         .wr_inject_o     (port_wr_inject[bank]),
         .rd_inject_o     (port_rd_inject[bank]),
         .rd_source_o     (port_rd_source[bank]),
         .rd_data_o       (port_rd_data[bank])
     );
   end
+
+  pcs_bank_router_cam #(
+      .NumBanks(NumBanks)
+  ) u_cam (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .valid_i  (cam.valid),
+      .bank_i   (cam.bank),
+      .wr_hit_i (cam_wr_hit),
+      .wr_data_i(cam_wr_data),
+      .match_o  (cam_match),
+      .data_o   (cam_data)
+  );
 
   // read return, one bank per source and cycle
   always_comb begin

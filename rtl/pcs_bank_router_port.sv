@@ -17,6 +17,11 @@ module pcs_bank_router_port
     input  bank_addr_t                  inject_addr_i,
     input  word_t                       wr_inject_mask_i,
     input  word_t                       rd_inject_mask_i,
+    input  logic       [CamEntries-1:0] cam_match_i,
+    input  bank_addr_t [CamEntries-1:0] cam_word_i,
+    input  word_t      [CamEntries-1:0] cam_data_i,
+    output logic       [CamEntries-1:0] cam_wr_hit_o,
+    output word_t                       cam_wr_data_o,
     output logic                        wr_inject_o,
     output logic                        rd_inject_o,
     output logic       [NumSources-1:0] rd_source_o,
@@ -35,6 +40,12 @@ module pcs_bank_router_port
   logic [NumSources-1:0] rd_source_mem_q;
   logic rd_inject_q;
 
+  // repair lookup
+  logic [CamEntries-1:0] cam_rd_hit;
+  word_t cam_rd_data;
+  logic cam_rd_hit_q;
+  word_t cam_rd_data_q;
+
   logic store_rd_en;
   bank_addr_t store_rd_addr;
   word_t store_rd_data;
@@ -49,12 +60,14 @@ module pcs_bank_router_port
       wr_engine_q <= 1'b0;
       rd_source_mem_q <= '0;
       rd_inject_q <= 1'b0;
+      cam_rd_hit_q <= 1'b0;
     end else begin
       rd_source_q <= rd_source_i;
       wr_en_q <= wr_en_i;
       wr_engine_q <= wr_engine_i;
       rd_source_mem_q <= rd_source_q;
       rd_inject_q <= rd_inject_o;
+      cam_rd_hit_q <= |cam_rd_hit;
     end
   end
 
@@ -65,13 +78,27 @@ module pcs_bank_router_port
   end
 
   // fault injection, ahead of the repair substitution so that a repaired word carries it too
-  assign wr_inject_o   = wr_inject_arm_i && wr_en_q && wr_engine_q && (wr_addr_q == inject_addr_i);
-  assign rd_inject_o   = rd_inject_arm_i && (|rd_source_q) && (rd_addr_q == inject_addr_i);
+  assign wr_inject_o = wr_inject_arm_i && wr_en_q && wr_engine_q && (wr_addr_q == inject_addr_i);
+  assign rd_inject_o = rd_inject_arm_i && (|rd_source_q) && (rd_addr_q == inject_addr_i);
 
-  // repair substitution point: a repair lookup on these signals steers the word to its entry
-  assign store_rd_en   = |rd_source_q;
+  // repair lookup: a repaired word is read from and written to its entry, never the memory
+  always_comb begin
+    cam_rd_data = '0;
+    for (int unsigned entry = 0; entry < CamEntries; entry++) begin
+      cam_rd_hit[entry] = cam_match_i[entry] && (|rd_source_q) && (cam_word_i[entry] == rd_addr_q);
+      cam_wr_hit_o[entry] = cam_match_i[entry] && wr_en_q && (cam_word_i[entry] == wr_addr_q);
+      cam_rd_data |= {WordWidth{cam_rd_hit[entry]}} & cam_data_i[entry];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    cam_rd_data_q <= cam_rd_data;
+  end
+
+  assign cam_wr_data_o = store_wr_data;
+  assign store_rd_en   = (|rd_source_q) && !(|cam_rd_hit);
   assign store_rd_addr = rd_addr_q;
-  assign store_wr_en   = wr_en_q;
+  assign store_wr_en   = wr_en_q && !(|cam_wr_hit_o);
   assign store_wr_addr = wr_addr_q;
   assign store_wr_data = wr_data_q ^ (wr_inject_o ? wr_inject_mask_i : '0);
 
@@ -90,6 +117,7 @@ module pcs_bank_router_port
   );
 
   assign rd_source_o = rd_source_mem_q;
-  assign rd_data_o   = store_rd_data ^ (rd_inject_q ? rd_inject_mask_i : '0);
+  assign rd_data_o   = (cam_rd_hit_q ? cam_rd_data_q : store_rd_data)
+      ^ (rd_inject_q ? rd_inject_mask_i : '0);
 
 endmodule

@@ -38,6 +38,10 @@ module pcs_bank_map_checker
     input logic                           start_q,
     input logic                           test_busy,
     input logic                           test_done,
+    input logic                           verdict_wait_q,
+    input logic                           retest_wait_q,
+    input logic                           repair_verdict_i,
+    input bank_id_t                       repair_bank_i,
     input logic                           job_valid,
     input logic                           job_ready,
     input channel_id_t                    job_channel,
@@ -280,6 +284,18 @@ module pcs_bank_map_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni) test_done |-> in_test_q)
   else flag($sformatf("test done without a test"));
 
+  // repair verdict
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      repair_verdict_i && verdict_wait_q |-> repair_bank_i == in_test_bank_q)
+  else flag($sformatf("verdict for bank %0d while bank %0d waits", repair_bank_i, in_test_bank_q));
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (verdict_wait_q || retest_wait_q) |-> in_test_q
+      && !(verdict_wait_q && retest_wait_q))
+  else flag($sformatf("bank %0d waits for a verdict or retest without a test", in_test_bank_q));
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) test_done |-> !verdict_wait_q && !retest_wait_q)
+  else flag($sformatf("test done while bank %0d waits for its verdict", in_test_bank_q));
+
   // readout job handshake
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       job_valid && !job_ready |=> job_valid && $stable(
@@ -421,6 +437,10 @@ bind pcs_bank_map pcs_bank_map_checker #(
     .start_q             (start_q),
     .test_busy           (test.busy),
     .test_done           (test.done),
+    .verdict_wait_q      (verdict_wait_q),
+    .retest_wait_q       (retest_wait_q),
+    .repair_verdict_i    (repair.verdict),
+    .repair_bank_i       (repair.bank),
     .job_valid           (job.job_valid),
     .job_ready           (job.job_ready),
     .job_channel         (job.job_channel),

@@ -4,6 +4,7 @@ rtl/if/pcs_cfg_if.sv
 rtl/if/pcs_role_if.sv
 rtl/if/pcs_job_if.sv
 rtl/if/pcs_test_if.sv
+rtl/if/pcs_repair_if.sv
 rtl/if/pcs_err_if.sv
 rtl/common/pcs_fifo.sv
 rtl/pcs_bank_map_search.sv

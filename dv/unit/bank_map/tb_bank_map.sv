@@ -1,5 +1,6 @@
 module tb_bank_map #(
-    parameter int unsigned NumChannels = 16
+    parameter int unsigned NumChannels  = 16,
+    parameter bit          RepairEnable = 1'b0
 );
   import pcs_pkg::*;
 
@@ -24,6 +25,8 @@ module tb_bank_map #(
   localparam int unsigned ExhaustCycles = 30_000;
   localparam longint unsigned CycleLimit = 400_000;
   localparam int unsigned ErrorLimit = 50;
+  localparam string TestName = RepairEnable ? "tb_bank_map_repair" : "tb_bank_map";
+  localparam int unsigned VerdictDelayMax = 12;
 
   typedef enum int {
     PhaseInit,
@@ -70,6 +73,17 @@ module tb_bank_map #(
   logic init_done;
   logic [NumBanks-1:0] suspect;
 
+  // allocator verdicts, driven by the testbench
+  logic verdict;
+  logic verdict_retest;
+  bank_id_t verdict_bank;
+
+  pcs_repair_if repair_bus ();
+
+  assign repair_bus.verdict = verdict;
+  assign repair_bus.retest = verdict_retest;
+  assign repair_bus.bank = verdict_bank;
+
   pcs_bank_map #(
       .NumChannels(NumChannels),
       .NumBanks   (NumBanks)
@@ -78,6 +92,7 @@ module tb_bank_map #(
       .rst_ni     (rst_n),
       .init_done_i(init_done),
       .suspect_i  (suspect),
+      .repair     (repair_bus),
       .slot       (slot_bus),
       .cfg        (cfg_bus),
       .role       (role_bus),
@@ -159,6 +174,9 @@ module tb_bank_map #(
   job_t m_taken[$];
   int m_test_queue[$];
   int m_in_test;
+  int m_wait_verdict;
+  int m_retest_pending;
+  bit m_retested[NumBanks];
   bit m_no_spare;
   bit m_init_seen;
   report_t m_reports[$];
@@ -192,6 +210,9 @@ module tb_bank_map #(
   int unsigned cov_done_before_boundary;
   int unsigned cov_disarm_boundary;
   int unsigned cov_retire;
+  int unsigned cov_retest;
+  int unsigned cov_retest_pass;
+  int unsigned cov_retest_fail;
   int unsigned cov_no_spare;
   int unsigned cov_length_change;
   int unsigned cov_enable_commit;
@@ -204,7 +225,7 @@ module tb_bank_map #(
     errors++;
     $error("cycle %0d: %s", now, message);
     if (errors >= ErrorLimit) begin
-      $display("FAIL tb_bank_map: %0d errors, first at the top of the log", errors);
+      $display("FAIL %s: %0d errors, first at the top of the log", TestName, errors);
       $fatal(1, "tb_bank_map failed");
     end
   endfunction
@@ -301,7 +322,10 @@ module tb_bank_map #(
     for (int bank = 2 * NumChannels; bank < NumBanks; bank++) begin
       m_test_queue.push_back(bank);
     end
-    m_in_test   = -1;
+    m_in_test = -1;
+    m_wait_verdict = -1;
+    m_retest_pending = -1;
+    for (int bank = 0; bank < NumBanks; bank++) m_retested[bank] = 0;
     m_no_spare  = 0;
     m_init_seen = 0;
     m_reports.delete();
@@ -738,7 +762,14 @@ module tb_bank_map #(
     end
 
     // bank tests
-    if (test_bus.start) begin
+    if (test_bus.start && m_retest_pending >= 0) begin
+      if (int'(test_bus.bank) != m_retest_pending) begin
+        fail($sformatf(
+             "retest of bank %0d started, expected bank %0d", test_bus.bank, m_retest_pending));
+      end
+      m_retest_pending = -1;
+      start_wait = 0;
+    end else if (test_bus.start) begin
       if (m_in_test >= 0 || m_test_queue.size() == 0) begin
         fail($sformatf("test of bank %0d started out of turn", test_bus.bank));
       end else if (int'(test_bus.bank) != m_test_queue[0]) begin
@@ -748,7 +779,8 @@ module tb_bank_map #(
         m_in_test = m_test_queue.pop_front();
       end
       start_wait = 0;
-    end else if (m_in_test < 0 && m_test_queue.size() > 0 && rotation_enable && !march_busy) begin
+    end else if ((m_in_test < 0 && m_test_queue.size() > 0 || m_retest_pending >= 0)
+                 && rotation_enable && !march_busy) begin
       start_wait++;
       if (start_wait > StartWaitLimit) begin
         fail("bank test not started");
@@ -774,13 +806,34 @@ module tb_bank_map #(
           end
         end
         last_pass[m_in_test] = now;
+        if (m_retested[m_in_test]) cov_retest_pass++;
+        m_retested[m_in_test] = 0;
+        m_in_test = -1;
       end else begin
-        next_role[m_in_test] = RoleRetired;
-        next_cleared[m_in_test] = 0;
-        expect_report(ErrRetire, m_in_test, 0, now + RetireLatency);
-        cov_retire++;
+        // the allocator answers a few cycles later, a bank retested once is retired;
+        // without repair it always answers retire
+        m_wait_verdict = m_in_test;
+        verdict_due = now + $urandom_range(VerdictDelayMax, 1);
+        plan_retest = RepairEnable && !m_retested[m_in_test] && (cov_retest_fail == 0 || $urandom_range(
+            1, 0) == 1);
       end
-      m_in_test = -1;
+    end
+    if (verdict) begin
+      if (m_wait_verdict < 0 || int'(verdict_bank) != m_wait_verdict) begin
+        fail($sformatf("testbench verdict for bank %0d out of turn", verdict_bank));
+      end else if (verdict_retest) begin
+        m_retest_pending = m_wait_verdict;
+        m_retested[m_wait_verdict] = 1;
+        cov_retest++;
+      end else begin
+        next_role[m_wait_verdict] = RoleRetired;
+        next_cleared[m_wait_verdict] = 0;
+        expect_report(ErrRetire, m_wait_verdict, 0, now + RetireLatency);
+        cov_retire++;
+        if (m_retested[m_wait_verdict]) cov_retest_fail++;
+        m_in_test = -1;
+      end
+      m_wait_verdict = -1;
     end
 
     for (int bank = 0; bank < NumBanks; bank++) begin
@@ -834,6 +887,8 @@ module tb_bank_map #(
   bit readout_timed;
   longint march_done_at;
   bit march_plan_pass;
+  longint verdict_due;
+  bit plan_retest;
   bit fail_next_test;
   bit fail_all_tests;
   longint phase_until;
@@ -968,6 +1023,15 @@ module tb_bank_map #(
       end
     end
 
+    // allocator
+    verdict <= 1'b0;
+    if (rst_n && verdict_due == upcoming) begin
+      verdict <= 1'b1;
+      verdict_retest <= plan_retest;
+      verdict_bank <= bank_id_t'(m_wait_verdict);
+      verdict_due = -1;
+    end
+
     // march engine
     march_done <= 1'b0;
     if (rst_n) begin
@@ -1004,7 +1068,7 @@ module tb_bank_map #(
   // watchdog
   initial begin
     repeat (CycleLimit) @(posedge clk);
-    $display("FAIL tb_bank_map: watchdog after %0d cycles", CycleLimit);
+    $display("FAIL %s: watchdog after %0d cycles", TestName, CycleLimit);
     $fatal(1, "watchdog");
   end
 
@@ -1031,6 +1095,11 @@ module tb_bank_map #(
     march_busy = 1'b0;
     march_done = 1'b0;
     march_pass = 1'b0;
+    verdict = 1'b0;
+    verdict_retest = 1'b0;
+    verdict_bank = '0;
+    verdict_due = -1;
+    plan_retest = 0;
     readout_busy = 0;
     fail_next_test = 0;
     fail_all_tests = 0;
@@ -1109,6 +1178,13 @@ module tb_bank_map #(
     $display(
         "coverage: jobs %0d, tests %0d, retired %0d, no spare %0d, longest arming wait %0d cycles",
         cov_jobs, m_tests_done, cov_retire, cov_no_spare, arm_wait_max);
+    if (RepairEnable) begin
+      $display("coverage: retests %0d, passed %0d, failed %0d", cov_retest, cov_retest_pass,
+               cov_retest_fail);
+      if (cov_retest == 0 || cov_retest_pass == 0 || cov_retest_fail == 0) begin
+        fail("a required repair case was not reached");
+      end
+    end
 
     if (cov_overrun == 0 || cov_drained_at_boundary == 0 || cov_aligned == 0 || cov_multi_seal == 0
         || cov_exchange_disabled == 0 || cov_done_at_boundary == 0 || cov_done_before_boundary == 0
@@ -1123,10 +1199,10 @@ module tb_bank_map #(
     end
 
     if (errors == 0) begin
-      $display("PASS tb_bank_map");
+      $display("PASS %s", TestName);
       $finish;
     end else begin
-      $display("FAIL tb_bank_map: %0d errors", errors);
+      $display("FAIL %s: %0d errors", TestName, errors);
       $fatal(1, "tb_bank_map failed");
     end
   end

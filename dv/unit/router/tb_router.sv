@@ -13,6 +13,8 @@ module tb_router;
   localparam int DropCycles = 5_000;
   localparam int ErrorLimit = 50;
   localparam int CycleLimit = 60_000;
+  localparam int RepairedWord = 3;
+  localparam int SecondWord = 6;
 
   typedef struct {
     int     source;
@@ -41,6 +43,16 @@ module tb_router;
   pcs_inject_if inject_bus ();
   logic init_done;
 
+  // repair entries, set once before reset is released
+  logic [CamEntries-1:0] cam_valid;
+  bank_id_t [CamEntries-1:0] cam_bank;
+  bank_addr_t [CamEntries-1:0] cam_word;
+  pcs_cam_if cam_bus ();
+
+  assign cam_bus.valid = cam_valid;
+  assign cam_bus.bank  = cam_bank;
+  assign cam_bus.word  = cam_word;
+
   pcs_bank_router #(
       .NumChannels(NumChannels),
       .NumBanks   (NumBanks)
@@ -52,7 +64,8 @@ module tb_router;
       .readout    (readout_bus),
       .march      (march_bus),
       .inject     (inject_bus),
-      .init_done_o(init_done)
+      .init_done_o(init_done),
+      .cam        (cam_bus)
   );
 
   // role table driven by the testbench
@@ -148,6 +161,8 @@ module tb_router;
   longint owned_since[NumBanks];
   int unsigned served_reads;
   int unsigned served_writes;
+  int unsigned repaired_reads;
+  int unsigned repaired_writes;
   int unsigned dropped;
   int unsigned lag_accesses;
   int unsigned march_init_writes;
@@ -158,6 +173,7 @@ module tb_router;
   bit expect_wr_inject;
   bit expect_rd_inject;
   longint init_cycles;
+  word_t sentinel[CamEntries];
 
   function automatic void fail(string message);
     errors++;
@@ -465,6 +481,7 @@ module tb_router;
         end
         reads.push_back(read);
         served_reads++;
+        if (repair_entry(bank, read.addr) >= 0) repaired_reads++;
       end else if (rd_en[source]) begin
         dropped++;
       end
@@ -478,6 +495,7 @@ module tb_router;
         end
         ref_mem[int'(wr_bank[source])][int'(wr_addr[source])] = stored;
         served_writes++;
+        if (repair_entry(int'(wr_bank[source]), int'(wr_addr[source])) >= 0) repaired_writes++;
         if (!init_seen) march_init_writes++;
       end else if (wr_en[source]) begin
         dropped++;
@@ -500,6 +518,24 @@ module tb_router;
     wait_cycles(BankReadLatency + 2);
   endtask
 
+  // entry that repairs a word, or -1
+  function automatic int repair_entry(int bank, int addr);
+    for (int entry = 0; entry < CamEntries; entry++) begin
+      if (cam_valid[entry] && int'(cam_bank[entry]) == bank && int'(cam_word[entry]) == addr) begin
+        return entry;
+      end
+    end
+    return -1;
+  endfunction
+
+  // the stored word, from the cell or from the entry that replaces it
+  function automatic word_t stored_word(int bank, int addr);
+    int entry;
+    entry = repair_entry(bank, addr);
+    if (entry >= 0) return u_dut.u_cam.data_q[entry];
+    return word_t'(sram_peek(mem_id_t'(bank), 32'(addr)));
+  endfunction
+
   // one request from an engine in the next cycle, with the random traffic stopped
   task automatic issue_write(int source, int bank, int addr, word_t data);
     shot_source = source;
@@ -519,7 +555,7 @@ module tb_router;
   endtask
 
   // write and read injection on one word of an accumulate bank
-  task automatic injection_test();
+  task automatic injection_test(bit repaired);
     int bank;
     int source;
     int addr;
@@ -534,7 +570,9 @@ module tb_router;
       if (view_role[index] == RoleAccum) bank = index;
     end
     source = int'(view_owner[bank]);
-    addr   = $urandom_range(BankWords - 1, 0);
+    addr   = repaired ? RepairedWord : $urandom_range(BankWords - 1, HotWords);
+    if ((repair_entry(bank, addr) >= 0) != repaired)
+      fail($sformatf("word %0d of bank %0d", addr, bank));
     inject_bank <= bank_id_t'(bank);
     inject_addr <= bank_addr_t'(addr);
     inject_mask <= word_t'(1) << $urandom_range(WordWidth - 1, 0);
@@ -551,7 +589,7 @@ module tb_router;
     wait_cycles(2);
     wr_arm <= 1'b0;
     wait_cycles(2);
-    stored = word_t'(sram_peek(mem_id_t'(bank), 32'(addr)));
+    stored = stored_word(bank, addr);
     if (stored !== data) fail($sformatf("second write stored %h, expected %h", stored, data));
     if (wr_fired_count != fired_before + 1) begin
       fail($sformatf("write injection fired %0d times", wr_fired_count - fired_before));
@@ -566,7 +604,7 @@ module tb_router;
     issue_write(source, bank, addr, data);
     wait_cycles(3);
     wr_arm <= 1'b0;
-    stored = word_t'(sram_peek(mem_id_t'(bank), 32'(addr)));
+    stored = stored_word(bank, addr);
     if (stored !== (data ^ inject_mask)) begin
       fail($sformatf("injected write stored %h, expected %h", stored, data ^ inject_mask));
     end
@@ -587,7 +625,7 @@ module tb_router;
       fail($sformatf("read injection fired %0d times", rd_fired_count - fired_before));
     end
     if (expect_rd_inject) fail("read injection not applied");
-    if (word_t'(sram_peek(mem_id_t'(bank), 32'(addr))) !== (data ^ inject_mask)) begin
+    if (stored_word(bank, addr) !== (data ^ inject_mask)) begin
       fail("read injection changed the memory");
     end
     manual = 0;
@@ -619,6 +657,11 @@ module tb_router;
     expect_rd_inject = 0;
     served_reads = 0;
     served_writes = 0;
+    repaired_reads = 0;
+    repaired_writes = 0;
+    cam_valid = '0;
+    cam_bank = '0;
+    cam_word = '0;
     dropped = 0;
     lag_accesses = 0;
     march_init_writes = 0;
@@ -644,6 +687,22 @@ module tb_router;
         ref_mem[bank][addr] = word_t'(sram_peek(mem_id_t'(bank), 32'(addr)));
       end
     end
+
+    // one repaired hot word in every bank and a second one in some, one spare entry left
+    // pointing at a hot word while invalid; a new entry holds zero
+    for (int entry = 0; entry < CamEntries; entry++) begin
+      int bank;
+      int addr;
+      bank = entry % NumBanks;
+      addr = (entry < NumBanks) ? RepairedWord : SecondWord;
+      cam_bank[entry] = bank_id_t'(bank);
+      cam_word[entry] = bank_addr_t'(addr);
+      cam_valid[entry] = (entry < NumBanks + 3);
+      if (cam_valid[entry]) begin
+        sentinel[entry] = ref_mem[bank][addr];
+        ref_mem[bank][addr] = '0;
+      end
+    end
     rst_n <= 1'b1;
     init_start = now + 1;
 
@@ -654,7 +713,7 @@ module tb_router;
     for (int bank = 0; bank < NumBanks; bank++) begin
       if (cleared_at_init[bank]) begin
         for (int addr = 0; addr < BankWords; addr++) begin
-          if (sram_peek(mem_id_t'(bank), 32'(addr)) != 0) begin
+          if (stored_word(bank, addr) != 0) begin
             fail($sformatf("bank %0d word %0d not cleared", bank, addr));
             break;
           end
@@ -690,8 +749,26 @@ module tb_router;
       end
     end
 
-    injection_test();
+    injection_test(0);
+    injection_test(1);
     quiet();
+
+    // repaired words are never written to their cells, the clear included
+    for (int entry = 0; entry < CamEntries; entry++) begin
+      if (cam_valid[entry]) begin
+        word_t cell_word;
+        cell_word = word_t'(sram_peek(mem_id_t'(cam_bank[entry]), 32'(cam_word[entry])));
+        if (cell_word !== sentinel[entry]) begin
+          fail(
+              $sformatf(
+              "cell_word of repaired word %0d of bank %0d written", cam_word[entry], cam_bank[entry]
+              ));
+        end
+      end
+    end
+    $display("repair: %0d entries, %0d reads and %0d writes of repaired words",
+             $countones(cam_valid), repaired_reads, repaired_writes);
+    if (repaired_reads < 100 || repaired_writes < 100) fail("too few accesses to repaired words");
     if (reads.size() != 0) fail($sformatf("%0d reads never returned", reads.size()));
 
     $display("traffic: %0d reads and %0d writes served, %0d accesses right after a boundary",

@@ -1,0 +1,579 @@
+module tb_repair;
+  import pcs_pkg::*;
+  import pcs_sram_fault_pkg::*;
+
+  localparam int NumChannels = 1;
+  localparam int NumBanks = 2 * NumChannels + NumSpares;
+  localparam int AccumBank = 0;
+  localparam int FirstSpare = 2 * NumChannels;
+  localparam int SecondSpare = FirstSpare + 1;
+  localparam int VerdictLimit = MaxFails + 8;
+  localparam int ErrorLimit = 50;
+  localparam int CycleLimit = 40_000;
+
+  typedef struct {
+    int bank;
+    int word;
+  } repair_t;
+
+  logic clk;
+  logic rst_n;
+  longint now;
+  int errors;
+
+  initial clk = 1'b0;
+  always #1 clk = ~clk;
+
+  pcs_role_if #(
+      .NumBanks   (NumBanks),
+      .NumChannels(NumChannels)
+  ) role_bus ();
+  pcs_bank_if accum_bus[NumChannels] ();
+  pcs_bank_if readout_bus ();
+  pcs_bank_if march_bus ();
+  pcs_inject_if inject_bus ();
+  pcs_test_if test_bus ();
+  pcs_repair_if repair_bus ();
+  pcs_cam_if cam_bus ();
+  pcs_err_if err_bus ();
+  logic init_done;
+  logic [CamEntries-1:0] view_valid;
+  bank_id_t [CamEntries-1:0] view_bank;
+  bank_addr_t [CamEntries-1:0] view_word;
+
+  pcs_repair u_repair (
+      .clk_i      (clk),
+      .rst_ni     (rst_n),
+      .test       (test_bus),
+      .map        (repair_bus),
+      .cam        (cam_bus),
+      .err        (err_bus),
+      .cam_valid_o(view_valid),
+      .cam_bank_o (view_bank),
+      .cam_word_o (view_word)
+  );
+
+  pcs_bank_router #(
+      .NumChannels(NumChannels),
+      .NumBanks   (NumBanks)
+  ) u_router (
+      .clk_i      (clk),
+      .rst_ni     (rst_n),
+      .role       (role_bus),
+      .accum      (accum_bus),
+      .readout    (readout_bus),
+      .march      (march_bus),
+      .inject     (inject_bus),
+      .init_done_o(init_done),
+      .cam        (cam_bus)
+  );
+
+  // fixed roles: channel 0 accumulates in bank 0, the spares are in testing
+  for (genvar bank = 0; bank < NumBanks; bank++) begin : g_role
+    assign role_bus.role[bank] = (bank == AccumBank) ? RoleAccum
+        : (bank < FirstSpare) ? RoleReadout : RoleTesting;
+  end
+  assign role_bus.owner = '0;
+  assign role_bus.draining = '0;
+  assign role_bus.queued = '0;
+  assign role_bus.cleared = '0;
+  assign role_bus.suspect = '0;
+  assign role_bus.test_seq = '0;
+  assign role_bus.armed_valid = 1'b0;
+  assign role_bus.armed_bank = '0;
+  assign role_bus.no_spare = 1'b0;
+  assign role_bus.tests_done = '0;
+  assign role_bus.in_slot = '0;
+  assign role_bus.enable = '0;
+  assign role_bus.length = '0;
+  assign role_bus.accum_valid = '0;
+  assign role_bus.accum_bank = '0;
+  assign role_bus.slot_seq = '0;
+  assign role_bus.overruns = '0;
+
+  // march engine result, driven by the testbench
+  logic done;
+  logic pass;
+  bank_id_t bank;
+  logic [FailCountWidth-1:0] fail_count;
+  logic fail_overflow;
+  logic [MaxFails-1:0][BankAddrWidth-1:0] fail_word;
+
+  assign test_bus.start = 1'b0;
+  assign test_bus.busy = 1'b0;
+  assign test_bus.bank = bank;
+  assign test_bus.done = done;
+  assign test_bus.pass = pass;
+  assign test_bus.fail_count = fail_count;
+  assign test_bus.fail_overflow = fail_overflow;
+  assign test_bus.fail_word = fail_word;
+
+  // two engines used here: the accumulate engine of channel 0 and the march engine
+  logic accum_rd_en;
+  bank_addr_t accum_rd_addr;
+  logic accum_wr_en;
+  bank_addr_t accum_wr_addr;
+  word_t accum_wr_data;
+  logic march_rd_en;
+  bank_id_t march_rd_bank;
+  bank_addr_t march_rd_addr;
+  logic march_wr_en;
+  bank_id_t march_wr_bank;
+  bank_addr_t march_wr_addr;
+  word_t march_wr_data;
+
+  assign accum_bus[0].rd_en = accum_rd_en;
+  assign accum_bus[0].rd_bank = bank_id_t'(AccumBank);
+  assign accum_bus[0].rd_addr = accum_rd_addr;
+  assign accum_bus[0].wr_en = accum_wr_en;
+  assign accum_bus[0].wr_bank = bank_id_t'(AccumBank);
+  assign accum_bus[0].wr_addr = accum_wr_addr;
+  assign accum_bus[0].wr_data = accum_wr_data;
+  assign readout_bus.rd_en = 1'b0;
+  assign readout_bus.rd_bank = '0;
+  assign readout_bus.rd_addr = '0;
+  assign readout_bus.wr_en = 1'b0;
+  assign readout_bus.wr_bank = '0;
+  assign readout_bus.wr_addr = '0;
+  assign readout_bus.wr_data = '0;
+  assign march_bus.rd_en = march_rd_en;
+  assign march_bus.rd_bank = march_rd_bank;
+  assign march_bus.rd_addr = march_rd_addr;
+  assign march_bus.wr_en = march_wr_en;
+  assign march_bus.wr_bank = march_wr_bank;
+  assign march_bus.wr_addr = march_wr_addr;
+  assign march_bus.wr_data = march_wr_data;
+
+  // injection controls
+  logic wr_arm;
+  logic rd_arm;
+  bank_id_t inject_bank;
+  bank_addr_t inject_addr;
+  word_t inject_mask;
+
+  assign inject_bus.bank_wr_arm = wr_arm;
+  assign inject_bus.bank_rd_arm = rd_arm;
+  assign inject_bus.bank_sel = inject_bank;
+  assign inject_bus.bank_addr = inject_addr;
+  assign inject_bus.bank_mask = inject_mask;
+  assign inject_bus.ref_wr_arm = 1'b0;
+  assign inject_bus.ref_rd_arm = 1'b0;
+  assign inject_bus.ref_addr = '0;
+  assign inject_bus.ref_mask = '0;
+
+  // model: the repaired words as a set, independent of entry positions
+  repair_t m_entries[$];
+  int m_retest_bank;
+  int none[$];
+  repair_t reports[$];
+  longint report_cycles[$];
+  int verdicts;
+  bit verdict_retest;
+  int verdict_bank;
+  longint verdict_at;
+
+  function automatic void fail(string message);
+    errors++;
+    $error("cycle %0d: %s", now, message);
+    if (errors >= ErrorLimit) begin
+      $display("FAIL tb_repair: %0d errors", errors);
+      $fatal(1, "tb_repair failed");
+    end
+  endfunction
+
+  function automatic word_t random_word();
+    return word_t'({$urandom(), $urandom()});
+  endfunction
+
+  function automatic int model_free();
+    return CamEntries - m_entries.size();
+  endfunction
+
+  function automatic int model_count(int for_bank);
+    int count;
+    count = 0;
+    foreach (m_entries[index]) if (m_entries[index].bank == for_bank) count++;
+    return count;
+  endfunction
+
+  function automatic void model_free_bank(int for_bank);
+    repair_t kept[$];
+    foreach (m_entries[index])
+    if (m_entries[index].bank != for_bank) kept.push_back(m_entries[index]);
+    m_entries = kept;
+  endfunction
+
+  // the cam view must hold exactly the model's words
+  function automatic void check_view();
+    int seen;
+    seen = 0;
+    for (int entry = 0; entry < CamEntries; entry++) begin
+      if (view_valid[entry]) begin
+        bit found;
+        found = 0;
+        seen++;
+        foreach (m_entries[index]) begin
+          if (m_entries[index].bank == int'(view_bank[entry])
+              && m_entries[index].word == int'(view_word[entry]))
+            found = 1;
+        end
+        if (!found) begin
+          fail($sformatf(
+               "entry %0d holds bank %0d word %0d, not repaired in the model",
+               entry,
+               view_bank[entry],
+               view_word[entry]
+               ));
+        end
+      end
+    end
+    if (seen != m_entries.size()) begin
+      fail($sformatf("%0d entries valid, expected %0d", seen, m_entries.size()));
+    end
+  endfunction
+
+  // monitor of the report port and the verdicts
+  always @(negedge clk) begin
+    if (rst_n) begin
+      if (err_bus.valid) begin
+        repair_t report;
+        if (err_bus.err_class != ErrRepair) fail($sformatf("report class %0d", err_bus.err_class));
+        if (err_bus.syndrome != '0) fail("report with a syndrome");
+        report.bank = int'(err_bus.mem);
+        report.word = int'(err_bus.addr);
+        reports.push_back(report);
+        report_cycles.push_back(now);
+      end
+      if (repair_bus.verdict) begin
+        verdicts++;
+        verdict_retest = repair_bus.retest;
+        verdict_bank = int'(repair_bus.bank);
+        verdict_at = now;
+      end
+    end
+  end
+
+  always @(posedge clk) now <= now + 1;
+
+  task automatic wait_cycles(int cycles);
+    repeat (cycles) @(posedge clk);
+  endtask
+
+  // one march result; returns the cycles from done to the verdict, or -1 without a verdict
+  task automatic test_result(input int for_bank, input bit passed, input int words[$],
+                             input bit overflow, output int latency);
+    longint done_at;
+    int verdicts_before;
+    logic [MaxFails-1:0][BankAddrWidth-1:0] list;
+    verdicts_before = verdicts;
+    reports.delete();
+    report_cycles.delete();
+    @(posedge clk);
+    done <= 1'b1;
+    pass <= passed;
+    bank <= bank_id_t'(for_bank);
+    fail_count <= FailCountWidth'(overflow ? MaxFails : words.size());
+    fail_overflow <= overflow;
+    list = '0;
+    foreach (words[index]) list[index] = bank_addr_t'(words[index]);
+    fail_word <= list;
+    @(posedge clk);
+    done_at = now;
+    done <= 1'b0;
+    pass <= 1'b0;
+    fail_word <= {MaxFails{bank_addr_t'($urandom())}};
+    latency = -1;
+    for (int cycle = 0; cycle < VerdictLimit; cycle++) begin
+      @(posedge clk);
+      if (latency < 0 && verdicts != verdicts_before) latency = int'(verdict_at - done_at);
+    end
+    if (verdicts > verdicts_before + 1) fail($sformatf("%0d verdicts", verdicts - verdicts_before));
+  endtask
+
+  // a failing test of a bank and the expected verdict, from the rule of the specification
+  task automatic failing_test(int for_bank, int words[$], bit overflow, bit retest_expected,
+                              string label);
+    int latency;
+    bit fits;
+    fits = !overflow && words.size() > 0 && words.size() <= model_free();
+    if ((fits && m_retest_bank != for_bank) != retest_expected) begin
+      fail($sformatf("%s: the testbench plan disagrees with the model", label));
+    end
+    test_result(for_bank, 1'b0, words, overflow, latency);
+    if (m_retest_bank == for_bank) m_retest_bank = -1;
+    if (retest_expected) m_retest_bank = for_bank;
+    if (latency < 0) begin
+      fail($sformatf("%s: no verdict", label));
+    end else begin
+      $display("%s: bank %0d, %0d words, overflow %0d, verdict %s after %0d cycles, %0d reports",
+               label, for_bank, words.size(), overflow, verdict_retest ? "retest" : "retire",
+               latency, reports.size());
+      if (verdict_bank != for_bank)
+        fail($sformatf("%s: verdict for bank %0d", label, verdict_bank));
+      if (verdict_retest != retest_expected) begin
+        fail($sformatf(
+             "%s: verdict retest %0d, expected %0d", label, verdict_retest, retest_expected));
+      end
+    end
+    if (retest_expected) begin
+      foreach (words[index]) begin
+        repair_t entry;
+        entry.bank = for_bank;
+        entry.word = words[index];
+        m_entries.push_back(entry);
+      end
+      if (reports.size() != words.size()) begin
+        fail($sformatf("%s: %0d repair reports, expected %0d", label, reports.size(), words.size()
+             ));
+      end
+      foreach (reports[index]) begin
+        if (index < words.size() && (reports[index].bank != for_bank
+            || reports[index].word != words[index])) begin
+          fail($sformatf(
+               "%s: report %0d names bank %0d word %0d",
+               label,
+               index,
+               reports[index].bank,
+               reports[index].word
+               ));
+        end
+        if (index > 0 && report_cycles[index] != report_cycles[index-1] + 1) begin
+          fail($sformatf("%s: reports not in consecutive cycles", label));
+        end
+      end
+      if (reports.size() > 0 && verdict_at < report_cycles[$]) begin
+        fail($sformatf("%s: retest ordered before the last repair", label));
+      end
+    end else begin
+      model_free_bank(for_bank);
+      if (reports.size() != 0)
+        fail($sformatf("%s: %0d reports on retirement", label, reports.size()));
+    end
+    check_view();
+  endtask
+
+  // bank port traffic: one request per call, checked BankReadLatency cycles later
+  task automatic bank_write(int for_bank, int addr, word_t data);
+    if (for_bank == AccumBank) begin
+      accum_wr_en   <= 1'b1;
+      accum_wr_addr <= bank_addr_t'(addr);
+      accum_wr_data <= data;
+    end else begin
+      march_wr_en   <= 1'b1;
+      march_wr_bank <= bank_id_t'(for_bank);
+      march_wr_addr <= bank_addr_t'(addr);
+      march_wr_data <= data;
+    end
+    @(posedge clk);
+    accum_wr_en <= 1'b0;
+    march_wr_en <= 1'b0;
+  endtask
+
+  task automatic bank_read(input int for_bank, input int addr, output word_t data);
+    if (for_bank == AccumBank) begin
+      accum_rd_en   <= 1'b1;
+      accum_rd_addr <= bank_addr_t'(addr);
+    end else begin
+      march_rd_en   <= 1'b1;
+      march_rd_bank <= bank_id_t'(for_bank);
+      march_rd_addr <= bank_addr_t'(addr);
+    end
+    @(posedge clk);
+    accum_rd_en <= 1'b0;
+    march_rd_en <= 1'b0;
+    for (int cycle = 1; cycle < BankReadLatency; cycle++) @(posedge clk);
+    @(negedge clk);
+    if (for_bank == AccumBank) begin
+      if (!accum_bus[0].rd_valid)
+        fail($sformatf("read of bank %0d word %0d not returned", for_bank, addr));
+      data = accum_bus[0].rd_data;
+    end else begin
+      if (!march_bus.rd_valid)
+        fail($sformatf("read of bank %0d word %0d not returned", for_bank, addr));
+      data = march_bus.rd_data;
+    end
+  endtask
+
+  // write then read in the next cycle (W = 1), the read returning after R = 3
+  task automatic write_read(int for_bank, int addr, word_t data, word_t expected, string label);
+    word_t read_data;
+    bank_write(for_bank, addr, data);
+    bank_read(for_bank, addr, read_data);
+    if (read_data !== expected) begin
+      fail($sformatf(
+           "%s: bank %0d word %0d read %h, expected %h", label, for_bank, addr, read_data, expected
+           ));
+    end
+    @(posedge clk);
+  endtask
+
+  initial begin
+    repeat (CycleLimit) @(posedge clk);
+    $display("FAIL tb_repair: watchdog after %0d cycles", CycleLimit);
+    $fatal(1, "watchdog");
+  end
+
+  initial begin
+    int words[$];
+    int latency;
+    int stuck_word;
+    word_t data;
+    word_t sentinel;
+    word_t read_data;
+    sram_fault_t fault;
+
+    errors = 0;
+    now = 0;
+    verdicts = 0;
+    m_retest_bank = -1;
+    rst_n = 1'b0;
+    done = 1'b0;
+    pass = 1'b0;
+    bank = '0;
+    fail_count = '0;
+    fail_overflow = 1'b0;
+    fail_word = '0;
+    accum_rd_en = 1'b0;
+    accum_wr_en = 1'b0;
+    march_rd_en = 1'b0;
+    march_wr_en = 1'b0;
+    accum_rd_addr = '0;
+    accum_wr_addr = '0;
+    accum_wr_data = '0;
+    march_rd_bank = '0;
+    march_rd_addr = '0;
+    march_wr_bank = '0;
+    march_wr_addr = '0;
+    march_wr_data = '0;
+    wr_arm = 1'b0;
+    rd_arm = 1'b0;
+    inject_bank = '0;
+    inject_addr = '0;
+    inject_mask = '0;
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    while (!init_done) @(posedge clk);
+    wait_cycles(4);
+    check_view();
+
+    // a stuck bit in the first spare shows through the router before the repair
+    stuck_word = 17;
+    fault = sram_fault(FaultStuckAt, stuck_word, 5);
+    fault.value = 1'b1;
+    if (!sram_add_fault(mem_id_t'(FirstSpare), fault)) fail("stuck-at fault not accepted");
+    data = random_word();
+    data[5] = 1'b0;
+    write_read(FirstSpare, stuck_word, data, data | (word_t'(1) << 5), "stuck bit before repair");
+
+    // fit: three words of the first spare are repaired and the bank is tested again
+    words = '{stuck_word, 3, 1000};
+    failing_test(FirstSpare, words, 1'b0, 1'b1, "fit");
+
+    // the repaired words are served from their entries for the march engine
+    sentinel = word_t'(sram_peek(mem_id_t'(FirstSpare), 32'(stuck_word)));
+    for (int index = 0; index < 4; index++) begin
+      int addr;
+      addr = (index < 3) ? words[index] : 4;
+      data = random_word();
+      data[5] = 1'b0;
+      write_read(FirstSpare, addr, data, data, "repaired word");
+    end
+    if (word_t'(sram_peek(mem_id_t'(FirstSpare), 32'(stuck_word))) !== sentinel) begin
+      fail("a repaired word was written to its cell");
+    end
+
+    // a passing retest keeps the entries and gives no verdict
+    test_result(FirstSpare, 1'b1, none, 1'b0, latency);
+    m_retest_bank = -1;
+    if (latency >= 0) fail("verdict on a passing test");
+    check_view();
+
+    // write injection lands in the entry, read injection only on the delivered word
+    inject_bank <= bank_id_t'(FirstSpare);
+    inject_addr <= bank_addr_t'(1000);
+    inject_mask <= word_t'(3) << 20;
+    wr_arm <= 1'b1;
+    wait_cycles(3);
+    data = random_word();
+    bank_write(FirstSpare, 1000, data);
+    wait_cycles(2);
+    wr_arm <= 1'b0;
+    wait_cycles(2);
+    bank_read(FirstSpare, 1000, read_data);
+    if (read_data !== (data ^ (word_t'(3) << 20))) begin
+      fail($sformatf(
+           "injected write to a repaired word read %h, expected %h",
+           read_data,
+           data ^ (word_t'(3) << 20)
+           ));
+    end
+    bank_write(FirstSpare, 1000, data);
+    rd_arm <= 1'b1;
+    wait_cycles(3);
+    bank_read(FirstSpare, 1000, read_data);
+    wait_cycles(2);
+    rd_arm <= 1'b0;
+    if (read_data !== (data ^ (word_t'(3) << 20))) begin
+      fail($sformatf(
+           "injected read of a repaired word %h, expected %h", read_data, data ^ (word_t'(3) << 20)
+           ));
+    end
+    bank_read(FirstSpare, 1000, read_data);
+    if (read_data !== data) fail("read injection changed the entry");
+
+    // a second bank in testing
+    words = '{8};
+    failing_test(SecondSpare, words, 1'b0, 1'b1, "second bank");
+    test_result(SecondSpare, 1'b1, none, 1'b0, latency);
+    m_retest_bank = -1;
+    write_read(SecondSpare, 8, 55'h1234, 55'h1234, "second bank word");
+
+    // no fit: more words than the free entries
+    words.delete();
+    for (int index = 0; index < model_free() + 1; index++) words.push_back(100 + index);
+    failing_test(AccumBank, words, 1'b0, 1'b0, "no fit");
+
+    // overflow: retired whatever the count
+    words = '{200, 201};
+    failing_test(AccumBank, words, 1'b1, 1'b0, "overflow");
+
+    // exact fit: the remaining entries all used
+    words.delete();
+    for (int index = 0; index < model_free(); index++) words.push_back(300 + index);
+    failing_test(AccumBank, words, 1'b0, 1'b1, "exact fit");
+    if (model_free() != 0) fail("model not full");
+    write_read(AccumBank, 300, 55'h77, 55'h77, "accumulate engine");
+    words = '{9};
+    failing_test(SecondSpare, words, 1'b0, 1'b0, "full");
+
+    // the failed retest retires the accumulate bank and frees its entries
+    failing_test(AccumBank, '{400}, 1'b0, 1'b0, "failed retest");
+    if (model_count(AccumBank) != 0 || model_free() == 0) fail("entries not freed");
+
+    // the freed entries are allocated again
+    words = '{20, 21, 22};
+    failing_test(FirstSpare, words, 1'b0, 1'b1, "reuse");
+    write_read(FirstSpare, 21, 55'h55, 55'h55, "reused entry");
+
+    // reset clears every entry
+    rst_n <= 1'b0;
+    wait_cycles(3);
+    rst_n <= 1'b1;
+    m_entries.delete();
+    m_retest_bank = -1;
+    wait_cycles(2);
+    check_view();
+
+    if (u_repair.u_checker.failures != 0) begin
+      fail($sformatf("%0d checker assertions failed", u_repair.u_checker.failures));
+    end
+    if (errors == 0) begin
+      $display("PASS tb_repair");
+      $finish;
+    end else begin
+      $display("FAIL tb_repair: %0d errors", errors);
+      $fatal(1, "tb_repair failed");
+    end
+  end
+
+endmodule

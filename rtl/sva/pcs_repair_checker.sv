@@ -1,0 +1,128 @@
+module pcs_repair_checker
+  import pcs_pkg::*;
+(
+    input logic                        clk_i,
+    input logic                        rst_ni,
+    input logic                        test_done,
+    input logic                        test_pass,
+    input bank_id_t                    test_bank,
+    input logic       [CamEntries-1:0] valid_q,
+    input bank_id_t   [CamEntries-1:0] bank_q,
+    input bank_addr_t [CamEntries-1:0] word_q,
+    input logic       [CamEntries-1:0] free_pick,
+    input logic                        alloc_q,
+    input logic                        retest_valid_q,
+    input bank_id_t                    retest_bank_q,
+    input logic                        verdict_q,
+    input logic                        retest_q,
+    input bank_id_t                    verdict_bank_q,
+    input logic                        report_q,
+    input bank_id_t                    report_bank_q,
+    input bank_addr_t                  report_word_q
+);
+
+  int unsigned failures = 0;
+
+  function automatic void flag(string message);
+    failures++;
+    $error("%s", message);
+  endfunction
+
+  function automatic logic has_entry(logic [CamEntries-1:0] valid, bank_id_t [CamEntries-1:0] banks,
+                                     bank_addr_t [CamEntries-1:0] words, bank_id_t bank,
+                                     bank_addr_t word, logic any_word);
+    logic value;
+    value = 1'b0;
+    for (int unsigned entry = 0; entry < CamEntries; entry++) begin
+      if (valid[entry] && banks[entry] == bank && (any_word || words[entry] == word)) begin
+        value = 1'b1;
+      end
+    end
+    return value;
+  endfunction
+
+  // entries repair distinct words
+  always @(posedge clk_i) begin
+    if (rst_ni) begin
+      for (int unsigned first = 0; first < CamEntries; first++) begin
+        for (int unsigned second = first + 1; second < CamEntries; second++) begin
+          assert (!(valid_q[first] && valid_q[second] && bank_q[first] == bank_q[second]
+              && word_q[first] == word_q[second]))
+          else
+            flag($sformatf(
+                 "entries %0d and %0d both repair bank %0d word %0d",
+                 first,
+                 second,
+                 bank_q[first],
+                 word_q[first]
+                 ));
+        end
+      end
+    end
+  end
+
+  // allocation always finds a free entry, and no test ends while it runs
+  assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_q |-> $onehot(free_pick))
+  else flag("allocation without a free entry");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) test_done |-> !alloc_q)
+  else flag($sformatf("test of bank %0d ended during an allocation", test_bank));
+
+  // every report names an entry that is in place
+  assert property (@(posedge clk_i) disable iff (!rst_ni) report_q |-> has_entry(
+      valid_q, bank_q, word_q, report_bank_q, report_word_q, 1'b0
+  ))
+  else
+    flag($sformatf("repair of bank %0d word %0d without an entry", report_bank_q, report_word_q));
+
+  // a retest is ordered only with the entries in place, and a retired bank keeps none
+  assert property (@(posedge clk_i) disable iff (!rst_ni) verdict_q && retest_q |-> has_entry(
+      valid_q, bank_q, word_q, verdict_bank_q, '0, 1'b1
+  ))
+  else flag($sformatf("retest of bank %0d without entries", verdict_bank_q));
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) verdict_q && !retest_q |-> !has_entry(
+      valid_q, bank_q, word_q, verdict_bank_q, '0, 1'b1
+  ))
+  else flag($sformatf("retired bank %0d keeps entries", verdict_bank_q));
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      retest_valid_q && !(test_done && test_bank == retest_bank_q) |-> has_entry(
+      valid_q, bank_q, word_q, retest_bank_q, '0, 1'b1
+  ))
+  else flag($sformatf("bank %0d in retest lost its entries", retest_bank_q));
+
+  // a passing retest keeps the entries
+  assert property (@(posedge clk_i) disable iff (!rst_ni) test_done && test_pass && has_entry(
+      valid_q, bank_q, word_q, test_bank, '0, 1'b1
+  ) |=> has_entry(
+      valid_q, bank_q, word_q, $past(test_bank), '0, 1'b1
+  ))
+  else flag($sformatf("bank %0d lost its entries on a pass", $past(test_bank)));
+
+  // reset empties the cam
+  assert property (@(posedge clk_i) rst_ni && $past(!rst_ni) |-> valid_q == '0)
+  else flag("entries valid after reset");
+
+endmodule
+
+bind pcs_repair pcs_repair_checker u_checker (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .test_done     (test.done),
+    .test_pass     (test.pass),
+    .test_bank     (test.bank),
+    .valid_q       (valid_q),
+    .bank_q        (bank_q),
+    .word_q        (word_q),
+    .free_pick     (free_pick),
+    .alloc_q       (alloc_q),
+    .retest_valid_q(retest_valid_q),
+    .retest_bank_q (retest_bank_q),
+    .verdict_q     (verdict_q),
+    .retest_q      (retest_q),
+    .verdict_bank_q(verdict_bank_q),
+    .report_q      (report_q),
+    .report_bank_q (report_bank_q),
+    .report_word_q (report_word_q)
+);
