@@ -12,10 +12,13 @@ rtl/if/pcs_inject_if.sv
 rtl/if/pcs_job_if.sv
 rtl/if/pcs_log_if.sv
 rtl/if/pcs_ref_if.sv
+rtl/if/pcs_seg_if.sv
 rtl/if/pcs_role_if.sv
 rtl/if/pcs_slot_if.sv
 rtl/if/pcs_stat_if.sv
 rtl/if/pcs_test_if.sv
+rtl/if/pcs_repair_if.sv
+rtl/if/pcs_cam_if.sv
 rtl/pcs_regs_commit.sv
 rtl/pcs_regs.sv
 rtl/pcs_accum.sv
@@ -23,11 +26,16 @@ rtl/pcs_bank_map_search.sv
 rtl/pcs_bank_map_jobs.sv
 rtl/pcs_bank_map_report.sv
 rtl/pcs_bank_map.sv
+rtl/pcs_bank_router_cam.sv
 rtl/pcs_bank_router_port.sv
 rtl/pcs_bank_router.sv
 rtl/pcs_readout.sv
 rtl/pcs_march.sv
+rtl/pcs_repair.sv
 rtl/pcs_ref_arbiter.sv
+rtl/pcs_ref_segment.sv
 rtl/pcs_ref_store.sv
+rtl/pcs_tte.sv
+rtl/pcs_scrub.sv
 rtl/pcs_err_log.sv
 rtl/pcs_mbist.sv

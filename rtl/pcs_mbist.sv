@@ -48,7 +48,8 @@ module pcs_mbist #(
   localparam int unsigned SourceBankMap = NumChannels + 2;
   localparam int unsigned SourceMarch = NumChannels + 3;
   localparam int unsigned SourceTte = NumChannels + 4;
-  // then the scrubber and the repair cam
+  localparam int unsigned SourceScrub = NumChannels + 5;
+  localparam int unsigned SourceRepair = NumChannels + 6;
   localparam int unsigned NumSources = NumChannels + 7;
 
   logic bank_init_done;
@@ -69,12 +70,20 @@ module pcs_mbist #(
   pcs_cfg_if #(.NumChannels(NumChannels)) cfg_bus ();
   pcs_job_if job_bus ();
   pcs_test_if test_bus ();
+  pcs_repair_if repair_bus ();
+  pcs_cam_if cam_bus ();
   pcs_inject_if inject_bus ();
   pcs_log_if log_bus ();
   pcs_ref_if readout_ref_bus ();
   pcs_ref_if apb_ref_bus ();
   pcs_ref_if scrub_ref_bus ();
   pcs_ref_if tte_ref_bus ();
+  pcs_seg_if seg_bus ();
+  logic [31:0] tte_status;
+  logic [31:0] scrub_status;
+  logic [pcs_pkg::CamEntries-1:0] cam_valid;
+  pcs_pkg::bank_id_t [pcs_pkg::CamEntries-1:0] cam_bank;
+  pcs_pkg::bank_addr_t [pcs_pkg::CamEntries-1:0] cam_word;
 
   // registered once here because it fans out to every unit
   always_ff @(posedge clk_i) begin
@@ -130,6 +139,7 @@ module pcs_mbist #(
       .rst_ni     (rst_ni),
       .init_done_i(init_done),
       .suspect_i  (suspect),
+      .repair     (repair_bus),
       .slot       (slot_bus),
       .cfg        (cfg_bus),
       .role       (role_bus),
@@ -150,7 +160,21 @@ module pcs_mbist #(
       .readout    (readout_bank_bus),
       .march      (march_bank_bus),
       .inject     (inject_bus),
-      .init_done_o(bank_init_done)
+      .init_done_o(bank_init_done),
+      .cam        (cam_bus)
+  );
+
+  // repair cam and allocator
+  pcs_repair u_repair (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .test       (test_bus),
+      .map        (repair_bus),
+      .cam        (cam_bus),
+      .err        (err_bus[SourceRepair]),
+      .cam_valid_o(cam_valid),
+      .cam_bank_o (cam_bank),
+      .cam_word_o (cam_word)
   );
 
   // readout and clear
@@ -191,24 +215,37 @@ module pcs_mbist #(
       .tte_port    (tte_ref_bus),
       .inject      (inject_bus),
       .err         (err_bus[SourceRefStore]),
+      .seg         (seg_bus),
       .init_done_o (ref_init_done)
   );
 
-  // transparent test, scrubber and repair cam are not built: idle clients and sources
-  assign scrub_ref_bus.rd_req = 1'b0;
-  assign scrub_ref_bus.rd_addr = '0;
-  assign scrub_ref_bus.wr_req = 1'b0;
-  assign scrub_ref_bus.wr_addr = '0;
-  assign scrub_ref_bus.wr_word = '0;
-  assign scrub_ref_bus.wr_cond = 1'b0;
-  assign tte_ref_bus.rd_req = 1'b0;
-  assign tte_ref_bus.rd_addr = '0;
-  assign tte_ref_bus.wr_req = 1'b0;
-  assign tte_ref_bus.wr_addr = '0;
-  assign tte_ref_bus.wr_word = '0;
-  assign tte_ref_bus.wr_cond = 1'b0;
+  // transparent test and scrubber
+  pcs_tte #(
+      .NumChannels(NumChannels)
+  ) u_tte (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .init_done_i(init_done),
+      .cfg        (cfg_bus),
+      .ref_port   (tte_ref_bus),
+      .seg        (seg_bus),
+      .err        (err_bus[SourceTte]),
+      .status_o   (tte_status)
+  );
 
-  for (genvar source = SourceTte; source < NumSources; source++) begin : g_idle_source
+  pcs_scrub #(
+      .NumChannels(NumChannels)
+  ) u_scrub (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .init_done_i(init_done),
+      .cfg        (cfg_bus),
+      .ref_port   (scrub_ref_bus),
+      .err        (err_bus[SourceScrub]),
+      .status_o   (scrub_status)
+  );
+
+  for (genvar source = SourceRepair + 1; source < NumSources; source++) begin : g_idle_source
     assign err_bus[source].valid = 1'b0;
     assign err_bus[source].err_class = ErrBankCe;
     assign err_bus[source].mem = '0;
@@ -234,11 +271,11 @@ module pcs_mbist #(
       .prdata_o      (prdata_o),
       .pready_o      (pready_o),
       .pslverr_o     (pslverr_o),
-      .tte_status_i  ('0),
-      .scrub_status_i('0),
-      .cam_valid_i   ('0),
-      .cam_bank_i    ('0),
-      .cam_word_i    ('0),
+      .tte_status_i  (tte_status),
+      .scrub_status_i(scrub_status),
+      .cam_valid_i   (cam_valid),
+      .cam_bank_i    (cam_bank),
+      .cam_word_i    (cam_word),
       .cfg           (cfg_bus),
       .inject        (inject_bus),
       .log           (log_bus),
