@@ -56,16 +56,16 @@ Units
      - microcoded destructive march on one testing bank at a time
    * - transparent test engine
      - ``pcs_tte``
-     - content-preserving march of one 64-word reference segment (not built)
+     - content-preserving march of one 64-word reference segment
    * - patrol scrubber
      - ``pcs_scrub``
-     - corrects reference words by write-back (not built)
+     - corrects reference words by write-back
    * - reference store
      - ``pcs_ref_store``
      - memory, arbiter, read decoder, initialization clear
    * - repair CAM
      - ``pcs_repair``
-     - 16 word-repair entries (not built)
+     - 16 word-repair entries and their allocation
    * - error logger
      - ``pcs_err_log``
      - counters, fail-address FIFO, alarms, ``fault_o``, ``irq_o``
@@ -242,8 +242,36 @@ overflow flag and up to 16 distinct failing words in the order of their
 first failure, after its last write is visible. ``busy`` stays high through
 the ``done`` cycle, so the map never starts a test in that cycle. The default
 program with its clear takes 72,714 cycles: 71,680 operations, 1,024 clear
-writes and 10 cycles of start, drain and hand-over. A failing bank is retired by the map. The repair allocator will sit
-between ``done`` and the map's decision.
+writes and 10 cycles of start, drain and hand-over. A failing bank waits for the repair allocator (``pcs_repair_if``). The
+allocator answers in the cycle after ``done`` with a retirement when the fail
+log overflowed, the failing words do not fit the free entries or the bank was
+already retested, and otherwise allocates one entry per cycle and then asks
+for a retest, which the map starts once the march engine is free. A retired
+bank's entries are freed in the cycle of the decision.
+
+Repair CAM
+----------
+
+The allocator holds the valid bit, bank and word of the 16 entries and
+publishes them on ``pcs_cam_if``. The entry data lives in the router next to
+the banks. In the bank-side stage the router matches every request against
+the entries, suppresses the memory access on a hit and reads or writes the
+entry's data instead, so the latencies stay at three and one cycles. Write
+injection is applied before this split, and read injection after it.
+
+Segment buffer
+--------------
+
+The reference store holds the transparent test's 64-word buffer with a valid
+bit per word (``pcs_ref_segment``). While a segment is locked, a read of the
+test engine with ``copy`` set fills the buffer word unless it is already
+valid, reads of other clients take a valid buffer word at the memory-access
+stage, and an APB write to a locked word writes the buffer. The write-back
+runs in word order on the test engine's write slot, so APB writes keep
+their priority, and a word already written back is written directly. A
+scrub write-back to a locked segment is dropped. The test engine keeps its
+own copy of the raw segment for the prediction pass and compresses reads
+into a 55-bit MISR (x^55 + x^24 + 1).
 
 Errors
 ------

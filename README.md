@@ -48,10 +48,14 @@ and an interrupt. The design is SystemVerilog for one clock of 425 MHz.
   read and write ordering on one word.
 - Error logger: per-class counters with thresholds, a 32-entry fail-address
   FIFO, sticky alarms, dual-rail `fault_o` and `irq_o`.
+- Transparent march of the live reference store, one 64-word segment at a
+  time, with signature prediction and a MISR, a segment buffer that keeps
+  every reader away from inverted data and keeps APB writes.
+- Patrol scrubber with conditional write-back that loses every race to an
+  APB write.
+- Word repair from a 16-entry CAM, allocated from the march fail log, with a
+  retest of the repaired bank.
 - Fault injection on bank and reference reads and writes, from APB.
-
-The transparent test engine, the patrol scrubber and the repair CAM are not
-built yet (see known issues).
 
 ## Documents
 
@@ -112,10 +116,7 @@ The detection rates of the default program (99%) and of the transparent test
 
 | item | reason |
 |---|---|
-| transparent test engine (`pcs_tte`) not built | its port on the reference arbiter is idle; DR-3, DR-7 (transparent part) and DR-9 campaign wait for it |
-| patrol scrubber (`pcs_scrub`) not built | the arbiter already drops conditional write-backs; scrub registers are stored but unused |
-| repair CAM and allocator (`pcs_repair`) not built | a failing bank is retired at once; `CAM_ENTRY` reads invalid and `CAM_STATUS` reads 16 free |
-| error-class thresholds for a fault campaign, fault campaigns of 2,000 faults | not built; the 99% and 95% detection targets are not measured |
+| fault campaigns of 2,000 faults | not built; the 99% and 95% detection targets are not measured |
 | retention pauses of the default program | the default program has no pause elements; the memory model's retention times are not yet set from live hold times |
 | `make pnr`, gate-level test, equivalence | not built; only synthesis with its layout estimate has run |
 | `make coverage` and `make formal` | not built; they join once every unit runs at the top level |
