@@ -138,6 +138,11 @@ typedef struct {
 
   long long skipped_checks;
   long long ignored_starts;
+
+  long long extra_class_count[PCS_ERR_CLASSES];
+  int tte_seen;
+  int scrub_seen;
+  int cam_open;
 } model_t;
 
 static model_t model;
@@ -223,6 +228,13 @@ static void add_report(int error_class, int memory, int addr, int syndrome, slot
   report->addr = addr;
   report->syndrome = syndrome;
   report->slot = slot;
+}
+
+void pcs_model_expect_report(int error_class, int memory, int addr, int syndrome) {
+  if (error_class >= 0 && error_class < (int)PCS_ERR_CLASSES) {
+    model.extra_class_count[error_class]++;
+  }
+  add_report(error_class, memory, addr, syndrome, NULL);
 }
 
 void pcs_model_report_add(int error_class, int memory, int addr, int syndrome) {
@@ -545,6 +557,8 @@ void pcs_model_boundary(int channel, long long cycle) {
   }
   if (model.global_pending && model.global_channel == channel && model.global_cycle < cycle) {
     model.active_test_ctrl = model.test_ctrl;
+    model.tte_seen |= (model.active_test_ctrl >> PCS_TEST_CTRL_TRANSPARENT_SHIFT) & 1u;
+    model.scrub_seen |= (model.active_test_ctrl >> PCS_TEST_CTRL_SCRUB_SHIFT) & 1u;
     model.active_march_ctrl = model.march_ctrl;
     model.global_pending = 0;
     model.global_changed = cycle;
@@ -681,6 +695,17 @@ int pcs_model_ref_flip(int addr, long long mask, long long cycle) {
   ref_set(addr, model.ref[addr] ^ ((uint64_t)mask & SECDED_WORD_MASK), cycle);
   return 1;
 }
+
+int pcs_model_ref_poke(int addr, long long word, long long cycle) {
+  if (addr < 0 || (unsigned)addr >= ref_words()) {
+    pcs_model_fail("reference poke at %d", addr);
+    return 0;
+  }
+  ref_set(addr, (uint64_t)word, cycle);
+  return 1;
+}
+
+void pcs_model_cam_open(int open) { model.cam_open = open; }
 
 void pcs_model_slot_bank(int channel, int bank) {
   if (channel >= 0 && channel < model.channels && model.channel[channel].open != NULL) {
@@ -867,6 +892,7 @@ long long pcs_model_class_count(int error_class) {
   }
   if (error_class == (int)PCS_CLASS_REF_CE) total += model.apb_ref_ce;
   if (error_class == (int)PCS_CLASS_REF_UE) total += model.apb_ref_ue;
+  if (error_class >= 0 && error_class < (int)PCS_ERR_CLASSES) total += model.extra_class_count[error_class];
   return total;
 }
 
@@ -1084,7 +1110,9 @@ enum {
   REG_FI_REF_MASK1,
   REG_FI_REF_ARM,
   REG_CAM_ENTRY,
-  REG_CAM_STATUS
+  REG_CAM_STATUS,
+  REG_TTE_STATUS,
+  REG_SCRUB_STATUS
 };
 
 enum { ACCESS_RO, ACCESS_RW, ACCESS_WO, ACCESS_W1C };
@@ -1131,6 +1159,8 @@ static int decode_register(unsigned addr, unsigned *index) {
     case PCS_FI_REF_MASK1_OFFSET: return REG_FI_REF_MASK1;
     case PCS_FI_REF_ARM_OFFSET: return REG_FI_REF_ARM;
     case PCS_CAM_STATUS_OFFSET: return REG_CAM_STATUS;
+    case PCS_TTE_STATUS_OFFSET: return REG_TTE_STATUS;
+    case PCS_SCRUB_STATUS_OFFSET: return REG_SCRUB_STATUS;
     default: break;
   }
   if (addr >= PCS_CH_CFG_BASE && addr < PCS_CH_CFG_BASE + PCS_CH_CFG_STRIDE * (unsigned)model.channels) {
@@ -1488,10 +1518,17 @@ static unsigned expected_read(int reg, unsigned index, unsigned addr, long long 
     }
     case REG_CAM_ENTRY:
       *value = PCS_CAM_ENTRY_RESET;
-      return 0xFFFFFFFFu;
+      return model.cam_open ? 0u : 0xFFFFFFFFu;
     case REG_CAM_STATUS:
       *value = PCS_CAM_STATUS_RESET;
-      return 0xFFFFFFFFu;
+      return model.cam_open ? 0u : 0xFFFFFFFFu;
+    /* progress of the engines is checked by the tests, only the idle value here */
+    case REG_TTE_STATUS:
+      *value = PCS_TTE_STATUS_RESET;
+      return model.tte_seen || recent(model.active_changed, cycle) ? 0u : 0xFFFFFFFFu;
+    case REG_SCRUB_STATUS:
+      *value = PCS_SCRUB_STATUS_RESET;
+      return model.scrub_seen || recent(model.active_changed, cycle) ? 0u : 0xFFFFFFFFu;
     default:
       return 0;
   }
@@ -1508,7 +1545,7 @@ static const char *register_name(int reg) {
       "FAULT_FORCE",   "FIFO_STATUS",  "FIFO_LOST",    "FIFO_HEAD",      "FIFO_POP",
       "COUNT_CLEAR",   "ERR_COUNT",    "ERR_THRESH",   "FI_BANK_SEL",    "FI_BANK_MASK0",
       "FI_BANK_MASK1", "FI_BANK_ARM",  "FI_REF_SEL",   "FI_REF_MASK0",   "FI_REF_MASK1",
-      "FI_REF_ARM",    "CAM_ENTRY",    "CAM_STATUS"};
+      "FI_REF_ARM",    "CAM_ENTRY",    "CAM_STATUS",   "TTE_STATUS",     "SCRUB_STATUS"};
   return names[reg];
 }
 

@@ -57,7 +57,9 @@ int pcs_model_beat(int tid, int tuser, int tlast, int data0, int data1, int data
 int pcs_model_hist_flip(int channel, int word, long long mask, long long cycle);
 int pcs_model_hist_inject(int channel, int word, long long mask, int read, long long cycle);
 int pcs_model_ref_flip(int addr, long long mask, long long cycle);
+int pcs_model_ref_poke(int addr, long long word, long long cycle);
 void pcs_model_slot_bank(int channel, int bank);
+void pcs_model_cam_open(int open);
 
 /* views */
 long long pcs_model_hist_word(int channel, int word);
@@ -78,6 +80,7 @@ long long pcs_model_max_beat_gap(void);
 int pcs_model_report_count(void);
 int pcs_model_report_take(int error_class, int memory, int addr, int syndrome);
 void pcs_model_report_add(int error_class, int memory, int addr, int syndrome);
+void pcs_model_expect_report(int error_class, int memory, int addr, int syndrome);
 void pcs_model_report_dump(void);
 void pcs_model_report_clear(void);
 

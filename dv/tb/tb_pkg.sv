@@ -77,6 +77,12 @@ package tb_pkg;
     input longint mask,
     input longint cycle
   );
+  import "DPI-C" function int pcs_model_ref_poke(
+    input int addr,
+    input longint word,
+    input longint cycle
+  );
+  import "DPI-C" function void pcs_model_cam_open(input int open);
   import "DPI-C" function void pcs_model_slot_bank(
     input int channel,
     input int bank
@@ -109,6 +115,12 @@ package tb_pkg;
     input int syndrome
   );
   import "DPI-C" function void pcs_model_report_add(
+    input int error_class,
+    input int memory,
+    input int addr,
+    input int syndrome
+  );
+  import "DPI-C" function void pcs_model_expect_report(
     input int error_class,
     input int memory,
     input int addr,
@@ -231,7 +243,42 @@ package tb_pkg;
     end
   endfunction
 
+  // access trace of one memory over an address range
+  typedef struct {
+    longint at;
+    int addr;
+    bit write;
+  } trace_entry_t;
+  bit trace_on;
+  int trace_mem;
+  int trace_low;
+  int trace_high;
+  trace_entry_t trace[$];
+
+  function automatic void trace_start(int mem, int low, int high);
+    trace.delete();
+    trace_mem  = mem;
+    trace_low  = low;
+    trace_high = high;
+    trace_on   = 1'b1;
+  endfunction
+
+  function automatic void trace_stop();
+    trace_on = 1'b0;
+  endfunction
+
+  function automatic void trace_access(int mem, int addr, longint at, bit write);
+    trace_entry_t entry;
+    if (trace_on && mem == trace_mem && addr >= trace_low && addr <= trace_high) begin
+      entry.at = at;
+      entry.addr = addr;
+      entry.write = write;
+      trace.push_back(entry);
+    end
+  endfunction
+
   function automatic void probe_read(int mem, int addr, longint at);
+    trace_access(mem, addr, at, 1'b0);
     if (mem < 64) begin
       reads[mem]++;
     end
@@ -241,6 +288,7 @@ package tb_pkg;
   endfunction
 
   function automatic void probe_write(int mem, int addr, longint at);
+    trace_access(mem, addr, at, 1'b1);
     if (mem < 64) begin
       writes[mem]++;
     end

@@ -158,6 +158,9 @@ module tb_top #(
   `include "../tests/test_reset_traffic.svh"
   `include "../tests/test_random_init.svh"
   `include "../tests/test_dr8_ref_wait.svh"
+  `include "../tests/test_tte.svh"
+  `include "../tests/test_scrub.svh"
+  `include "../tests/test_repair.svh"
 
   // cycle watchdog
   always @(posedge clk) begin
@@ -195,6 +198,9 @@ module tb_top #(
       "reset_traffic": test_reset_traffic();
       "random_init": test_random_init();
       "dr8_ref_wait": test_dr8_ref_wait();
+      "tte": test_tte();
+      "scrub": test_scrub();
+      "repair": test_repair();
       default: tb_error($sformatf("unknown test %s", test_name));
     endcase
     end_test();

@@ -1,4 +1,5 @@
-// fault the next bank that enters testing before its read element reaches the faulty word
+// fault the next bank that enters testing before its read element reaches the faulty words;
+// seventeen words overflow the fail log, so the bank cannot be repaired and is retired
 task automatic fail_next_test(input int fault_addr, input int fault_bit, output int victim);
   int unsigned data;
   int armed = -1;
@@ -25,19 +26,22 @@ task automatic fail_next_test(input int fault_addr, input int fault_bit, output 
     tb_error("no bank entered testing");
     return;
   end
-  fault = pcs_sram_fault_pkg::sram_fault(pcs_sram_fault_pkg::FaultStuckAt, fault_addr, fault_bit);
-  fault.value = 1'b1;
-  if (!pcs_sram_fault_pkg::sram_add_fault(victim, fault)) begin
-    tb_error("stuck-at fault refused");
-  end
-  watch = watch_word(victim, fault_addr, cycle);
   pcs_march_clear_faults();
-  void'(pcs_march_add_fault(MarchStuckAt, fault_addr, fault_bit, 1));
-  if (pcs_march_run() != 0 || pcs_march_first_fail() != fault_addr) begin
-    tb_error($sformatf("model does not predict a failure at word %0d", fault_addr));
+  for (int word = fault_addr; word < fault_addr + 17; word++) begin
+    fault = pcs_sram_fault_pkg::sram_fault(pcs_sram_fault_pkg::FaultStuckAt, word, fault_bit);
+    fault.value = 1'b1;
+    if (!pcs_sram_fault_pkg::sram_add_fault(victim, fault)) begin
+      tb_error("stuck-at fault refused");
+    end
+    void'(pcs_march_add_fault(MarchStuckAt, word, fault_bit, 1));
   end
+  if (pcs_march_run() != 0 || pcs_march_first_fail() < fault_addr
+      || pcs_march_first_fail() >= fault_addr + 17) begin
+    tb_error($sformatf("model does not predict a failure from word %0d", fault_addr));
+  end
+  watch = watch_word(victim, pcs_march_first_fail(), cycle);
   $display(
-      "bank %0d in testing at %0d: stuck-at-1 on word %0d bit %0d, model expects a failure at word %0d",
+      "bank %0d in testing at %0d: stuck-at-1 on words %0d to +16 bit %0d, model expects the first failure at word %0d",
       victim, cycle, fault_addr, fault_bit, pcs_march_first_fail());
   pcs_model_report_add(hdr("PCS_CLASS_MARCH_FAIL"), victim, pcs_march_first_fail(), -1);
   pcs_model_report_add(hdr("PCS_CLASS_RETIRE"), victim, -1, -1);
