@@ -388,7 +388,7 @@ boundary of the armed bank's channel drops the arming, and a bank is armed
 again afterwards, possibly the same one.
 
 Banks in testing are tested one at a time, in the order in which they
-entered testing, with the march program in force when the test starts. A bank
+entered testing (for the spares at reset the order is free), with the march program in force when the test starts. A bank
 that passes is cleared and becomes ready, and its ``test_seq`` is set to the
 new value of ``ROT_STATUS.tests_done``. A bank that fails is logged as
 ``march_fail``, and is repaired and tested again or retired (``retire`` is
@@ -876,7 +876,8 @@ Patrol scrubber
 ---------------
 
 While ``TEST_CTRL.scrub`` is in force, the scrubber reads one reference word
-every ``SCRUB_INTERVAL`` cycles, in increasing address order, wrapping at the
+every ``SCRUB_INTERVAL`` cycles, counted from the grant of its previous read,
+so the schedule slips while the store is busy, in increasing address order, wrapping at the
 end of the store. A corrected word is written back corrected through a
 conditional write, which is dropped when any other write to that word was
 waiting or in flight at the scrubber's read or was granted after it, or when
@@ -896,7 +897,8 @@ retest becomes ready. A bank that fails the retest, or whose failing words do
 not fit, is retired and its entries are freed. Reads of a repaired word return
 the entry's data and writes update the entry, for every engine. Write and read
 injection apply to repaired words as to any other. Entries are shown in
-``CAM_ENTRY`` and ``CAM_STATUS``.
+``CAM_ENTRY`` and ``CAM_STATUS``. A freed entry reads with its valid bit
+clear and its last bank and word.
 
 Fault injection
 ---------------
@@ -962,11 +964,12 @@ the reference store), a word address and a syndrome.
      -
    * - 9
      - ``repair``
-     - word repaired into the CAM
+     - word repaired into the CAM (memory = bank, address = word)
      -
    * - 10
      - ``scrub_fix``
-     - scrubber wrote back a corrected word
+     - scrubber wrote back a corrected word (memory 63, address, syndrome of
+       the corrected error)
      -
 
 Alarm bit 6 is the forced fault (``FAULT_FORCE``). A report reaches its
