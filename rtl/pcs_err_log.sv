@@ -120,7 +120,7 @@ module pcs_err_log
   logic [1:0] fault_q;
   logic       fault_next;
 
-  assign fault_next = !init_done_i || (|(alarm_next & log.alarm_enable)) || force_q;
+  assign fault_next = !init_done_i || (|(alarm_next & log.alarm_enable));
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin

@@ -62,13 +62,14 @@ module pcs_err_log_checker
       (|(alarm_set & alarm_enable)) |=> fault_o == FaultCodeFault);
 
   a_force_to_fault :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) force_q |=> fault_o == FaultCodeFault);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      force_q && alarm_enable[AlarmForced] |=> fault_o == FaultCodeFault);
 
   a_fault_cause :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       past_valid && fault_o == FaultCodeFault |->
       $past(
-      !init_done_i || force_q || !rst_ni
+      !init_done_i || !rst_ni
   ) || (|(alarm_status_q & $past(
       alarm_enable
   ))));

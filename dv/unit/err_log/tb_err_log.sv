@@ -220,7 +220,7 @@ module tb_err_log;
     m_lost = saturating_add(m_lost, m_lost_pending);
     m_lost_pending = lost_next;
 
-    m_fault = (!init_done || (|(alarm_next & alarm_enable)) || m_force) ?
+    m_fault = (!init_done || (|(alarm_next & alarm_enable))) ?
         FaultCodeFault : FaultCodeOk;
     m_alarm = alarm_next;
 
