@@ -416,7 +416,7 @@ write seen by it. A commit that no boundary has seen yet stays pending, and
 its bit in ``COMMIT_PENDING`` clears two cycles after the slot start of the
 boundary that applies it. A channel that is committed again while pending
 stays pending until a boundary has seen the latest commit, so a commit in the
-cycle of a slot start or the one before keeps the channel pending for one
+cycle of a slot start or the one after keeps the channel pending for one
 more boundary. ``STATUS.global_pending`` shows a global commit that has not
 yet been applied. A new commit while one is pending replaces the global
 values that will be put in force and keeps the lowest channel of the first
@@ -440,9 +440,9 @@ access has no effect, for:
 * a write to a read-only register;
 * ``REF_CMD`` before initialization has finished, with both or neither command
   bit set, or with ``REF_ADDR`` outside the reference store;
-* a ``CH_CFG`` write with length code 3;
+* a ``CH_CFG`` write whose value after the byte strobes has length code 3;
 * a ``MARCH_ELEM`` or ``TTE_ELEM`` write of a non-pause element with an
-  operation count of 0 or 7.
+  operation count of 0 or 7 after the byte strobes.
 
 Access types: RO read-only, RW read-write, WO write-only, W1C write 1 to clear,
 SH a shadow register (RW, applied by a commit). Per-channel and per-bank
@@ -470,7 +470,7 @@ of their range is unmapped.
    * - 0x008
      - ``STATUS``
      - RO
-     - 0
+     - see fields
      - [0] init_done, [1] no_spare, [2] global_pending, [11:8] ready banks,
        [15:12] banks in testing, [21:16] retired banks
    * - 0x00C
@@ -996,7 +996,8 @@ Interrupt bits in ``IRQ_STATUS``:
    * - bit
      - cause
    * - 0
-     - an enabled alarm bit was set
+     - an alarm bit was set while enabled (enabling a bit that is already set
+       does not raise it)
    * - 1
      - overrun
    * - 2

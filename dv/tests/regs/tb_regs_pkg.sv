@@ -1,0 +1,358 @@
+package tb_regs_pkg;
+
+  typedef enum int unsigned {
+    AccessRo,
+    AccessRw,
+    AccessSh,
+    AccessWo,
+    AccessW1c
+  } access_e;
+
+  // one register of the map as the specification lists it
+  typedef struct {
+    string name;
+    int unsigned offset;
+    access_e access;
+    logic [31:0] reset;
+    logic [31:0] mask;
+    logic [31:0] volatile_mask;
+    bit side_effect;
+  } reg_desc_t;
+
+  // register offsets
+  localparam int unsigned RegId = 32'h000;
+  localparam int unsigned RegBuild = 32'h004;
+  localparam int unsigned RegStatus = 32'h008;
+  localparam int unsigned RegTestCtrl = 32'h00C;
+  localparam int unsigned RegCommit = 32'h010;
+  localparam int unsigned RegCommitPending = 32'h014;
+  localparam int unsigned RegScrubInterval = 32'h018;
+  localparam int unsigned RegMarchCtrl = 32'h01C;
+  localparam int unsigned RegTteCtrl = 32'h020;
+  localparam int unsigned RegActiveTestCtrl = 32'h024;
+  localparam int unsigned RegActiveMarchCtrl = 32'h028;
+  localparam int unsigned RegTteStatus = 32'h02C;
+  localparam int unsigned RegScrubStatus = 32'h030;
+  localparam int unsigned RegChCfg = 32'h040;
+  localparam int unsigned RegMarchElem = 32'h100;
+  localparam int unsigned RegTteElem = 32'h140;
+  localparam int unsigned RegRefAddr = 32'h180;
+  localparam int unsigned RegRefWdata0 = 32'h184;
+  localparam int unsigned RegRefWdata1 = 32'h188;
+  localparam int unsigned RegRefCmd = 32'h18C;
+  localparam int unsigned RegRefRdata0 = 32'h190;
+  localparam int unsigned RegRefRdata1 = 32'h194;
+  localparam int unsigned RegRefRstatus = 32'h198;
+  localparam int unsigned RegBankState = 32'h200;
+  localparam int unsigned RegRotStatus = 32'h300;
+  localparam int unsigned RegChCounters = 32'h400;
+  localparam int unsigned ChStride = 32;
+  localparam int unsigned ChAccepted = 0;
+  localparam int unsigned ChRejNoslot = 4;
+  localparam int unsigned ChRejDisabled = 8;
+  localparam int unsigned ChRejNobank = 12;
+  localparam int unsigned ChRejRange = 16;
+  localparam int unsigned ChPoisonHits = 20;
+  localparam int unsigned ChOverruns = 24;
+  localparam int unsigned ChState = 28;
+  localparam int unsigned RegAlarmStatus = 32'h600;
+  localparam int unsigned RegAlarmEnable = 32'h604;
+  localparam int unsigned RegIrqStatus = 32'h608;
+  localparam int unsigned RegIrqEnable = 32'h60C;
+  localparam int unsigned RegFaultForce = 32'h610;
+  localparam int unsigned RegFifoStatus = 32'h614;
+  localparam int unsigned RegFifoLost = 32'h618;
+  localparam int unsigned RegFifoHead = 32'h61C;
+  localparam int unsigned RegFifoPop = 32'h620;
+  localparam int unsigned RegCountClear = 32'h624;
+  localparam int unsigned RegErrCount = 32'h640;
+  localparam int unsigned RegErrThresh = 32'h680;
+  localparam int unsigned RegFiBankSel = 32'h700;
+  localparam int unsigned RegFiBankMask0 = 32'h704;
+  localparam int unsigned RegFiBankMask1 = 32'h708;
+  localparam int unsigned RegFiBankArm = 32'h70C;
+  localparam int unsigned RegFiRefSel = 32'h710;
+  localparam int unsigned RegFiRefMask0 = 32'h714;
+  localparam int unsigned RegFiRefMask1 = 32'h718;
+  localparam int unsigned RegFiRefArm = 32'h71C;
+  localparam int unsigned RegCamEntry = 32'h800;
+  localparam int unsigned RegCamStatus = 32'h840;
+
+  localparam logic [31:0] IdValue = 32'h5043_5331;
+  localparam int unsigned MemRef = 63;
+
+  // element checks of the specification: a non-pause element needs 1 to 6 operations
+  function automatic bit element_valid(logic [31:0] element);
+    return element[2] || (element[6:4] != 3'd0 && element[6:4] != 3'd7);
+  endfunction
+
+  function automatic bit ch_cfg_valid(logic [31:0] value);
+    return value[2:1] != 2'd3;
+  endfunction
+
+  function automatic logic [31:0] default_march(int unsigned index);
+    case (index)
+      0: return 32'h0000_0090;
+      1: return 32'h0000_0620;
+      2: return 32'h0000_0320;
+      3: return 32'h0000_0621;
+      4: return 32'h0000_0321;
+      5: return 32'h0000_0010;
+      default: return 32'h0;
+    endcase
+  endfunction
+
+  function automatic logic [31:0] default_tte(int unsigned index);
+    return (index < 5) ? default_march(index + 1) : 32'h0;
+  endfunction
+
+  function automatic logic [31:0] build_value(int unsigned channels, int unsigned spares);
+    return {8'd1, 8'(spares), 8'(2 * channels + spares), 8'(channels)};
+  endfunction
+
+  function automatic reg_desc_t make_reg(
+      string name, int unsigned offset, access_e access, logic [31:0] reset, logic [31:0] mask,
+      logic [31:0] volatile_mask = 32'h0, bit side_effect = 1'b0);
+    reg_desc_t desc;
+    desc.name = name;
+    desc.offset = offset;
+    desc.access = access;
+    desc.reset = reset;
+    desc.mask = mask;
+    desc.volatile_mask = volatile_mask;
+    desc.side_effect = side_effect;
+    return desc;
+  endfunction
+
+  // every register of one build; reset values of per-bank and status registers follow the
+  // reset roles, and the volatile bits are those that may change without an access
+  function automatic void build_map(int unsigned channels, int unsigned spares,
+                                    ref reg_desc_t regs[$]);
+    int unsigned banks = 2 * channels + spares;
+    logic [31:0] channel_mask = (channels >= 32) ? 32'hffff_ffff : ((32'h1 << channels) - 1);
+    regs.delete();
+    regs.push_back(make_reg("ID", RegId, AccessRo, IdValue, '0));
+    regs.push_back(make_reg("BUILD", RegBuild, AccessRo, build_value(channels, spares), '0));
+    regs.push_back(make_reg("STATUS", RegStatus, AccessRo, 32'(spares) << 12, '0, 32'h1));
+    regs.push_back(make_reg("TEST_CTRL", RegTestCtrl, AccessSh, 32'h1, 32'h7));
+    regs.push_back(make_reg("COMMIT", RegCommit, AccessWo, 32'h0, channel_mask, '0, 1'b1));
+    regs.push_back(make_reg("COMMIT_PENDING", RegCommitPending, AccessRo, 32'h0, '0));
+    regs.push_back(make_reg("SCRUB_INTERVAL", RegScrubInterval, AccessSh, 32'h400, 32'h00ff_ffff));
+    regs.push_back(make_reg("MARCH_CTRL", RegMarchCtrl, AccessSh, 32'h7f05, 32'h7f0f));
+    regs.push_back(make_reg("TTE_CTRL", RegTteCtrl, AccessSh, 32'h4, 32'hf));
+    regs.push_back(make_reg("ACTIVE_TEST_CTRL", RegActiveTestCtrl, AccessRo, 32'h1, '0));
+    regs.push_back(make_reg("ACTIVE_MARCH_CTRL", RegActiveMarchCtrl, AccessRo, 32'h7f05, '0));
+    regs.push_back(make_reg("TTE_STATUS", RegTteStatus, AccessRo, 32'h0, '0));
+    regs.push_back(make_reg("SCRUB_STATUS", RegScrubStatus, AccessRo, 32'h0, '0));
+    for (int unsigned c = 0; c < channels; c++) begin
+      regs.push_back(make_reg($sformatf("CH_CFG[%0d]", c), RegChCfg + 4 * c, AccessSh, 32'h5, 32'h7
+                     ));
+    end
+    for (int unsigned e = 0; e < 16; e++) begin
+      regs.push_back(make_reg(
+                     $sformatf(
+                         "MARCH_ELEM[%0d]", e
+                     ),
+                     RegMarchElem + 4 * e,
+                     AccessSh,
+                     default_march(
+                         e
+                     ),
+                     32'hffff_ffff
+                     ));
+    end
+    for (int unsigned e = 0; e < 16; e++) begin
+      regs.push_back(
+          make_reg(
+          $sformatf("TTE_ELEM[%0d]", e), RegTteElem + 4 * e, AccessSh, default_tte(e), 32'hffff_ffff
+          ));
+    end
+    regs.push_back(make_reg("REF_ADDR", RegRefAddr, AccessRw, 0, 32'h3fff));
+    regs.push_back(make_reg("REF_WDATA0", RegRefWdata0, AccessRw, 0, 32'hffff_ffff));
+    regs.push_back(make_reg("REF_WDATA1", RegRefWdata1, AccessRw, 0, 32'hffff));
+    regs.push_back(make_reg("REF_CMD", RegRefCmd, AccessWo, 0, 32'h3, '0, 1'b1));
+    regs.push_back(make_reg("REF_RDATA0", RegRefRdata0, AccessRo, 0, '0));
+    regs.push_back(make_reg("REF_RDATA1", RegRefRdata1, AccessRo, 0, '0));
+    regs.push_back(make_reg("REF_RSTATUS", RegRefRstatus, AccessRo, 0, '0));
+    for (int unsigned b = 0; b < banks; b++) begin
+      logic [31:0] role;
+      logic [31:0] volatile_bits;
+      // the cleared flag follows initialization, and a testing bank has no owner
+      if (b >= 2 * channels) begin
+        role = 32'd2;
+        volatile_bits = 32'h4f0;
+      end else begin
+        role = {24'h0, 4'(b / 2), 1'b0, 3'(b % 2)};
+        volatile_bits = 32'h400;
+      end
+      regs.push_back(
+          make_reg(
+          $sformatf("BANK_STATE[%0d]", b), RegBankState + 4 * b, AccessRo, role, '0, volatile_bits
+          ));
+    end
+    regs.push_back(make_reg("ROT_STATUS", RegRotStatus, AccessRo, 0, '0));
+    for (int unsigned c = 0; c < channels; c++) begin
+      string names[8] = '{
+          "CH_ACCEPTED",
+          "CH_REJ_NOSLOT",
+          "CH_REJ_DISABLED",
+          "CH_REJ_NOBANK",
+          "CH_REJ_RANGE",
+          "CH_POISON_HITS",
+          "CH_OVERRUNS",
+          "CH_STATE"
+      };
+      for (int unsigned k = 0; k < 8; k++) begin
+        // the initial accumulate bank 2c is owned from reset on
+        logic [31:0] reset_value = (k == 7) ? {18'h0, 6'(2 * c), 8'h10} : 32'h0;
+        regs.push_back(make_reg(
+                       $sformatf(
+                           "%s[%0d]", names[k], c
+                       ),
+                       RegChCounters + ChStride * c + 4 * k,
+                       AccessRo,
+                       reset_value,
+                       '0
+                       ));
+      end
+    end
+    regs.push_back(make_reg("ALARM_STATUS", RegAlarmStatus, AccessW1c, 0, 32'h7f));
+    regs.push_back(make_reg("ALARM_ENABLE", RegAlarmEnable, AccessRw, 32'h7f, 32'h7f));
+    regs.push_back(make_reg("IRQ_STATUS", RegIrqStatus, AccessW1c, 0, 32'h1f));
+    regs.push_back(make_reg("IRQ_ENABLE", RegIrqEnable, AccessRw, 0, 32'h1f));
+    regs.push_back(make_reg("FAULT_FORCE", RegFaultForce, AccessRw, 0, 32'h1, '0, 1'b1));
+    regs.push_back(make_reg("FIFO_STATUS", RegFifoStatus, AccessRo, 32'h100, '0));
+    regs.push_back(make_reg("FIFO_LOST", RegFifoLost, AccessRo, 0, '0));
+    regs.push_back(make_reg("FIFO_HEAD", RegFifoHead, AccessRo, 0, '0));
+    regs.push_back(make_reg("FIFO_POP", RegFifoPop, AccessWo, 0, 32'h1, '0, 1'b1));
+    regs.push_back(make_reg("COUNT_CLEAR", RegCountClear, AccessWo, 0, 32'hffff, '0, 1'b1));
+    for (int unsigned k = 0; k < 16; k++) begin
+      regs.push_back(make_reg($sformatf("ERR_COUNT[%0d]", k), RegErrCount + 4 * k, AccessRo, 0, '0
+                     ));
+    end
+    for (int unsigned k = 0; k < 16; k++) begin
+      regs.push_back(make_reg(
+                     $sformatf("ERR_THRESH[%0d]", k), RegErrThresh + 4 * k, AccessRw, 0, 32'hffff));
+    end
+    regs.push_back(make_reg("FI_BANK_SEL", RegFiBankSel, AccessRw, 0, 32'h03ff_003f));
+    regs.push_back(make_reg("FI_BANK_MASK0", RegFiBankMask0, AccessRw, 0, 32'hffff_ffff));
+    regs.push_back(make_reg("FI_BANK_MASK1", RegFiBankMask1, AccessRw, 0, 32'h007f_ffff));
+    regs.push_back(make_reg("FI_BANK_ARM", RegFiBankArm, AccessRw, 0, 32'h3, '0, 1'b1));
+    regs.push_back(make_reg("FI_REF_SEL", RegFiRefSel, AccessRw, 0, 32'h3fff));
+    regs.push_back(make_reg("FI_REF_MASK0", RegFiRefMask0, AccessRw, 0, 32'hffff_ffff));
+    regs.push_back(make_reg("FI_REF_MASK1", RegFiRefMask1, AccessRw, 0, 32'h007f_ffff));
+    regs.push_back(make_reg("FI_REF_ARM", RegFiRefArm, AccessRw, 0, 32'h3, '0, 1'b1));
+    for (int unsigned k = 0; k < 16; k++) begin
+      regs.push_back(make_reg($sformatf("CAM_ENTRY[%0d]", k), RegCamEntry + 4 * k, AccessRo, 0, '0
+                     ));
+    end
+    regs.push_back(make_reg("CAM_STATUS", RegCamStatus, AccessRo, 32'h10, '0));
+  endfunction
+
+  // hsiao (55,48) columns of the error-correcting code chapter
+  localparam logic [6:0] DataColumn[48] = '{
+      7'h07,
+      7'h0b,
+      7'h13,
+      7'h23,
+      7'h43,
+      7'h0d,
+      7'h15,
+      7'h25,
+      7'h45,
+      7'h19,
+      7'h29,
+      7'h49,
+      7'h31,
+      7'h51,
+      7'h61,
+      7'h0e,
+      7'h16,
+      7'h26,
+      7'h46,
+      7'h1a,
+      7'h2a,
+      7'h4a,
+      7'h32,
+      7'h52,
+      7'h62,
+      7'h1c,
+      7'h2c,
+      7'h4c,
+      7'h34,
+      7'h54,
+      7'h64,
+      7'h38,
+      7'h58,
+      7'h68,
+      7'h70,
+      7'h1f,
+      7'h2f,
+      7'h4f,
+      7'h37,
+      7'h57,
+      7'h67,
+      7'h3b,
+      7'h5b,
+      7'h6d,
+      7'h79,
+      7'h76,
+      7'h7a,
+      7'h7c
+  };
+  localparam logic [6:0] AddrColumn[14] = '{
+      7'h09,
+      7'h11,
+      7'h21,
+      7'h41,
+      7'h0a,
+      7'h12,
+      7'h22,
+      7'h42,
+      7'h0c,
+      7'h14,
+      7'h24,
+      7'h44,
+      7'h78,
+      7'h0f
+  };
+
+  function automatic logic [6:0] check_bits(logic [47:0] data, logic [13:0] addr);
+    logic [6:0] check = '0;
+    for (int i = 0; i < 48; i++) if (data[i]) check ^= DataColumn[i];
+    for (int j = 0; j < 14; j++) if (addr[j]) check ^= AddrColumn[j];
+    return check;
+  endfunction
+
+  function automatic logic [54:0] encode(logic [47:0] data, logic [13:0] addr);
+    return {check_bits(data, addr), data};
+  endfunction
+
+  // syndrome that a flip of the given stored bits produces
+  function automatic logic [6:0] flip_syndrome(logic [54:0] mask);
+    logic [6:0] syndrome = '0;
+    for (int i = 0; i < 48; i++) if (mask[i]) syndrome ^= DataColumn[i];
+    for (int r = 0; r < 7; r++) if (mask[48+r]) syndrome ^= 7'(1 << r);
+    return syndrome;
+  endfunction
+
+  // word state and corrected data of the decoding table
+  function automatic void decode(logic [54:0] word, logic [13:0] addr, output logic [1:0] state,
+                                 output logic [6:0] syndrome, output logic [47:0] data);
+    syndrome = word[54:48] ^ check_bits(word[47:0], addr);
+    data = word[47:0];
+    state = 2'd2;
+    if (syndrome == 7'h0) state = 2'd0;
+    else if (syndrome == 7'h7f) state = 2'd3;
+    else if ($countones(syndrome) == 1) state = 2'd1;
+    else begin
+      for (int i = 0; i < 48; i++) begin
+        if (syndrome == DataColumn[i]) begin
+          state   = 2'd1;
+          data[i] = ~data[i];
+        end
+      end
+    end
+  endfunction
+
+endpackage
