@@ -1,0 +1,12 @@
+rtl/pcs_pkg.sv
+rtl/common/pcs_secded_pkg.sv
+rtl/common/pcs_secded_enc.sv
+rtl/if/pcs_cfg_if.sv
+rtl/if/pcs_inject_if.sv
+rtl/if/pcs_log_if.sv
+rtl/if/pcs_role_if.sv
+rtl/if/pcs_stat_if.sv
+rtl/if/pcs_ref_if.sv
+rtl/pcs_regs_commit.sv
+rtl/pcs_regs.sv
+dv/unit/regs/tb_regs_inject.sv
