@@ -41,8 +41,7 @@ marked "not in the suite" is planned and does not exist yet.
      - A valid bit per buffer word, set by the copy or an APB write. The copy
        skips valid words, reads of valid words use the buffer, and writes
        during the restore reach the memory.
-     - transparent test engine not built; rule in the interface
-       specification, test not in the suite
+     - ``tte`` (top level), ``tb_tte``
    * - DR-4
      - A reference read meets a write to the same word and returns random or
        stale data, and a scrub write-back can then overwrite an APB write.
@@ -71,8 +70,8 @@ marked "not in the suite" is planned and does not exist yet.
      - The budget for the transparent test counts from the signature compare,
        which follows the last test read. Uncorrectable words read by the test
        engine raise the alarm like any other.
-     - alarm latency in ``ecc_errors``; the transparent part waits for its
-       engine
+     - alarm latency in ``ecc_errors``; signature alarm 8 cycles after the
+       last test read in ``tte``
    * - DR-8
      - Continuous readout starves the scrubber and transparent test for
        16,384 cycles.
@@ -86,7 +85,8 @@ marked "not in the suite" is planned and does not exist yet.
      - serious
      - The word address is folded into the reference check bits, so a word
        read through a wrong address decodes as uncorrectable.
-     - ``tb_secded`` address folding; transparent campaign not in the suite
+     - ``tb_secded`` address folding, ``tte`` stuck-at fault; the transparent
+       fault campaign is not in the suite
    * - DR-10
      - With one spare, waiting for a boundary after arming makes one test take
        up to two slots, so rotation exceeds 40 slots.
@@ -119,6 +119,6 @@ marked "not in the suite" is planned and does not exist yet.
      - serious
      - The columns are chosen so that addresses that differ in one, two or
        three bits never alias. The ECC document states the remaining
-       aliasing. A check of aliasing addresses by the test engine is left for
-       the transparent test.
+       aliasing. A check of aliasing addresses in other segments by the
+       transparent test engine is not built.
      - ``tb_secded`` alias checks

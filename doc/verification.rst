@@ -101,6 +101,20 @@ Tests
    * - ``err_log``
      - unit
      - counters and saturation, FIFO order and loss, W1C races, alarm latency
+   * - ``tb_tte``, ``tb_scrub``
+     - unit
+     - transparent test with APB traffic before the copy, during the test and
+       during the write-back, full compare of the store, stuck-at faults
+       reported by signature; scrub write-back against an APB write at every
+       offset
+   * - ``tb_repair``, ``tb_bank_map_repair``
+     - unit
+     - allocation, fit and overflow, freeing on retirement, the CAM data path
+       with injection; the bank map's retest and retire decisions
+   * - ``regs_inject``
+     - unit
+     - re-arming fault injection in the cycle of a fire, and a fire in the
+       cycle after an arm
    * - ``model_selftest``
      - model
      - the C model against hand-worked cases
@@ -137,6 +151,35 @@ Tests
    * - ``random_init``
      - top
      - memories and flops from random values before reset
+   * - ``tte``
+     - top
+     - transparent test over live traffic, APB writes to the segment under
+       test in every phase, no inverted reference bins in packets, bit-exact
+       store afterwards, single, double and stuck-at faults, alarm latency
+   * - ``scrub``
+     - top
+     - corrected words written back, interval, APB writes racing the
+       write-back from 8 cycles before to 12 after the read
+   * - ``repair``
+     - top
+     - a spare with five stuck words repaired, retested and used with exact
+       histograms, a bank that does not fit retired, a failed retest
+   * - ``regs_reset_values``, ``regs_reset_values_4ch``
+     - top
+     - every register's reset value and access type at both sizes, every
+       unmapped address, every ``pslverr`` case, byte strobes
+   * - ``regs_commit``
+     - top
+     - commit against slot starts at c-1 to c+2 with events around the
+       boundary, global values at the lowest channel
+   * - ``regs_first_cycle``
+     - top
+     - access and event in the first cycle after reset, reset in every phase
+       of an access
+   * - ``regs_fault_path``
+     - top
+     - forced fault, alarm enables, W1C, interrupts, injection, FIFO and
+       counters over APB
 
 Cover points
 ------------
@@ -197,11 +240,15 @@ and each names the test that must catch it. The units listed in
 Not verified
 ------------
 
-* The transparent test engine, the scrubber and the repair CAM do not exist,
-  so DR-3, DR-7 for the transparent test and DR-9's campaign are open.
+* The fault campaigns of the default and transparent programs are not
+  built, so DR-9's campaign and the detection targets are open.
+* A scrub write-back dropped because its segment is locked, and the
+  transparent program latched between segments, are not exercised at the top
+  level.
 * A W1C clear in the same cycle as a new cause is covered in the logger's
   unit test only.
 * Rotation at slots of 200 us with the default program is measured with the
   bank map's testbench and a march engine stand-in, not at the top level,
   because 40 slots of 85,000 cycles on 16 channels is too long for CI.
-* No line or branch coverage and no formal proof has been run.
+* Line and branch coverage and the formal proofs are described with their
+  results in ``doc/coverage.rst`` and ``formal/README.rst``.
