@@ -2,57 +2,60 @@ module pcs_bank_map_checker
   import pcs_pkg::*;
 #(
     parameter int unsigned NumChannels = 16,
-    parameter int unsigned NumBanks    = 2 * NumChannels + pcs_pkg::NumSpares
+    parameter int unsigned NumBanks    = 2 * NumChannels + pcs_pkg::NumSpares,
+    parameter int unsigned QueueCountWidth = $clog2(NumBanks - 2 * NumChannels + 1)
 ) (
-    input logic                           clk_i,
-    input logic                           rst_ni,
-    input logic                           init_seen_q,
-    input logic        [ NumChannels-1:0] boundary,
-    input logic        [ NumChannels-1:0] drained,
-    input logic        [ NumChannels-1:0] seal,
-    input logic        [ NumChannels-1:0] enable_q,
-    input bank_role_e  [    NumBanks-1:0] role_q,
-    input channel_id_t [    NumBanks-1:0] owner_q,
-    input logic        [    NumBanks-1:0] draining_q,
-    input logic        [    NumBanks-1:0] queued_q,
-    input logic        [    NumBanks-1:0] cleared_q,
-    input logic        [ NumChannels-1:0] accum_valid_q,
-    input bank_id_t    [ NumChannels-1:0] accum_bank_q,
-    input bank_id_t    [ NumChannels-1:0] oldest_q,
-    input logic        [ NumChannels-1:0] second_valid_q,
-    input bank_id_t    [ NumChannels-1:0] second_q,
-    input logic        [ NumChannels-1:0] next_valid_q,
-    input bank_id_t    [ NumChannels-1:0] next_bank_q,
-    input logic        [ NumChannels-1:0] drain_wait_q,
-    input logic        [ NumChannels-1:0] drain_pending_q,
-    input bank_id_t    [ NumChannels-1:0] drain_bank_q,
-    input logic                           exchange,
-    input logic                           armed_valid_q,
-    input logic        [    NumBanks-1:0] armed_set_q,
-    input logic        [    NumBanks-1:0] eligible,
-    input logic        [    NumBanks-1:0] idle,
-    input logic        [    NumBanks-1:0] owner_boundary,
-    input logic        [    NumBanks-1:0] is_ready,
-    input logic                           in_test_q,
-    input bank_id_t                       in_test_bank_q,
-    input logic                           start_q,
-    input logic                           test_busy,
-    input logic                           test_done,
-    input logic                           verdict_wait_q,
-    input logic                           retest_wait_q,
-    input logic                           repair_verdict_i,
-    input bank_id_t                       repair_bank_i,
-    input logic                           job_valid,
-    input logic                           job_ready,
-    input channel_id_t                    job_channel,
-    input bank_id_t                       job_bank,
-    input hist_len_e                      job_length,
-    input logic        [SlotSeqWidth-1:0] job_seq,
-    input logic                           done,
-    input bank_id_t                       done_bank,
-    input logic                           job_order_overflow,
-    input logic        [ NumChannels-1:0] job_channel_overflow,
-    input logic                           report_overrun_lost
+    input logic                                     clk_i,
+    input logic                                     rst_ni,
+    input logic                                     init_seen_q,
+    input logic        [           NumChannels-1:0] boundary,
+    input logic        [           NumChannels-1:0] drained,
+    input logic        [           NumChannels-1:0] seal,
+    input logic        [           NumChannels-1:0] enable_q,
+    input bank_role_e  [              NumBanks-1:0] role_q,
+    input channel_id_t [              NumBanks-1:0] owner_q,
+    input logic        [              NumBanks-1:0] draining_q,
+    input logic        [              NumBanks-1:0] queued_q,
+    input logic        [              NumBanks-1:0] cleared_q,
+    input logic        [           NumChannels-1:0] accum_valid_q,
+    input bank_id_t    [           NumChannels-1:0] accum_bank_q,
+    input bank_id_t    [           NumChannels-1:0] oldest_q,
+    input logic        [           NumChannels-1:0] second_valid_q,
+    input bank_id_t    [           NumChannels-1:0] second_q,
+    input logic        [           NumChannels-1:0] next_valid_q,
+    input bank_id_t    [           NumChannels-1:0] next_bank_q,
+    input logic        [           NumChannels-1:0] drain_wait_q,
+    input logic        [           NumChannels-1:0] drain_pending_q,
+    input bank_id_t    [           NumChannels-1:0] drain_bank_q,
+    input logic                                     exchange,
+    input logic                                     armed_valid_q,
+    input logic        [              NumBanks-1:0] armed_set_q,
+    input logic        [              NumBanks-1:0] eligible,
+    input logic        [              NumBanks-1:0] idle,
+    input logic        [              NumBanks-1:0] owner_boundary,
+    input logic        [              NumBanks-1:0] is_ready,
+    input logic                                     in_test_q,
+    input bank_id_t                                 in_test_bank_q,
+    input bank_id_t    [NumBanks-2*NumChannels-1:0] test_queue_q,
+    input logic        [       QueueCountWidth-1:0] test_count_q,
+    input logic                                     start_q,
+    input logic                                     test_busy,
+    input logic                                     test_done,
+    input logic                                     verdict_wait_q,
+    input logic                                     retest_wait_q,
+    input logic                                     repair_verdict_i,
+    input bank_id_t                                 repair_bank_i,
+    input logic                                     job_valid,
+    input logic                                     job_ready,
+    input channel_id_t                              job_channel,
+    input bank_id_t                                 job_bank,
+    input hist_len_e                                job_length,
+    input logic        [          SlotSeqWidth-1:0] job_seq,
+    input logic                                     done,
+    input bank_id_t                                 done_bank,
+    input logic                                     job_order_overflow,
+    input logic        [           NumChannels-1:0] job_channel_overflow,
+    input logic                                     report_overrun_lost
 );
 
   localparam int unsigned SpareBanks = NumBanks - 2 * NumChannels;
@@ -284,6 +287,17 @@ module pcs_bank_map_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni) test_done |-> in_test_q)
   else flag($sformatf("test done without a test"));
 
+  // the test queue holds testing banks only, none of them under test
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(test_count_q) <= SpareBanks)
+  else flag($sformatf("test queue holds %0d banks", test_count_q));
+
+  for (genvar index = 0; index < SpareBanks; index++) begin : g_queue
+    assert property (@(posedge clk_i) disable iff (!rst_ni) index < 32'(test_count_q) |-> bank_role(
+        role_q, test_queue_q[index]
+    ) == RoleTesting && !(in_test_q && test_queue_q[index] == in_test_bank_q))
+    else flag($sformatf("queued bank %0d is not waiting in testing", test_queue_q[index]));
+  end
+
   // repair verdict
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       repair_verdict_i && verdict_wait_q |-> repair_bank_i == in_test_bank_q)
@@ -434,6 +448,8 @@ bind pcs_bank_map pcs_bank_map_checker #(
     .is_ready            (is_ready),
     .in_test_q           (in_test_q),
     .in_test_bank_q      (in_test_bank_q),
+    .test_queue_q        (test_queue_q),
+    .test_count_q        (test_count_q),
     .start_q             (start_q),
     .test_busy           (test.busy),
     .test_done           (test.done),

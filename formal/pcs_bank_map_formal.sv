@@ -1,0 +1,319 @@
+module pcs_bank_map_formal
+  import pcs_pkg::*;
+#(
+    localparam int unsigned NumChannels = 2,
+    localparam int unsigned NumBanks = 2 * NumChannels + NumSpares
+) (
+    input logic                        clk_i,
+    input logic                        rst_ni,
+    input logic                        init_done_i,
+    input logic      [   NumBanks-1:0] suspect_i,
+    input logic      [NumChannels-1:0] slot_start_i,
+    input logic      [NumChannels-1:0] drained_i,
+    input logic      [NumChannels-1:0] next_enable_i,
+    input hist_len_e [NumChannels-1:0] next_length_i,
+    input logic                        rotation_enable_i,
+    input logic                        job_ready_i,
+    input logic                        done_i,
+    input bank_id_t                    done_bank_i,
+    input logic                        test_done_i,
+    input logic                        test_pass_i,
+    input logic                        verdict_i,
+    input logic                        retest_i
+);
+
+  localparam int unsigned SpareBanks = NumBanks - 2 * NumChannels;
+
+  // slot starts of one channel at least SlotGap cycles apart, drained at most DrainMax
+  // cycles after its boundary, where the engine takes a fixed eight and the slots 64
+  localparam int unsigned DrainMax = 3;
+  localparam int unsigned SlotGap = DrainMax + 1;
+
+  pcs_repair_if repair ();
+  pcs_slot_if slot[NumChannels] ();
+  pcs_cfg_if #(.NumChannels(NumChannels)) cfg ();
+  pcs_role_if #(
+      .NumBanks   (NumBanks),
+      .NumChannels(NumChannels)
+  ) role ();
+  pcs_job_if job ();
+  pcs_test_if test ();
+  pcs_err_if err ();
+
+  logic [NumChannels-1:0] boundary;
+
+  // march engine model: busy from the start pulse to its done pulse
+  logic march_busy_q;
+
+  assign test.busy = march_busy_q;
+  assign test.done = test_done_i;
+  assign test.pass = test_pass_i;
+  assign test.fail_count = '0;
+  assign test.fail_overflow = 1'b0;
+
+  assign repair.verdict = verdict_i;
+  assign repair.retest = retest_i;
+  assign repair.bank = test.bank;
+
+  assign cfg.next_enable = next_enable_i;
+  assign cfg.next_length = next_length_i;
+  assign cfg.rotation_enable = rotation_enable_i;
+
+  assign job.job_ready = job_ready_i;
+  assign job.done = done_i;
+  assign job.done_bank = done_bank_i;
+
+  for (genvar channel = 0; channel < NumChannels; channel++) begin : g_slot
+    assign boundary[channel] = slot_start_i[channel] && init_done_i;
+    assign slot[channel].boundary = boundary[channel];
+    assign slot[channel].drained = drained_i[channel];
+  end
+
+  pcs_bank_map #(
+      .NumChannels(NumChannels),
+      .NumBanks   (NumBanks)
+  ) u_map (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .init_done_i(init_done_i),
+      .suspect_i  (suspect_i),
+      .repair     (repair),
+      .slot       (slot),
+      .cfg        (cfg),
+      .role       (role),
+      .job        (job),
+      .test       (test),
+      .err        (err)
+  );
+
+  // reset in the first cycle
+  logic started_q = 1'b0;
+
+  always_ff @(posedge clk_i) begin
+    started_q <= 1'b1;
+  end
+
+  // environment state: slot spacing, drain due, march verdict due
+  logic                   init_q;
+  logic [            2:0] since_start_q [NumChannels];
+  logic [NumChannels-1:0] drain_due_q;
+  logic                   verdict_due_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      init_q <= 1'b0;
+      drain_due_q <= '0;
+      march_busy_q <= 1'b0;
+      verdict_due_q <= 1'b0;
+      for (int unsigned channel = 0; channel < NumChannels; channel++) begin
+        since_start_q[channel] <= '1;
+      end
+    end else begin
+      init_q <= init_done_i;
+      for (int unsigned channel = 0; channel < NumChannels; channel++) begin
+        if (boundary[channel]) begin
+          since_start_q[channel] <= '0;
+        end else if (since_start_q[channel] != '1) begin
+          since_start_q[channel] <= since_start_q[channel] + 1'b1;
+        end
+        drain_due_q[channel] <= (boundary[channel] || drain_due_q[channel]) && !drained_i[channel];
+      end
+      if (test.start) begin
+        march_busy_q <= 1'b1;
+      end else if (test_done_i) begin
+        march_busy_q <= 1'b0;
+      end
+      verdict_due_q <= (test_done_i && !test_pass_i) || (verdict_due_q && !verdict_i);
+    end
+  end
+
+  // the environment follows the rules stated for it, and is free otherwise
+  always_comb begin
+    if (!started_q) begin
+      assume (!rst_ni);
+    end
+    if (init_q) begin
+      assume (init_done_i);
+    end
+    for (int unsigned channel = 0; channel < NumChannels; channel++) begin
+      if (slot_start_i[channel] && init_done_i) begin
+        assume (since_start_q[channel] >= 3'(SlotGap - 1));
+      end
+      if (drained_i[channel]) begin
+        assume (drain_due_q[channel] || boundary[channel]);
+      end
+      if (drain_due_q[channel] && since_start_q[channel] >= 3'(DrainMax)) begin
+        assume (drained_i[channel]);
+      end
+    end
+    if (done_i) begin
+      assume (u_map.queued_q[done_bank_i] && !u_map.draining_q[done_bank_i]);
+    end
+    if (test_done_i) begin
+      assume (march_busy_q && !test.start);
+    end
+    if (verdict_i) begin
+      assume (verdict_due_q);
+    end
+  end
+
+  // derived views of the role table
+  logic [NumChannels-1:0][2:0] accum_count;
+  logic [2:0] spare_count;
+
+  always_comb begin
+    for (int unsigned channel = 0; channel < NumChannels; channel++) begin
+      accum_count[channel] = '0;
+      for (int unsigned bank = 0; bank < NumBanks; bank++) begin
+        if (u_map.role_q[bank] == RoleAccum && u_map.owner_q[bank] == channel_id_t'(channel)) begin
+          accum_count[channel] = accum_count[channel] + 1'b1;
+        end
+      end
+    end
+    spare_count = '0;
+    for (int unsigned bank = 0; bank < NumBanks; bank++) begin
+      if (u_map.role_q[bank] == RoleTesting || u_map.role_q[bank] == RoleReady ||
+          u_map.role_q[bank] == RoleRetired) begin
+        spare_count = spare_count + 1'b1;
+      end
+    end
+  end
+
+  // invariants that make the proof inductive, each a rule of the table
+  logic [NumChannels-1:0][2:0] owned_count;
+  logic [2:0] testing_count;
+
+  always_comb begin
+    for (int unsigned channel = 0; channel < NumChannels; channel++) begin
+      owned_count[channel] = '0;
+      for (int unsigned bank = 0; bank < NumBanks; bank++) begin
+        if ((u_map.role_q[bank] == RoleAccum || u_map.role_q[bank] == RoleReadout) &&
+            u_map.owner_q[bank] == channel_id_t'(channel)) begin
+          owned_count[channel] = owned_count[channel] + 1'b1;
+        end
+      end
+    end
+    testing_count = '0;
+    for (int unsigned bank = 0; bank < NumBanks; bank++) begin
+      if (u_map.role_q[bank] == RoleTesting) begin
+        testing_count = testing_count + 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+      for (int unsigned channel = 0; channel < NumChannels; channel++) begin
+        assert (owned_count[channel] == 3'd2);
+        assert (u_map.accum_valid_q[channel] != u_map.second_valid_q[channel]);
+        assert (u_map.role_q[u_map.oldest_q[channel]] == RoleReadout);
+        assert (u_map.owner_q[u_map.oldest_q[channel]] == channel_id_t'(channel));
+        if (u_map.second_valid_q[channel]) begin
+          assert (u_map.role_q[u_map.second_q[channel]] == RoleReadout);
+          assert (u_map.owner_q[u_map.second_q[channel]] == channel_id_t'(channel));
+          assert (u_map.second_q[channel] != u_map.oldest_q[channel]);
+        end
+        assert (u_map.next_bank_q[channel] == ((u_map.accum_valid_q[channel] &&
+            !u_map.enable_q[channel]) ? u_map.accum_bank_q[channel] : u_map.oldest_q[channel]));
+        assert (u_map.next_valid_q[channel] == ((u_map.accum_valid_q[channel] &&
+            !u_map.enable_q[channel]) || u_map.idle[u_map.oldest_q[channel]]));
+      end
+      for (int unsigned bank = 0; bank < NumBanks; bank++) begin
+        assert (u_map.role_q[bank] <= RoleRetired);
+        assert (u_map.owner_q[bank] < channel_id_t'(NumChannels));
+        if (u_map.draining_q[bank] || u_map.queued_q[bank]) begin
+          assert (u_map.role_q[bank] == RoleReadout);
+        end
+      end
+      assert (32'(testing_count) == 32'(u_map.test_count_q) + 32'(u_map.in_test_q));
+      if (32'(u_map.test_count_q) == 32'd2) begin
+        assert (u_map.test_queue_q[0] != u_map.test_queue_q[1]);
+      end
+      assert (u_map.armed_set_q == (u_map.armed_valid_q ? u_map.bank_bit(u_map.armed_bank_q) : '0));
+      assert (!(u_map.verdict_wait_q || u_map.retest_wait_q) || u_map.in_test_q);
+      assert (!(u_map.verdict_wait_q && u_map.retest_wait_q));
+      assert (u_map.in_test_bank_q < bank_id_t'(NumBanks));
+      assert (u_map.armed_bank_q < bank_id_t'(NumBanks));
+      for (int unsigned index = 0; index < SpareBanks; index++) begin
+        assert (u_map.test_queue_q[index] < bank_id_t'(NumBanks));
+      end
+      for (int unsigned channel = 0; channel < NumChannels; channel++) begin
+        assert (u_map.accum_bank_q[channel] < bank_id_t'(NumBanks));
+        assert (u_map.oldest_q[channel] < bank_id_t'(NumBanks));
+        assert (u_map.second_q[channel] < bank_id_t'(NumBanks));
+      end
+      if (u_map.verdict_wait_q || u_map.retest_wait_q) begin
+        assert (!march_busy_q && !u_map.start_q);
+      end
+      if (march_busy_q || u_map.start_q) begin
+        assert (u_map.in_test_q);
+      end
+      for (int unsigned bank = 0; bank < NumBanks; bank++) begin
+        for (int unsigned channel = 0; channel < NumChannels; channel++) begin
+          if (u_map.owner_q[bank] == channel_id_t'(channel) && u_map.role_q[bank] == RoleAccum) begin
+            assert (u_map.accum_valid_q[channel] && u_map.accum_bank_q[channel] == bank_id_t'(bank));
+          end
+          if (u_map.owner_q[bank] == channel_id_t'(channel) &&
+              u_map.role_q[bank] == RoleReadout) begin
+            assert (u_map.oldest_q[channel] == bank_id_t'(bank) ||
+                (u_map.second_valid_q[channel] && u_map.second_q[channel] == bank_id_t'(bank)));
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+      // at most one accumulate bank per channel, and the channel's own view agrees
+      for (int unsigned channel = 0; channel < NumChannels; channel++) begin
+        assert (accum_count[channel] <= 3'd1);
+        if (u_map.accum_valid_q[channel]) begin
+          assert (u_map.role_q[u_map.accum_bank_q[channel]] == RoleAccum);
+          assert (u_map.owner_q[u_map.accum_bank_q[channel]] == channel_id_t'(channel));
+        end
+      end
+      assert (spare_count == 3'(SpareBanks));
+
+      // a bank in testing belongs to the march engine
+      if (u_map.in_test_q) begin
+        assert (u_map.role_q[u_map.in_test_bank_q] == RoleTesting);
+      end
+      if (test.start) begin
+        assert (u_map.role_q[test.bank] == RoleTesting);
+      end
+
+      // the test queue holds only testing banks, none of them under test
+      for (int unsigned index = 0; index < SpareBanks; index++) begin
+        if (32'(index) < 32'(u_map.test_count_q)) begin
+          assert (u_map.role_q[u_map.test_queue_q[index]] == RoleTesting);
+          assert (!u_map.in_test_q || u_map.test_queue_q[index] != u_map.in_test_bank_q);
+        end
+      end
+      assert (32'(u_map.test_count_q) <= 32'(SpareBanks));
+
+      // exchange of an eligible idle bank with a ready one, never at its channel's boundary
+      if (u_map.exchange) begin
+        assert ((u_map.armed_set_q & u_map.eligible) != '0);
+        assert ((u_map.armed_set_q & u_map.idle) != '0);
+        assert ((u_map.armed_set_q & u_map.owner_boundary) == '0);
+        assert (u_map.is_ready != '0);
+      end
+      assert ((u_map.armed_set_q & (u_map.armed_set_q - 1'b1)) == '0);
+    end
+  end
+
+  // reachability of the cases that the proof covers
+  always_comb begin
+    if (rst_ni) begin
+      cover (u_map.exchange && u_map.exchange_role == RoleReadout);
+      cover (u_map.exchange && u_map.exchange_role == RoleAccum);
+      cover (u_map.test_pass);
+      cover (u_map.retire);
+      cover (u_map.overrun != '0);
+      cover ((u_map.seal & u_map.take) != '0);
+      cover (u_map.no_spare_q);
+    end
+  end
+
+endmodule
