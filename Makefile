@@ -43,7 +43,8 @@ help:
 	@echo "  model           the Murphi models of model/"
 	@echo "  mutants         every row of dv/mutants/table.tsv against its test"
 	@echo "  mutants-enabled the rows of the units in dv/mutants/enabled.list"
-	@echo "  ci              lint, test, elab and mutants-enabled"
+	@echo "  formal          the SymbiYosys proofs of formal/"
+	@echo "  ci              lint, test, elab, mutants-enabled and formal"
 	@echo "  versions        versions of the tools"
 	@echo "  clean           remove what these targets built"
 	@echo "builds: $(BUILDS)"
@@ -111,16 +112,20 @@ mutants-enabled:
 # continuous integration
 
 # every step runs, and the target fails if any of them failed
+# the test summary is repeated last, because it is the line that reports the run
 ci: tools-check
-	@status=0; \
+	@status=0; mkdir -p $(BUILD); \
 	$(MAKE) -k -j$(JOBS) lint || status=1; \
-	$(MAKE) test || status=1; \
+	{ $(MAKE) test 2>&1 | tee $(BUILD)/ci-test.log; } || status=1; \
 	$(MAKE) -k -j$(JOBS) elab || status=1; \
 	$(MAKE) mutants-enabled || status=1; \
+	$(MAKE) formal || status=1; \
+	echo "ci: lint, test, elab, mutants and formal $$([ $$status -eq 0 ] && echo passed || echo failed)"; \
+	grep -E '^[0-9]+ passed, [0-9]+ failed' $(BUILD)/ci-test.log | tail -1 || status=1; \
 	exit $$status
 
 tools-check:
-	@for tool in verilator slang python3 $(PRODUCT_TOOLS); do \
+	@for tool in verilator slang python3 sby yosys $(PRODUCT_TOOLS); do \
 	  command -v $$tool >/dev/null || { echo "$$tool is not on PATH"; exit 1; }; \
 	done
 
@@ -132,3 +137,4 @@ clean:
 	rm -rf $(BUILD)/lint $(BUILD)/elab $(BUILD)/test $(BUILD)/test-verilator $(BUILD)/mutants
 
 include tools/synth.mk
+include formal/formal.mk

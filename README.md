@@ -69,6 +69,7 @@ and an interrupt. The design is SystemVerilog for one clock of 425 MHz.
   accumulate pipeline.
 - `dv/models/README.rst`: the behavioral memory model and its faults.
 - `sw/pcs_regs.h`: the register map for software.
+- `formal/README.rst`: the SymbiYosys proofs.
 - `tools/README.rst`: which tool runs each step, with versions.
 
 ## Build and test
@@ -87,6 +88,7 @@ fails if any of them fails. The tools and their versions are listed in
 | `make elab` | synthesis reads both sizes and must find no latch, combinational loop, undriven or multiply driven net, and no warning |
 | `make synth` | synthesis and timing of the full size at 425 MHz (`synth-pcs_mbist.4` for the layout size, `synth-units` for each unit) |
 | `make model` | the Murphi models (needs the Debian package `rumur`; outside CI) |
+| `make formal` | SymbiYosys proofs of `formal/` |
 | `make mutants` | every row of `dv/mutants/table.tsv` against its test |
 | `make ci` | lint, test, elab and the enabled mutants |
 
@@ -107,7 +109,11 @@ reported without failing the target.
 | alarm latency, uncorrectable bank word under a burst | 16 cycles | 6 cycles | `make test TESTS=dr5_poison` |
 | alarm latency, march failure | 16 cycles | 5 cycles | `make test TESTS=rotation` |
 | readout throughput, 1,024-word packet with `tready` high | one beat per cycle | 1,024 cycles | `make test TESTS=readout` |
-| full-size synthesis at the slow corner | 425 MHz | 183,475 cells, +50 ps setup by the layout estimate, +16 ps with ideal clocks | `make synth` |
+| full-size synthesis at the slow corner | 425 MHz | 276,465 cells, 400 macros, +28 ps setup by the layout estimate, -301 ps with ideal clocks before buffering | `make synth` |
+| transparent test, one segment | | at most 1,361 cycles | `make test TESTS=tb_tte` |
+| alarm latency, transparent test signature mismatch | 16 cycles from the compare | 8 cycles from the last test read | `make test TESTS=tte` |
+| mutants killed | 30 drawn, at most two waived | 28 killed, 2 equivalent and waived | `make mutants` |
+| formal proofs (bank roles and exchange, forwarding window, arbiter bounds) | proved | three unbounded proofs pass | `make formal` |
 
 The detection rates of the default program (99%) and of the transparent test
 (95%) are not measured yet.
@@ -119,7 +125,10 @@ The detection rates of the default program (99%) and of the transparent test
 | fault campaigns of 2,000 faults | not built; the 99% and 95% detection targets are not measured |
 | retention pauses of the default program | the default program has no pause elements; the memory model's retention times are not yet set from live hold times |
 | `make pnr`, gate-level test, equivalence | not built; only synthesis with its layout estimate has run |
-| `make coverage` and `make formal` | not built; they join once every unit runs at the top level |
-| router ownership changes other than testing are enforced one cycle after the role table changes | the testing guard uses the live table, and the checker flags any request to a bank the engine does not own |
-| the reference store's 64-cycle bound assumes writes to one word are not back to back | a stream of transparent-test writes to one word could hold a read longer; the test engine that could cause it is not built |
-| synthesis slack is thin (+50 ps by the estimate) and no layout has run | synthesis optimizes for area; the paths are listed in `doc/architecture.rst` |
+| `make coverage` is not part of `make ci` | its Verilator builds of the top take too long for the CI budget; see `doc/verification.rst` for its last figures |
+| fast-row order inside a transparent-test segment | the element format defines fast row over 1,024 words; the segment order (0, 32, 1, 33, ...) is the engine's reading |
+| aliasing reference addresses in other segments are not checked by the transparent test | only addresses that differ in one to three bits are guaranteed to decode uncorrectable |
+| scrub write-back dropped by a locked segment, and the transparent program latched between segments | covered in unit tests only, not at the top level |
+| the repair CAM's data write path misses the clock by 301 ps with ideal clocks before buffering | the layout estimate passes with +28 ps; the 34-bank write select into the entry data is the path to pipeline || router ownership changes other than testing are enforced one cycle after the role table changes | the testing guard uses the live table, and the checker flags any request to a bank the engine does not own |
+| the reference store's 64-cycle bound assumes writes to one word are not requested back to back for 32 cycles | the formal proof needs this assumption; a write always goes before a waiting read of its word, and no client writes one word that often, but the arbiter does not enforce it |
+| synthesis slack is thin and no layout has run | synthesis optimizes for area; the paths are listed in `doc/architecture.rst` |
