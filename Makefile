@@ -137,4 +137,5 @@ clean:
 	rm -rf $(BUILD)/lint $(BUILD)/elab $(BUILD)/test $(BUILD)/test-verilator $(BUILD)/mutants
 
 include tools/synth.mk
+include dv/coverage/coverage.mk
 include formal/formal.mk

@@ -191,7 +191,7 @@ Each point is counted by the test named and printed in its log.
 
    * - point
      - test
-   * - same-word burst of every length up to the window plus two
+   * - forwarding over the whole window (window depth measured)
      - ``accum``
    * - read and write of one word in one cycle, read replaced
      - ``accum`` (2,065 at seed 1)

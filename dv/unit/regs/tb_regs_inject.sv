@@ -237,9 +237,10 @@ module tb_regs_inject;
     if (errors == 0) begin
       $display("PASS regs_inject");
       $finish;
+    end else begin
+      $display("FAIL regs_inject: %0d errors", errors);
+      $fatal(1, "regs_inject failed");
     end
-    $display("FAIL regs_inject: %0d errors", errors);
-    $fatal(1, "regs_inject failed");
   end
 
 endmodule

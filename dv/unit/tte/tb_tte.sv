@@ -171,7 +171,8 @@ module tb_tte;
     if (cycle > Watchdog) begin
       $fatal(1, "FAIL tb_tte: watchdog at cycle %0d", cycle);
     end
-    if (err_tte.valid) begin
+    // reports are defined only once reset has reached the engine
+    if (err_tte.valid && rst_n) begin
       tte_reports++;
       report_segment.push_back(err_tte.addr / SegmentWords);
       $display("tte report class %s addr %0d syndrome %h at cycle %0d", err_tte.err_class.name(),

@@ -1,0 +1,520 @@
+#!/usr/bin/env python3
+"""Line and branch coverage of the RTL under Verilator.
+
+Every distinct (top, file list) pair of the test list is compiled once with
+coverage, then each of its tests runs with its own seed and plusargs. The
+results are merged by verilator_coverage and reported per file against the
+target. Exclusions come from the exclusions file (their points are dropped
+before the merge) and from coverage_off pragmas in rtl/.
+"""
+
+import argparse
+import concurrent.futures
+import os
+import re
+import shlex
+import shutil
+import signal
+import subprocess
+import sys
+import threading
+import time
+from collections import defaultdict
+from pathlib import Path
+
+sys.path.insert(0, str(Path(__file__).resolve().parent.parent))
+from run_tests import FAIL_PATTERN, read_list, resolve_file_list  # noqa: E402
+
+COMPILE_OPTIONS = [
+    "--binary",
+    "--timing",
+    "--assert",
+    "--coverage-line",
+    "-Wno-fatal",
+    "-Wno-lint",
+    "-Wno-style",
+    "--x-assign",
+    "unique",
+    "--x-initial",
+    "unique",
+]
+
+# counts printed by the tests for the cover points of the test plan
+COVER_COUNTS = [
+    ("forwarding over the whole window", "accum", r"forwarding window measured (\d+)"),
+    ("read and write of one word in one cycle", "accum", r"same-cycle read and write (\d+)"),
+    ("boundary on every channel", "tb_bank_map", r"aligned cycles (\d+)"),
+    ("exchange of a disabled channel", "tb_bank_map", r"disabled channel (\d+)"),
+    ("exchange of a disabled channel", "tb_bank_map", r"second readout bank (\d+)"),
+    ("armed bank read out and cleared", "tb_bank_map", r"armed bank done at boundary (\d+)"),
+    ("overrun and dropped slot", "tb_bank_map", r"coverage: overruns (\d+)"),
+    ("overrun and dropped slot", "backpressure", r"(\d+) slots dropped"),
+    ("swap falling due while readout is stalled", "backpressure", r"(\d+) tests passed during stalls"),
+    ("swap falling due while readout is stalled", "dr2_disable", r"round \d+: (\d+) exchanges seen while channel"),
+    ("last spare failing its test", "rotation", r"ALARM_STATUS \S+ after the (last) spare failed"),
+    ("length change landing on an exchange", "commit", r"commit: bank \d+ of channel \d+ (went) to testing"),
+    ("APB reference write against a readout read", "dr4_ref_race", r"after the store write: (\d+) samples"),
+    ("APB reference write against a readout read", "ref_store", r"offset -?\d+ write granted -?\d+ read granted -?\d+, read saw (\w+)"),
+    ("scrub write-back racing a write", "ref_store", r"(\d+) of \d+ write-backs dropped"),
+    ("FIFO full and reports lost", "ecc_errors", r"FIFO_LOST (\d+)"),
+    ("FIFO full and reports lost", "err_log", r"popped, (\d+) lost"),
+]
+
+
+def log(message):
+    print(message, flush=True)
+
+
+def build_key(top, file_list):
+    return f"{top}__{Path(file_list).with_suffix('').as_posix().replace('/', '_')}"
+
+
+def read_exclusions(path):
+    """Rows of FILE LINES REASON; LINES is N or N-M."""
+    rows = []
+    if not Path(path).is_file():
+        return rows
+    for number, line in enumerate(Path(path).read_text().splitlines(), 1):
+        text = line.split("#", 1)[0].strip()
+        if not text:
+            continue
+        fields = text.split(None, 2)
+        if len(fields) < 3 or not re.fullmatch(r"\d+(-\d+)?", fields[1]):
+            sys.exit(f"{path}:{number}: expected FILE LINES REASON: {line}")
+        rows.append((fields[0], fields[1], fields[2]))
+    return rows
+
+
+def pragma_exclusions(root):
+    """coverage_off regions written in the RTL, with the comment on the line above as the reason."""
+    rows = []
+    for path in sorted(Path(root, "rtl").rglob("*.sv")):
+        if "sva" in path.relative_to(root).parts:
+            continue
+        lines = path.read_text().splitlines()
+        start = None
+        for index, line in enumerate(lines):
+            if re.search(r"verilator\s+coverage_off", line):
+                start = index
+            elif start is not None and re.search(r"verilator\s+coverage_on", line):
+                reason = lines[start - 1].strip().lstrip("/ ") if start > 0 else ""
+                rows.append((str(path.relative_to(root)), f"{start + 1}-{index + 1}", reason or "no reason given"))
+                start = None
+    return rows
+
+
+def replace_if_changed(new, old):
+    if Path(old).is_file() and Path(old).read_text() == Path(new).read_text():
+        Path(new).unlink()
+    else:
+        Path(new).replace(old)
+
+
+def write_config(path):
+    lines = [
+        "`verilator_config",
+        "// the testbench, the memory models and the checkers are not measured",
+        'coverage_off -file "*/dv/*"',
+        'coverage_off -file "*/syn/*"',
+        'coverage_off -file "*/rtl/sva/*"',
+    ]
+    Path(str(path) + ".new").write_text("\n".join(lines) + "\n")
+    replace_if_changed(str(path) + ".new", path)
+
+
+def run_logged(command, cwd, log_path, timeout, environment=None):
+    with open(log_path, "w") as out:
+        out.write("# " + " ".join(shlex.quote(word) for word in command) + "\n")
+        out.flush()
+        process = subprocess.Popen(
+            command, cwd=cwd, env=environment, stdout=out, stderr=subprocess.STDOUT, start_new_session=True
+        )
+        try:
+            return process.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            return None
+
+
+def judge(name, status, log_path, data, elapsed, timeout):
+    """The verdict of one run, by the rules of the test runner, with coverage data required."""
+    if not log_path.is_file():
+        return "fail", "no log", elapsed
+    text = log_path.read_text(errors="replace")
+    pass_line = re.search(rf"(^|\s)PASS {re.escape(name)}(:|\s|$)", text, re.MULTILINE)
+    fail_match = FAIL_PATTERN.search(text.split("\n", 1)[-1])
+    if status is None:
+        return "fail", f"timeout after {timeout} s", elapsed
+    if status != 0:
+        return "fail", f"exit status {status}", elapsed
+    if fail_match:
+        return "fail", f"log contains '{fail_match.group(0)}'", elapsed
+    if not pass_line:
+        return "fail", f"no 'PASS {name}' line", elapsed
+    if not data.is_file():
+        return "fail", "no coverage data written", elapsed
+    return "pass", "", elapsed
+
+
+class Runner:
+    def __init__(self, args, tests, config):
+        self.args = args
+        self.tests = tests
+        self.config = config
+        self.results = {}
+        self.build_status = {}
+        self.lock = threading.Lock()
+
+    def compile(self, key, top, file_list, threads):
+        build_dir = Path(self.args.build, "builds", key).resolve()
+        build_dir.mkdir(parents=True, exist_ok=True)
+        source = Path(self.args.root, file_list)
+        if not source.is_file():
+            return False, "missing file list", 0.0
+        # rewritten only when changed, so that Verilator can skip an identical front end
+        resolved = build_dir / "files.f.new"
+        resolve_file_list(source, self.args.root, resolved)
+        replace_if_changed(resolved, build_dir / "files.f")
+        command = (
+            ["verilator"]
+            + COMPILE_OPTIONS
+            + [str(self.config), "--top-module", top, "-f", str(build_dir / "files.f")]
+            + ["-Mdir", "obj", "-o", "sim", "-j", str(threads)]
+        )
+        # the top's testbench becomes one C++ file of over 20 MB with coverage, which
+        # takes gcc over 25 minutes at the default -Os, so the model is built unoptimized
+        environment = dict(os.environ, OPT_FAST="-O0", OPT_SLOW="-O0")
+        start = time.monotonic()
+        status = run_logged(command, build_dir, build_dir / "build.log", self.args.compile_timeout, environment)
+        elapsed = time.monotonic() - start
+        if status is None:
+            return False, f"compile timeout after {self.args.compile_timeout} s", elapsed
+        if status != 0 or not (build_dir / "obj" / "sim").is_file():
+            return False, f"compile exit status {status}", elapsed
+        return True, "", elapsed
+
+    def run_test(self, key, test):
+        name, _, _, seed, plusargs = test
+        test_dir = Path(self.args.build, "tests", name).resolve()
+        test_dir.mkdir(parents=True, exist_ok=True)
+        data = test_dir / "coverage.dat"
+        if data.exists():
+            data.unlink()
+        simulator = Path(self.args.build, "builds", key, "obj", "sim").resolve()
+        command = [
+            str(simulator),
+            f"+verilator+seed+{seed}",
+            "+verilator+rand+reset+2",
+            f"+verilator+coverage+file+{data}",
+        ] + plusargs
+        log_path = test_dir / "sim.log"
+        start = time.monotonic()
+        status = run_logged(command, test_dir, log_path, self.args.timeout)
+        elapsed = time.monotonic() - start
+        return judge(name, status, log_path, data, elapsed, self.args.timeout)
+
+
+    def build_and_run(self, key, top, file_list, members, threads, pool):
+        ok, reason, elapsed = self.compile(key, top, file_list, threads)
+        self.build_status[key] = (ok, reason, elapsed)
+        log(f"build {key}: {'ok' if ok else 'FAILED ' + reason} ({elapsed:.0f} s)")
+        futures = []
+        for test in members:
+            if not ok:
+                self.results[test[0]] = ("fail", f"build failed: {reason}", 0.0)
+                continue
+            futures.append((test, pool.submit(self.run_test, key, test)))
+        for test, future in futures:
+            status, why, seconds = future.result()
+            self.results[test[0]] = (status, why, seconds)
+            log(f"{test[0]}: {status} {why}".rstrip() + f" ({seconds:.0f} s)")
+
+
+def excluded(line, exclusions):
+    fields = re.search(r"\x01f\x02([^\x01']*)\x01l\x02(\d+)", line)
+    if not fields:
+        return False
+    for file_name, span, _ in exclusions:
+        first, _, last = span.partition("-")
+        if fields.group(1).endswith("/" + file_name) and int(first) <= int(fields.group(2)) <= int(last or first):
+            return True
+    return False
+
+
+def module_scoped(source, destination, exclusions):
+    """A copy of one run's points keyed by the source module alone.
+
+    A point's key names the first instance and the parameter set of its module
+    (pcs_accum__C3 for channel 3), which differ between the unit testbenches and
+    the top. Keying it by the module lets verilator_coverage merge one RTL point
+    over every parameter set and build into one point, so a line counts once.
+    """
+    lines = []
+    for line in Path(source).read_text(errors="replace").splitlines():
+        if excluded(line, exclusions):
+            continue
+        page = re.search(r"\x01page\x02(v_\w+)/([^\x01']+)", line)
+        if page:
+            module = re.sub(r"__.*$", "", page.group(2))
+            line = line.replace(page.group(0), f"\x01page\x02{page.group(1)}/{module}")
+            line = re.sub(r"\x01h\x02[^\x01']*", "\x01h\x02" + module, line)
+        lines.append(line)
+    Path(destination).write_text("\n".join(lines) + "\n")
+    return destination
+
+
+def parse_points(path):
+    """Merged points keyed without the instance, so one RTL line counts once over every build."""
+    points = defaultdict(int)
+    pattern = re.compile(r"^C '(.*)' (\d+)$")
+    for line in Path(path).read_text(errors="replace").splitlines():
+        match = pattern.match(line)
+        if not match:
+            continue
+        fields = {}
+        for item in match.group(1).split("\x01")[1:]:
+            field, _, value = item.partition("\x02")
+            fields[field] = value
+        kind = fields.get("t", "")
+        if kind not in ("line", "branch"):
+            continue
+        key = (fields.get("f", ""), int(fields.get("l", "0")), fields.get("n", ""), kind, fields.get("o", ""), fields.get("S", ""))
+        points[key] += int(match.group(2))
+    return points
+
+
+def line_ranges(numbers):
+    ranges = []
+    for number in sorted(set(numbers)):
+        if ranges and number <= ranges[-1][1] + 3:
+            ranges[-1][1] = number
+        else:
+            ranges.append([number, number])
+    return ranges
+
+
+def report_coverage(points, root, target):
+    files = defaultdict(lambda: {"line": [0, 0], "branch": [0, 0], "missed": []})
+    for (file_name, line, _, kind, what, span), count in points.items():
+        path = Path(file_name)
+        try:
+            name = str(path.resolve().relative_to(root))
+        except ValueError:
+            name = file_name
+        if not name.startswith("rtl/") or name.startswith("rtl/sva/"):
+            continue
+        entry = files[name]
+        entry[kind][1] += 1
+        if count:
+            entry[kind][0] += 1
+        else:
+            numbers = [int(number) for number in re.findall(r"\d+", span)] or [line]
+            first, last = min(numbers), max(numbers)
+            entry["missed"].append((first, last, kind, what))
+
+    def percent(hit, total):
+        return 100.0 * hit / total if total else 100.0
+
+    width = max([len(name) for name in files] + [4])
+    log("")
+    log(f"{'file':<{width}}  {'line points':>15}  {'branch points':>15}")
+    totals = {"line": [0, 0], "branch": [0, 0]}
+    for name in sorted(files):
+        entry = files[name]
+        cells = []
+        for kind in ("line", "branch"):
+            hit, total = entry[kind]
+            totals[kind][0] += hit
+            totals[kind][1] += total
+            cells.append(f"{hit:>5}/{total:<5} {percent(hit, total):5.1f}%" if total else f"{'-':>15}")
+        log(f"{name:<{width}}  {cells[0]:>15}  {cells[1]:>15}")
+    cells = [f"{totals[kind][0]:>5}/{totals[kind][1]:<5} {percent(*totals[kind]):5.1f}%" for kind in ("line", "branch")]
+    log(f"{'total':<{width}}  {cells[0]:>15}  {cells[1]:>15}")
+
+    log("")
+    log("largest uncovered areas (file, lines, missed points):")
+    areas = []
+    for name, entry in files.items():
+        numbers = []
+        for first, last, _, _ in entry["missed"]:
+            numbers.extend(range(first, last + 1))
+        for first, last in line_ranges(numbers):
+            missed = sum(1 for point in entry["missed"] if first <= point[0] <= last)
+            areas.append((missed, name, first, last))
+    for missed, name, first, last in sorted(areas, reverse=True)[:25]:
+        log(f"  {name}:{first}-{last}  {missed} points")
+
+    line_percent = percent(*totals["line"])
+    branch_percent = percent(*totals["branch"])
+    return totals, line_percent >= target and branch_percent >= target and totals["line"][1] > 0
+
+
+def report_cover_points(doc, build):
+    text = Path(doc).read_text()
+    section = re.search(r"^Cover points\n-+\n(.*?)(?=^\S[^\n]*\n-+\n|\Z)", text, re.MULTILINE | re.DOTALL)
+    if not section:
+        log(f"no 'Cover points' section in {doc}")
+        return False
+    rows = re.findall(r"^\s*\* - (.+?)\n\s+- (.+?)$", section.group(1), re.MULTILINE)
+    rows = [row for row in rows if row[0].strip() != "point"]
+    if not rows:
+        log("no rows in the cover point table")
+        return False
+    log("")
+    log("cover points (count found in the test log):")
+    every = True
+    for point, named in rows:
+        patterns = [(test, regex) for prefix, test, regex in COVER_COUNTS if point.startswith(prefix)]
+        counts = []
+        for test, regex in patterns:
+            log_path = Path(build, "tests", test, "sim.log")
+            values = []
+            if log_path.is_file():
+                values = re.findall(regex, log_path.read_text(errors="replace"), re.MULTILINE)
+            if values and all(value.isdigit() for value in values):
+                counts.append(f"{test} {sum(int(value) for value in values)}")
+            elif values:
+                counts.append(f"{test} {len(values)} seen")
+            else:
+                counts.append(f"{test} not counted")
+        hit = bool(counts) and all("not counted" not in count and not count.endswith(" 0") for count in counts)
+        every = every and hit
+        log(f"  {'hit ' if hit else 'MISS'}  {point}: {'; '.join(counts) if counts else 'no count defined'}")
+    return every
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--list", required=True)
+    parser.add_argument("--known", required=True)
+    parser.add_argument("--exclusions", required=True)
+    parser.add_argument("--doc", required=True)
+    parser.add_argument("--build", required=True)
+    parser.add_argument("--root", default=".")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
+    parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--compile-timeout", type=int, default=1800)
+    parser.add_argument("--target", type=float, default=90.0)
+    parser.add_argument("--tests", default="", help="comma-separated subset")
+    parser.add_argument("--report-only", action="store_true", help="report on the results already in the build folder")
+    args = parser.parse_args()
+    args.root = str(Path(args.root).resolve())
+    args.build = str(Path(args.build).resolve())
+    started = time.monotonic()
+
+    tests = [(f[0], f[1], f[2], f[3], f[4:]) for f in read_list(args.list, 4)]
+    if args.tests:
+        wanted = set(word for word in args.tests.split(",") if word)
+        tests = [test for test in tests if test[0] in wanted]
+    known = {}
+    if Path(args.known).is_file():
+        known = {fields[0]: " ".join(fields[1:]) for fields in read_list(args.known, 2)}
+
+    # listed exclusions drop their points before the merge, pragmas drop them at compile time
+    listed = read_exclusions(args.exclusions)
+    exclusions = listed + pragma_exclusions(args.root)
+    Path(args.build).mkdir(parents=True, exist_ok=True)
+    config = Path(args.build, "coverage.vlt")
+    write_config(config)
+
+    groups = {}
+    for test in tests:
+        groups.setdefault(build_key(test[1], test[2]), (test[1], test[2], []))[2].append(test)
+
+    runner = Runner(args, tests, config)
+    if not args.report_only:
+        # the top-level builds take longest, so they start first; their front end runs on one
+        # core, so every build starts at once and the small ones finish while those run
+        order = sorted(groups.items(), key=lambda item: ("tb_top" not in item[0] and "tb_regs" not in item[0], item[0]))
+        threads = max(2, args.jobs // 2)
+        with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as test_pool:
+            with concurrent.futures.ThreadPoolExecutor(max_workers=len(order)) as build_pool:
+                futures = [
+                    build_pool.submit(runner.build_and_run, key, top, file_list, members, threads, test_pool)
+                    for key, (top, file_list, members) in order
+                ]
+                for future in futures:
+                    future.result()
+    else:
+        # the exit status is not kept, so a run without its PASS line or its data fails
+        for test in tests:
+            test_dir = Path(args.build, "tests", test[0])
+            runner.results[test[0]] = judge(test[0], 0, test_dir / "sim.log", test_dir / "coverage.dat", 0.0, args.timeout)
+
+    # merge the passing runs
+    inputs = []
+    for test in tests:
+        if runner.results[test[0]][0] == "pass":
+            source = Path(args.build, "tests", test[0], "coverage.dat")
+            inputs.append(str(module_scoped(source, source.with_name("coverage_module.dat"), listed)))
+    merged = Path(args.build, "merged.dat")
+    summary = ""
+    if inputs:
+        if merged.exists():
+            merged.unlink()
+        subprocess.call(["verilator_coverage", "--write", str(merged)] + inputs)
+        annotate = Path(args.build, "annotated")
+        shutil.rmtree(annotate, ignore_errors=True)
+        summary = subprocess.run(
+            ["verilator_coverage", "--annotate", str(annotate), "--annotate-min", "1", str(merged)],
+            capture_output=True,
+            text=True,
+        ).stdout
+    if not merged.is_file():
+        log("coverage: merge failed or no test passed")
+        return 1
+
+    log("")
+    log(f"{'test':<22}  {'result':<11}  {'seconds':>7}  note")
+    failed = 0
+    for test in tests:
+        name = test[0]
+        result, reason, seconds = runner.results[name]
+        label = result
+        if result != "pass":
+            if name in known:
+                label = "known issue"
+                reason = f"{reason}; {known[name]}"
+            else:
+                label = "FAILED"
+                failed += 1
+        log(f"{name:<22}  {label:<11}  {seconds:7.1f}  {reason}")
+    for key, (ok, reason, seconds) in sorted(runner.build_status.items()):
+        log(f"build {key:<40} {'ok' if ok else 'FAILED'} {seconds:6.0f} s {reason}")
+
+    log("")
+    log("exclusions:")
+    for file_name, span, reason in exclusions:
+        log(f"  {file_name}:{span}  {reason}")
+    if not exclusions:
+        log("  none")
+
+    totals, met = report_coverage(parse_points(merged), args.root, args.target)
+    log("")
+    log("verilator_coverage summary of the merged points:")
+    consistent = True
+    for kind in ("line", "branch"):
+        match = re.search(rf"^\s*{kind}\s*:\s*([\d.]+)% \(\s*(\d+)/\s*(\d+)\)", summary, re.MULTILINE)
+        if not match:
+            log(f"  no {kind} figure in the verilator_coverage summary")
+            consistent = False
+            continue
+        log(f"  {kind}: {match.group(1)}% ({match.group(2)}/{match.group(3)})")
+        if (int(match.group(2)), int(match.group(3))) != tuple(totals[kind]):
+            log(f"  the per-file {kind} total {totals[kind][0]}/{totals[kind][1]} differs from it")
+            consistent = False
+    met = met and consistent
+    points_hit = report_cover_points(args.doc, args.build)
+
+    log("")
+    log(f"line coverage {100.0 * totals['line'][0] / max(1, totals['line'][1]):.1f}%, "
+        f"branch coverage {100.0 * totals['branch'][0] / max(1, totals['branch'][1]):.1f}%, target {args.target:.0f}% each")
+    log(f"{failed} tests failed outside the known issues; run time {time.monotonic() - started:.0f} s")
+    verdict = met and points_hit and failed == 0
+    log(f"coverage: {'PASS' if verdict else 'FAIL'}")
+    return 0 if verdict else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
