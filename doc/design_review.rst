@@ -1,9 +1,9 @@
 Design review
 =============
 
-The architecture plan was reviewed before any RTL was written, by reviewers
-who had only the requirements and the plan. A second reading of the plan
-against the requirements added three cases. Each row gives the failing case,
+The architecture plan was reviewed against the requirements alone before
+any RTL was written. A second reading of the plan against the requirements
+added three cases (SR-1 to SR-3). Each row gives the failing case,
 its severity, the fix, and the test or run that covers it. A covering test
 marked "not in the suite" is planned and does not exist yet.
 

@@ -3,8 +3,8 @@ Verification
 
 The block is verified against the interface specification by a
 SystemVerilog testbench with a C reference model over DPI-C. The model and
-the top-level tests were written from the specification by verifiers who did
-not read the RTL. The hardest units also have testbenches of their own, each
+the top-level tests are written from the specification, without reference
+to the RTL. The hardest units also have testbenches of their own, each
 with an independent model in the testbench. Expected values always come from
 a model, never from the design. Two Murphi models check the bank handover and
 the accumulate pipeline (``model/README.rst``).
