@@ -216,6 +216,25 @@ Each point is counted by the test named and printed in its log.
    * - FIFO full and reports lost
      - ``ecc_errors``, ``err_log``
 
+Coverage and formal proofs
+--------------------------
+
+``make coverage`` compiles every testbench of the list once under Verilator
+with line and branch points, runs every test, merges the points of the RTL by
+module and fails below 90% for lines or branches, on a failing test, or on a
+cover point without a count. Exclusions and their reasons are in
+``dv/coverage/exclusions.txt``. The last full run covered 458 of 460 line
+points (99.6%) and 648 of 654 branch points (99.1%). The points left are the
+APB reference access waiting for a busy store, the saturation of the lost
+report counter, the march engine's clamp of an operation count the registers
+cannot commit, the transparent test's wrap to a new sweep and its pause
+element, and the default of its state machine.
+
+``make formal`` proves with SymbiYosys, without a depth bound, the bank map's
+role invariants and exchange rule at two channels, the accumulate engine's
+write tagging and forwarding window, and the reference arbiter's grant rules
+and 64-cycle read bound (``formal/README.rst``).
+
 Fault campaigns
 ---------------
 
@@ -250,5 +269,5 @@ Not verified
 * Rotation at slots of 200 us with the default program is measured with the
   bank map's testbench and a march engine stand-in, not at the top level,
   because 40 slots of 85,000 cycles on 16 channels is too long for CI.
-* Line and branch coverage and the formal proofs are described with their
-  results in ``doc/coverage.rst`` and ``formal/README.rst``.
+* ``make coverage`` is not part of ``make ci``: the Verilator builds of the
+  top-level testbench with coverage take over 30 minutes.
