@@ -76,8 +76,9 @@ and an interrupt. The design is SystemVerilog for one clock of 425 MHz.
 
 The test command is `make ci`, which CI runs through `.ci/run`. It runs lint,
 every test of `dv/tests.list` under the simulator, the synthesis read of the
-design and the mutants of the units listed in `dv/mutants/enabled.list`, and
-fails if any of them fails. The tools and their versions are listed in
+design, the mutants of the units listed in `dv/mutants/enabled.list` and the
+formal proofs, and fails if any of them fails. It takes about 15 minutes on 8
+cores. The tools and their versions are listed in
 `tools/README.rst`.
 
 | target | what it does |
@@ -91,7 +92,7 @@ fails if any of them fails. The tools and their versions are listed in
 | `make formal` | SymbiYosys proofs of `formal/` |
 | `make coverage` | line and branch coverage of the RTL under Verilator, 90% target (outside CI) |
 | `make mutants` | every row of `dv/mutants/table.tsv` against its test |
-| `make ci` | lint, test, elab and the enabled mutants |
+| `make ci` | lint, test, elab, the enabled mutants and the formal proofs |
 
 A test passes when the simulator exits with status 0 and its log holds
 `PASS <name>`. Tests named in `dv/known_issues.list` still run and are
