@@ -223,8 +223,11 @@ Coverage and formal proofs
 with line and branch points, runs every test, merges the points of the RTL by
 module and fails below 90% for lines or branches, on a failing test, or on a
 cover point without a count. Exclusions and their reasons are in
-``dv/coverage/exclusions.txt``. The last full run covered 458 of 460 line
-points (99.6%) and 648 of 654 branch points (99.1%). The points left are the
+``dv/coverage/exclusions.txt``. In the last run the Verilator build of the
+top-level testbench exceeded the 30-minute compile limit, so the target
+failed, and the unit tests alone covered 457 of 460 line points (99.3%) and
+644 of 654 branch points (98.5%). An earlier run that included the
+top-level tests covered 458 and 648. The points left are the
 APB reference access waiting for a busy store, the saturation of the lost
 report counter, the march engine's clamp of an operation count the registers
 cannot commit, the transparent test's wrap to a new sweep and its pause
@@ -269,5 +272,5 @@ Not verified
 * Rotation at slots of 200 us with the default program is measured with the
   bank map's testbench and a march engine stand-in, not at the top level,
   because 40 slots of 85,000 cycles on 16 channels is too long for CI.
-* ``make coverage`` is not part of ``make ci``: the Verilator builds of the
-  top-level testbench with coverage take over 30 minutes.
+* ``make coverage`` is not part of ``make ci``, because the Verilator build
+  of the top-level testbench with coverage takes over 30 minutes.

@@ -116,7 +116,7 @@ reported without failing the target.
 | alarm latency, transparent test signature mismatch | 16 cycles from the compare | 8 cycles from the last test read | `make test TESTS=tte` |
 | mutants killed | 30 drawn, at most two waived | 28 killed, 2 equivalent and waived | `make mutants` |
 | formal proofs (bank roles and exchange, forwarding window, arbiter bounds) | proved | three unbounded proofs pass | `make formal` |
-| line and branch coverage of the RTL | 90% each | 99.6% lines, 99.1% branches | `make coverage` |
+| line and branch coverage of the RTL, unit tests only (the top-level build timed out) | 90% each | 99.3% lines, 98.5% branches | `make coverage` |
 
 The detection rates of the default program (99%) and of the transparent test
 (95%) are not measured yet.
@@ -128,7 +128,8 @@ The detection rates of the default program (99%) and of the transparent test
 | fault campaigns of 2,000 faults | not built; the 99% and 95% detection targets are not measured |
 | retention pauses of the default program | the default program has no pause elements; the memory model's retention times are not yet set from live hold times |
 | `make pnr`, gate-level test, equivalence | not built; only synthesis with its layout estimate has run |
-| `make coverage` is not part of `make ci` | its Verilator builds of the top take over 30 minutes; the last full run gave 99.6% of lines and 99.1% of branches (`doc/verification.rst`) |
+| `make coverage` fails as it stands and is not part of `make ci` | the Verilator build of the top-level testbench with coverage exceeds the target's 30-minute compile limit on a loaded machine, so the top-level tests do not run; the unit tests alone reach 99.3% of lines and 98.5% of branches |
+| the top-level tests have not all been run under Verilator since the last design changes | `make test-verilator` needs the same long top-level build; the unit tests and the register tests pass under Verilator |
 | fast-row order inside a transparent-test segment | the element format defines fast row over 1,024 words; the segment order (0, 32, 1, 33, ...) is the engine's reading |
 | aliasing reference addresses in other segments are not checked by the transparent test | only addresses that differ in one to three bits are guaranteed to decode uncorrectable |
 | scrub write-back dropped by a locked segment, and the transparent program latched between segments | covered in unit tests only, not at the top level |
