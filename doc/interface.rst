@@ -387,14 +387,28 @@ may take place in a boundary cycle of another channel. At most one exchange take
 boundary of the armed bank's channel drops the arming, and a bank is armed
 again afterwards, possibly the same one.
 
-Banks in testing are tested one at a time, in the order in which they
-entered testing (for the spares at reset the order is free), with the march program in force when the test starts. A bank
-that passes is cleared and becomes ready, and its ``test_seq`` is set to the
-new value of ``ROT_STATUS.tests_done``. A bank that fails is logged as
-``march_fail``, and is repaired and tested again or retired (``retire`` is
-logged) as described under word repair. When no bank is ready or in testing, rotation stops, the
-no-spare alarm is raised and ``no_spare`` is logged once, and histogramming
-continues on the remaining banks.
+Two march engines test banks, so that both spares can be under test at once
+and the retention pause of one test overlaps the march of the other. Banks in
+testing wait in one queue, in the order in which they entered testing (the
+two spares at reset in increasing bank number). Whenever an engine is free and
+the queue is not empty, the head of the queue starts on that engine, engine 0
+first when both are free. A bank under test is accessed by its own engine
+alone. Each engine latches the march program in force when its test starts,
+so after a commit the two tests in flight can run different programs, and
+each engine keeps its own fail log. ``BANK_STATE`` shows which banks are under
+test and on which engine.
+
+A bank that passes is cleared and becomes ready, and its ``test_seq`` is set
+to the new value of ``ROT_STATUS.tests_done``. When both engines pass in the
+same cycle, the lower bank number is counted first. A bank that fails is
+logged as ``march_fail`` when its test ends, and is repaired and tested again
+on the same engine, or retired (``retire`` is logged), as described under
+word repair. The allocator takes failed tests one at a time, in the order in
+which they ended, engine 0 first when both end in the same cycle. An engine
+whose failed test waits for the allocator holds its bank and fail log and
+starts no other test. When no bank is ready or in testing, rotation stops,
+the no-spare alarm is raised and ``no_spare`` is logged once, and
+histogramming continues on the remaining banks.
 
 Configuration and commit
 ------------------------
@@ -496,7 +510,7 @@ of their range is unmapped.
    * - 0x01C
      - ``MARCH_CTRL``
      - SH
-     - 0x7F05
+     - 0x7F07
      - [3:0] index of the last element, [14:8] background mask
    * - 0x020
      - ``TTE_CTRL``
@@ -511,7 +525,7 @@ of their range is unmapped.
    * - 0x028
      - ``ACTIVE_MARCH_CTRL``
      - RO
-     - 0x7F05
+     - 0x7F07
      - ``MARCH_CTRL`` in force
    * - 0x02C
      - ``TTE_STATUS``
@@ -578,7 +592,8 @@ of their range is unmapped.
      - RO
      - initial roles
      - [2:0] role, [7:4] owner, [8] draining, [9] queued, [10] cleared,
-       [11] suspect, [12] armed, [31:16] test_seq
+       [11] suspect, [12] armed, [13] under test, [14] march engine of
+       the test, [31:16] test_seq
    * - 0x300
      - ``ROT_STATUS``
      - RO
@@ -791,7 +806,10 @@ of the inverse writes the complement of the word as it was before the test,
 and a write of the background restores it.
 
 The default march program (the reset value) is March C- over all seven
-backgrounds:
+backgrounds, with a retention pause of 42,500 cycles (100 us at 425 MHz)
+after each of the two solid data states. The pauses run in the first
+background only, so every cell of the bank holds all zeros, and then all
+ones, for at least 42,500 cycles without access before it is read.
 
 .. list-table::
    :header-rows: 1
@@ -803,26 +821,39 @@ backgrounds:
      - 0x00000090
      - up, write background
    * - 1
+     - 0x0053020C
+     - pause of 42,500 cycles, first background only
+   * - 2
      - 0x00000620
      - up, read background, write inverse
-   * - 2
+   * - 3
+     - 0x0053020C
+     - pause of 42,500 cycles, first background only
+   * - 4
      - 0x00000320
      - up, read inverse, write background
-   * - 3
+   * - 5
      - 0x00000621
      - down, read background, write inverse
-   * - 4
+   * - 6
      - 0x00000321
      - down, read inverse, write background
-   * - 5
+   * - 7
      - 0x00000010
      - up, read background
-   * - 6 to 15
+   * - 8 to 15
      - 0
      - unused
 
-The default transparent program is elements 1 to 5 of this list, at
-``TTE_ELEM`` 0 to 4.
+The default transparent program (``TTE_ELEM`` 0 to 4, ``TTE_CTRL`` 4) is
+March C- without its initializing write and without pauses: 0x00000620,
+0x00000320, 0x00000621, 0x00000321 and 0x00000010.
+
+A march test finds a retention fault only if the cell leaks within the hold
+that the program gives it. The default program holds each data state for
+42,500 cycles, so a cell that keeps its value longer than that is not
+detected by the march. Such a cell is left to in-line correction and the
+error counters while its bank is in service.
 
 Reference store access
 ----------------------

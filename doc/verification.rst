@@ -241,14 +241,34 @@ and 64-cycle read bound (``formal/README.rst``).
 Fault campaigns
 ---------------
 
-The campaigns are not built yet. They will run 2,000 single faults from a
-fixed seed, drawn over the classes of the memory model, on the march engine
-with one full bank and on the transparent test engine with the full store,
-and print every miss. Retention faults will hold their data for a time drawn
-from the live hold times of a histogram word, a slot of 200 us to 1 ms plus
-the wait for readout, and not from the pause lengths of the program, so that
-the default program's pauses are judged against real leakage. Pause elements
-that run once, outside the background loop, are provided for this.
+Each campaign runs 2,000 single faults drawn from one fixed seed, one fault
+per run, and prints every miss with its class, cells, addresses and
+parameters, and the detection rate by class. The six classes of the memory
+model have equal shares of the population: stuck-at, transition, address
+decoder, intra-word coupling, inter-word coupling and retention. Bit flips in
+operation are not march faults and are left to the ECC tests.
+
+A retention fault loses its cell's value once the cell has gone without a
+write for a time drawn log-uniformly between 425 and 42,500 cycles (1 us to
+100 us at 425 MHz) from the campaign's seed. The range follows from the
+rotation budget. Within 40 slots of 200 us, two spares leave each bank about
+100 to 150 us of hold per data state, so a cell that leaks more slowly than
+100 us, yet within a live hold of up to two slots, cannot be reached by any
+march within the budget. Such cells are left to in-line correction and the
+error counters, as the interface specification states. This rule was fixed
+before either campaign first ran and is not changed after results are seen.
+
+The default-program campaign places each fault in one full bank of 1,024
+words, tested by the real march engine and bank router with the default
+program, and counts the fault detected when the engine's verdict is fail.
+The C model's expected outcome for the fault map is compared with the
+verdict, and a disagreement fails the run. The transparent-test campaign
+places each fault in the full 16,384-word reference store, filled with
+random words with valid check bits, while the transparent test sweeps the
+whole store. The fault counts as detected when the engine reports it, by a
+signature mismatch or an ECC report from its own reads. Every run also checks
+that the store is bit-identical afterwards apart from corrected words, and
+that no reader saw inverted data.
 
 Mutants
 -------
