@@ -168,25 +168,39 @@ package pcs_pkg;
   localparam int unsigned RowWidth = 5;
   localparam int unsigned ColumnWidth = 5;
 
-  // default march program, march c- over all backgrounds
-  localparam logic [ElementIndexWidth-1:0] DefaultMarchLast = 4'd5;
+  // default march program, march c- over all backgrounds with a retention
+  // pause after each solid data state
+  localparam int unsigned RetentionPause = 42500;
+  localparam logic [ElementIndexWidth-1:0] DefaultMarchLast = 4'd7;
   localparam logic [NumBackgrounds-1:0] DefaultMarchBackgrounds = 7'h7f;
   localparam logic [ElementIndexWidth-1:0] DefaultTteLast = 4'd4;
+
+  localparam element_t RetentionElement = element_t'(RetentionPause << ElemPauseLsb)
+      | element_t'(1 << ElemPauseBit) | element_t'(1 << ElemFirstBgBit);
 
   function automatic element_t default_march_element(int unsigned index);
     case (index)
       0: return 32'h0000_0090;
-      1: return 32'h0000_0620;
-      2: return 32'h0000_0320;
-      3: return 32'h0000_0621;
-      4: return 32'h0000_0321;
-      5: return 32'h0000_0010;
+      1: return RetentionElement;
+      2: return 32'h0000_0620;
+      3: return RetentionElement;
+      4: return 32'h0000_0320;
+      5: return 32'h0000_0621;
+      6: return 32'h0000_0321;
+      7: return 32'h0000_0010;
       default: return 32'h0;
     endcase
   endfunction
 
   function automatic element_t default_tte_element(int unsigned index);
-    return (index < 5) ? default_march_element(index + 1) : 32'h0;
+    case (index)
+      0: return 32'h0000_0620;
+      1: return 32'h0000_0320;
+      2: return 32'h0000_0621;
+      3: return 32'h0000_0321;
+      4: return 32'h0000_0010;
+      default: return 32'h0;
+    endcase
   endfunction
 
   // global configuration committed through the shadow registers

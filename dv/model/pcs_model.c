@@ -443,6 +443,8 @@ static void reset_registers(void) {
   model.march_elem[3] = PCS_MARCH_ELEM_RESET_3;
   model.march_elem[4] = PCS_MARCH_ELEM_RESET_4;
   model.march_elem[5] = PCS_MARCH_ELEM_RESET_5;
+  model.march_elem[6] = PCS_MARCH_ELEM_RESET_6;
+  model.march_elem[7] = PCS_MARCH_ELEM_RESET_7;
   model.tte_elem[0] = PCS_TTE_ELEM_RESET_0;
   model.tte_elem[1] = PCS_TTE_ELEM_RESET_1;
   model.tte_elem[2] = PCS_TTE_ELEM_RESET_2;
