@@ -261,7 +261,7 @@ static void check_march(void) {
   pcs_march_control(0, 0x01);
   EXPECT(pcs_march_run() == 1, "a write-only element cannot fail");
 
-  /* default March C- over all backgrounds */
+  /* default March C- over all backgrounds, two pauses of 42,500 cycles in the first */
   pcs_march_clear_faults();
   pcs_march_element(0, (int)PCS_MARCH_ELEM_RESET_0);
   pcs_march_element(1, (int)PCS_MARCH_ELEM_RESET_1);
@@ -269,9 +269,15 @@ static void check_march(void) {
   pcs_march_element(3, (int)PCS_MARCH_ELEM_RESET_3);
   pcs_march_element(4, (int)PCS_MARCH_ELEM_RESET_4);
   pcs_march_element(5, (int)PCS_MARCH_ELEM_RESET_5);
-  pcs_march_control(5, 0x7F);
+  pcs_march_element(6, (int)PCS_MARCH_ELEM_RESET_6);
+  pcs_march_element(7, (int)PCS_MARCH_ELEM_RESET_7);
+  pcs_march_control((int)(PCS_MARCH_CTRL_RESET & 0xFu), (int)((PCS_MARCH_CTRL_RESET >> 8) & 0x7Fu));
+  EXPECT((PCS_MARCH_CTRL_RESET & 0xFu) == 7 && ((PCS_MARCH_CTRL_RESET >> 8) & 0x7Fu) == 0x7F,
+         "MARCH_CTRL reset value 0x%x", (unsigned)PCS_MARCH_CTRL_RESET);
+  EXPECT(PCS_MARCH_ELEM_RESET_1 == 0x0053020Cu && PCS_MARCH_ELEM_RESET_3 == 0x0053020Cu,
+         "default pauses 0x%08x and 0x%08x", (unsigned)PCS_MARCH_ELEM_RESET_1, (unsigned)PCS_MARCH_ELEM_RESET_3);
   EXPECT(pcs_march_run() == 1, "default program fails a good bank");
-  EXPECT(pcs_march_operations() == 71680, "default program takes %lld operations", pcs_march_operations());
+  EXPECT(pcs_march_operations() == 71680 + 2 * 42500, "default program takes %lld cycles", pcs_march_operations());
   pcs_march_add_fault(MARCH_FAULT_TRANSITION, 513, 20, 1);
   EXPECT(pcs_march_run() == 0 && pcs_march_first_fail() == 513, "transition fault missed");
 }

@@ -312,7 +312,7 @@ module tb_regs #(
 
   function automatic logic [31:0] shadow_reset(int unsigned addr);
     if (addr == RegTestCtrl) return 32'h1;
-    if (addr == RegMarchCtrl) return 32'h7f05;
+    if (addr == RegMarchCtrl) return 32'h7f07;
     if (addr >= RegChCfg && addr < RegChCfg + 4 * NumChannels) return 32'h5;
     return 32'h0;
   endfunction
@@ -355,7 +355,7 @@ module tb_regs #(
     m_global_t = -100;
     m_global_recommit_t = -100;
     m_active_test = 32'h1;
-    m_active_march = 32'h7f05;
+    m_active_march = 32'h7f07;
     expected_packets.delete();
     current_packet = null;
   endfunction
@@ -762,7 +762,7 @@ module tb_regs #(
     names.push_back("PCS_MARCH_CTRL_OFFSET");
     values.push_back(RegMarchCtrl);
     names.push_back("PCS_MARCH_CTRL_RESET");
-    values.push_back(32'h7f05);
+    values.push_back(32'h7f07);
     names.push_back("PCS_TTE_CTRL_OFFSET");
     values.push_back(RegTteCtrl);
     names.push_back("PCS_TTE_CTRL_RESET");
@@ -774,7 +774,7 @@ module tb_regs #(
     names.push_back("PCS_ACTIVE_MARCH_CTRL_OFFSET");
     values.push_back(RegActiveMarchCtrl);
     names.push_back("PCS_ACTIVE_MARCH_CTRL_RESET");
-    values.push_back(32'h7f05);
+    values.push_back(32'h7f07);
     names.push_back("PCS_TTE_STATUS_OFFSET");
     values.push_back(RegTteStatus);
     names.push_back("PCS_TTE_STATUS_RESET");
@@ -907,7 +907,7 @@ module tb_regs #(
     values.push_back(32'h10);
     names.push_back("PCS_MEMORY_REF");
     values.push_back(MemRef);
-    for (int e = 0; e < 6; e++) begin
+    for (int e = 0; e < 8; e++) begin
       names.push_back($sformatf("PCS_MARCH_ELEM_RESET_%0d", e));
       values.push_back(default_march(e));
     end
@@ -1595,7 +1595,7 @@ module tb_regs #(
         fail("COMMIT_PENDING bit of the lowest channel cleared by another channel");
     end
     wait_until(b + 20);
-    expect_model(m_active_march == 32'h7f05 && m_global_pending, "global after higher channel");
+    expect_model(m_active_march == 32'h7f07 && m_global_pending, "global after higher channel");
     check_channel(hi, "global commit, higher channel boundary");
     check_commit_state("global commit, higher channel boundary");
     quiet();
@@ -1671,7 +1671,7 @@ module tb_regs #(
     check_commit_state("repeated commit");
 
     // restore the defaults
-    wr_ok(RegMarchCtrl, 32'h7f05);
+    wr_ok(RegMarchCtrl, 32'h7f07);
     wr_ok(RegTestCtrl, 32'h1);
     wr_ok(RegChCfg + 4 * lo, 32'h5);
     wr_ok(RegCommit, 32'h1 << lo);

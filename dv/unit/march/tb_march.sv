@@ -5,15 +5,20 @@ module tb_march;
 
   localparam mem_id_t MemIndex = '0;
   localparam int unsigned NumBanks = 34;
-  localparam longint unsigned ProgramBudget = 80000;
+  // per-bank share of the rotation budget of 40 slots of 200 us
+  localparam longint unsigned ProgramBudget = 190000;
   localparam longint unsigned ClearOverheadMax = 32;
   localparam longint unsigned ReportLatencyMax = 4;
-  localparam longint unsigned CycleLimit = 5_000_000;
+  localparam longint unsigned CycleLimit = 12_000_000;
 
-  // march c- as the interface specification gives it
-  localparam logic [31:0] SpecDefault[6] = '{
+  // march c- with retention pauses, as the interface specification gives it
+  localparam int unsigned SpecDefaultLast = 7;
+  localparam longint unsigned SpecPause = 42500;
+  localparam logic [31:0] SpecDefault[8] = '{
       32'h0000_0090,
+      32'h0053_020c,
       32'h0000_0620,
+      32'h0053_020c,
       32'h0000_0320,
       32'h0000_0621,
       32'h0000_0321,
@@ -449,6 +454,33 @@ module tb_march;
       end
     end
 
+    // no bank access within a pause
+    if (model.program_ops > 0) begin
+      foreach (model.pauses[pause_index]) begin
+        longint unsigned window_start;
+        longint unsigned window_end;
+        int unsigned accesses;
+        window_start = requests[0].cycle - model.ops[0].offset + model.pauses[pause_index].offset;
+        window_end = window_start + model.pauses[pause_index].length;
+        accesses = 0;
+        foreach (requests[request_index]) begin
+          if (requests[request_index].cycle >= window_start &&
+              requests[request_index].cycle < window_end) begin
+            accesses++;
+          end
+        end
+        if (accesses != 0) begin
+          fail($sformatf(
+               "%s: %0d bank accesses within the pause of element %0d, background %0d",
+               name,
+               accesses,
+               model.pauses[pause_index].element,
+               model.pauses[pause_index].bg
+               ));
+        end
+      end
+    end
+
     // read returns against the model memory
     reads = 0;
     for (index = 0; index < model.program_ops; index++) begin
@@ -483,7 +515,7 @@ module tb_march;
       fail($sformatf("%s: %0d read returns for %0d reads", name, responses.size(), reads));
     end
 
-    // clear of a passing bank, one zero write per word, in any order
+    // clear of a passing bank, one zero write per word in increasing order
     if (model.pass) begin
       seen = new[BankWords];
       if (requests.size() != model.program_ops + BankWords) begin
@@ -495,7 +527,7 @@ module tb_march;
       end else begin
         for (index = model.program_ops; index < requests.size(); index++) begin
           if (!requests[index].write || requests[index].data !== '0 ||
-              seen[requests[index].addr]) begin
+              seen[requests[index].addr] || requests[index].addr != index - model.program_ops) begin
             fail($sformatf("%s: clear request %0d is not a fresh zero write", name, index));
             break;
           end
@@ -622,20 +654,47 @@ module tb_march;
 
   // test list
 
+  // idle stretches of at least a pause between bank requests, seen at the bank port
+  function automatic int unsigned long_gaps(longint unsigned length);
+    int unsigned count;
+    count = 0;
+    for (int unsigned index = 1; index < requests.size(); index++) begin
+      if (requests[index].cycle - requests[index-1].cycle - 1 >= length) begin
+        count++;
+        if (requests[index].cycle - requests[index-1].cycle - 1 != length) begin
+          fail($sformatf("idle stretch of %0d cycles, pause of %0d",
+                         requests[index].cycle - requests[index-1].cycle - 1, length));
+        end
+      end
+    end
+    return count;
+  endfunction
+
   task automatic test_default();
     march_model model;
     sram_fault_t none[$];
     longint unsigned total;
-    model = new_model(5, 7'h7f);
+    longint unsigned program_cycles;
+    model = new_model(SpecDefaultLast, 7'h7f);
     foreach (SpecDefault[index]) begin
       model.program_words[index] = SpecDefault[index];
     end
     run_test("default", model, none, default_options(), total);
+
+    // both pauses once, in the first background
+    program_cycles = 7 * 10 * 1024 + 2 * SpecPause;
+    if (model.program_cycles != program_cycles || model.pauses.size() != 2) begin
+      fail($sformatf("default program: model has %0d cycles and %0d pauses", model.program_cycles,
+                     model.pauses.size()));
+    end
+    if (long_gaps(SpecPause) != 2) begin
+      fail("default program: the bank port does not show two idle pauses");
+    end
     $display(
-        "MEASURED default program with clear: %0d cycles (7 x 10 x 1024 = 71680 + 1024 clear + %0d)",
-        total, total - 71680 - 1024);
+        "MEASURED default program with clear: %0d cycles (7 x 10 x 1024 + 2 x 42500 = %0d, 1024 clear, %0d more)",
+        total, program_cycles, total - program_cycles - 1024);
     $display("MEASURED first operation %0d cycles after start", start_latency);
-    if (total > ProgramBudget || total > 71680 + 1024 + ClearOverheadMax) begin
+    if (total > ProgramBudget || total > program_cycles + 1024 + ClearOverheadMax) begin
       fail($sformatf("default program takes %0d cycles", total));
     end
   endtask
@@ -686,7 +745,7 @@ module tb_march;
     march_model model;
     sram_fault_t none[$];
     longint unsigned total;
-    model = new_model(5, 7'h00);
+    model = new_model(SpecDefaultLast, 7'h00);
     foreach (SpecDefault[index]) begin
       model.program_words[index] = SpecDefault[index];
     end
@@ -747,10 +806,24 @@ module tb_march;
     options = default_options();
     options.clean_memory = 1'b0;
 
-    model = new_model(5, 7'h09);
+    model = new_model(SpecDefaultLast, 7'h09);
     foreach (SpecDefault[index]) begin
       model.program_words[index] = SpecDefault[index];
     end
+
+    // retention within and beyond the hold of the default pauses, which run
+    // in the first of the two backgrounds only
+    faults = '{fault_at(FaultRetention, 5, 17, 1'b0)};
+    faults[0].cycles = SpecPause;
+    run_test("retention of 0 within the pause", model, faults, options, total);
+    if (long_gaps(SpecPause) != 2) begin
+      fail("default program over two backgrounds: not two pauses at the bank port");
+    end
+    faults = '{fault_at(FaultRetention, 1000, 50, 1'b1)};
+    faults[0].cycles = SpecPause;
+    run_test("retention of 1 within the pause", model, faults, options, total);
+    faults[0].cycles = SpecPause + 2 * BankWords;
+    run_test("retention of 1 beyond the pause", model, faults, options, total);
 
     faults = '{fault_at(FaultStuckAt, 517, 13, 1'b1)};
     run_test("stuck-at 1", model, faults, options, total);
@@ -804,7 +877,7 @@ module tb_march;
     for (int unsigned index = 0; index < 20; index++) begin
       faults.push_back(fault_at(FaultStuckAt, 1000 - 37 * index, index, 1'b1));
     end
-    model = new_model(5, 7'h01);
+    model = new_model(SpecDefaultLast, 7'h01);
     foreach (SpecDefault[index]) begin
       model.program_words[index] = SpecDefault[index];
     end

@@ -19,6 +19,13 @@ package tb_march_model_pkg;
     int unsigned     bg;
   } model_op_t;
 
+  typedef struct {
+    longint unsigned offset;
+    longint unsigned length;
+    int unsigned     element;
+    int unsigned     bg;
+  } model_pause_t;
+
   // background k (1 to 6) has bit i equal to bit k-1 of i
   function automatic model_word_t pattern(int unsigned bg);
     model_word_t word;
@@ -50,6 +57,7 @@ package tb_march_model_pkg;
     sram_fault_t            faults          [            $];
 
     model_op_t              ops             [            $];
+    model_pause_t           pauses          [            $];
     model_word_t            read_value      [            $];
     model_word_t            read_expected   [            $];
     int unsigned            fail_words      [            $];
@@ -197,6 +205,7 @@ package tb_march_model_pkg;
       longint unsigned offset;
       bit first;
       ops.delete();
+      pauses.delete();
       read_value.delete();
       read_expected.delete();
       fail_words.delete();
@@ -219,6 +228,9 @@ package tb_march_model_pkg;
             continue;
           end
           if (word[2]) begin
+            if (word[31:7] != 0) begin
+              pauses.push_back('{offset, longint'(word[31:7]), element, bg});
+            end
             offset += longint'(word[31:7]);
             continue;
           end
