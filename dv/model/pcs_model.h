@@ -23,9 +23,16 @@ extern "C" {
 #define MODEL_STAT_DISABLED_SLOTS 5
 #define MODEL_STAT_SKIPPED_CHECKS 6
 
-/* march fault kinds understood by the march outcome model */
+/* march fault kinds, numbered as the memory model's fault kinds */
 #define MARCH_FAULT_STUCK_AT 0
 #define MARCH_FAULT_TRANSITION 1
+#define MARCH_FAULT_ADDR_NO_CELL 2
+#define MARCH_FAULT_ADDR_OTHER_CELL 3
+#define MARCH_FAULT_ADDR_MULTI_CELL 4
+#define MARCH_FAULT_COUPLING_INVERSION 5
+#define MARCH_FAULT_COUPLING_IDEMPOTENT 6
+#define MARCH_FAULT_COUPLING_STATE 7
+#define MARCH_FAULT_RETENTION 8
 
 /* diagnostics */
 void pcs_model_fail(const char *format, ...);
@@ -84,13 +91,18 @@ void pcs_model_expect_report(int error_class, int memory, int addr, int syndrome
 void pcs_model_report_dump(void);
 void pcs_model_report_clear(void);
 
-/* march outcome */
+/* march outcome for a fault map */
 void pcs_march_element(int index, int element);
 void pcs_march_control(int last, int background_mask);
 void pcs_march_clear_faults(void);
-int pcs_march_add_fault(int kind, int addr, int bit_index, int value);
+int pcs_march_add_fault(int kind, int addr, int bit_index, int partner_addr, int partner_bit, int trigger,
+                        int value, long long cycles);
 int pcs_march_run(void);
 int pcs_march_first_fail(void);
+int pcs_march_fail_total(void);
+int pcs_march_fail_count(void);
+int pcs_march_fail_overflow(void);
+int pcs_march_fail_word(int index);
 long long pcs_march_operations(void);
 
 /* self test */

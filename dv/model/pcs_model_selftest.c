@@ -242,27 +242,7 @@ static void check_histograms(void) {
   pcs_model_clear_errors();
 }
 
-static void check_march(void) {
-  pcs_march_clear_faults();
-  pcs_march_element(0, 0x90);
-  pcs_march_element(1, 0x10);
-  pcs_march_control(1, 0x01);
-  EXPECT(pcs_march_run() == 1, "fault-free bank fails");
-  EXPECT(pcs_march_operations() == 2048, "write then read takes %lld operations", pcs_march_operations());
-  pcs_march_add_fault(MARCH_FAULT_STUCK_AT, 100, 3, 0);
-  EXPECT(pcs_march_run() == 1, "stuck-at-0 seen under solid zero");
-  pcs_march_control(1, 0x03);
-  EXPECT(pcs_march_run() == 0 && pcs_march_first_fail() == 100, "stuck-at-0 missed under background 1");
-  pcs_march_clear_faults();
-  pcs_march_add_fault(MARCH_FAULT_STUCK_AT, 700, 54, 1);
-  pcs_march_control(1, 0x01);
-  EXPECT(pcs_march_run() == 0 && pcs_march_first_fail() == 700, "stuck-at-1 missed");
-  pcs_march_element(0, 0x80);
-  pcs_march_control(0, 0x01);
-  EXPECT(pcs_march_run() == 1, "a write-only element cannot fail");
-
-  /* default March C- over all backgrounds, two pauses of 42,500 cycles in the first */
-  pcs_march_clear_faults();
+static void default_program(int background_mask) {
   pcs_march_element(0, (int)PCS_MARCH_ELEM_RESET_0);
   pcs_march_element(1, (int)PCS_MARCH_ELEM_RESET_1);
   pcs_march_element(2, (int)PCS_MARCH_ELEM_RESET_2);
@@ -271,15 +251,87 @@ static void check_march(void) {
   pcs_march_element(5, (int)PCS_MARCH_ELEM_RESET_5);
   pcs_march_element(6, (int)PCS_MARCH_ELEM_RESET_6);
   pcs_march_element(7, (int)PCS_MARCH_ELEM_RESET_7);
-  pcs_march_control((int)(PCS_MARCH_CTRL_RESET & 0xFu), (int)((PCS_MARCH_CTRL_RESET >> 8) & 0x7Fu));
+  pcs_march_control((int)(PCS_MARCH_CTRL_RESET & 0xFu), background_mask);
+}
+
+static void one_fault(int kind, int addr, int bit_index, int partner_addr, int partner_bit, int trigger, int value,
+                      long long cycles) {
+  pcs_march_clear_faults();
+  EXPECT(pcs_march_add_fault(kind, addr, bit_index, partner_addr, partner_bit, trigger, value, cycles) == 1,
+         "fault kind %d at word %d refused", kind, addr);
+}
+
+static void check_march(void) {
+  pcs_march_clear_faults();
+  pcs_march_element(0, 0x90);
+  pcs_march_element(1, 0x10);
+  pcs_march_control(1, 0x01);
+  EXPECT(pcs_march_run() == 1, "fault-free bank fails");
+  EXPECT(pcs_march_operations() == 2048, "write then read takes %lld operations", pcs_march_operations());
+  one_fault(MARCH_FAULT_STUCK_AT, 100, 3, 100, 3, 0, 0, 0);
+  EXPECT(pcs_march_run() == 1, "stuck-at-0 seen under solid zero");
+  pcs_march_control(1, 0x03);
+  EXPECT(pcs_march_run() == 0 && pcs_march_first_fail() == 100, "stuck-at-0 missed under background 1");
+  one_fault(MARCH_FAULT_STUCK_AT, 700, 54, 700, 54, 0, 1, 0);
+  pcs_march_control(1, 0x01);
+  EXPECT(pcs_march_run() == 0 && pcs_march_first_fail() == 700, "stuck-at-1 missed");
+  pcs_march_element(0, 0x80);
+  pcs_march_control(0, 0x01);
+  EXPECT(pcs_march_run() == 1, "a write-only element cannot fail");
+
+  /* default March C- over all backgrounds, two pauses of 42,500 cycles in the first */
+  pcs_march_clear_faults();
+  default_program((int)((PCS_MARCH_CTRL_RESET >> 8) & 0x7Fu));
   EXPECT((PCS_MARCH_CTRL_RESET & 0xFu) == 7 && ((PCS_MARCH_CTRL_RESET >> 8) & 0x7Fu) == 0x7F,
          "MARCH_CTRL reset value 0x%x", (unsigned)PCS_MARCH_CTRL_RESET);
   EXPECT(PCS_MARCH_ELEM_RESET_1 == 0x0053020Cu && PCS_MARCH_ELEM_RESET_3 == 0x0053020Cu,
          "default pauses 0x%08x and 0x%08x", (unsigned)PCS_MARCH_ELEM_RESET_1, (unsigned)PCS_MARCH_ELEM_RESET_3);
   EXPECT(pcs_march_run() == 1, "default program fails a good bank");
   EXPECT(pcs_march_operations() == 71680 + 2 * 42500, "default program takes %lld cycles", pcs_march_operations());
-  pcs_march_add_fault(MARCH_FAULT_TRANSITION, 513, 20, 1);
-  EXPECT(pcs_march_run() == 0 && pcs_march_first_fail() == 513, "transition fault missed");
+  one_fault(MARCH_FAULT_TRANSITION, 513, 20, 513, 20, 0, 1, 0);
+  EXPECT(pcs_march_run() == 0 && pcs_march_first_fail() == 513 && pcs_march_fail_total() == 1,
+         "transition fault missed");
+
+  /* retention: word a holds 0 for 43,524 + a cycles across the first pause, and
+     every word holds 1 for 44,547 cycles across the second */
+  one_fault(MARCH_FAULT_RETENTION, 10, 0, 10, 0, 0, 0, 43533);
+  EXPECT(pcs_march_run() == 0 && pcs_march_first_fail() == 10, "retention of 0 within the hold missed");
+  one_fault(MARCH_FAULT_RETENTION, 10, 0, 10, 0, 0, 0, 43534);
+  EXPECT(pcs_march_run() == 1, "retention of 0 beyond the hold detected");
+  one_fault(MARCH_FAULT_RETENTION, 900, 33, 900, 33, 0, 1, 44546);
+  EXPECT(pcs_march_run() == 0 && pcs_march_first_fail() == 900, "retention of 1 within the hold missed");
+  one_fault(MARCH_FAULT_RETENTION, 900, 33, 900, 33, 0, 1, 44547);
+  EXPECT(pcs_march_run() == 1, "retention of 1 beyond the hold detected");
+
+  /* decoder and coupling faults under the solid background alone */
+  default_program(0x01);
+  one_fault(MARCH_FAULT_ADDR_OTHER_CELL, 12, 0, 28, 0, 0, 0, 0);
+  EXPECT(pcs_march_run() == 0 && pcs_march_fail_total() == 2 && pcs_march_fail_word(0) == 28 &&
+             pcs_march_fail_word(1) == 12,
+         "decoder fault 12 to 28 gives %d words, first %d", pcs_march_fail_total(), pcs_march_fail_word(0));
+  one_fault(MARCH_FAULT_COUPLING_INVERSION, 300, 7, 301, 7, 1, 0, 0);
+  EXPECT(pcs_march_run() == 0 && pcs_march_fail_total() == 1 && pcs_march_first_fail() == 301,
+         "inversion coupling 300 to 301 gives %d words, first %d", pcs_march_fail_total(), pcs_march_first_fail());
+  one_fault(MARCH_FAULT_COUPLING_IDEMPOTENT, 77, 30, 77, 31, 0, 1, 0);
+  EXPECT(pcs_march_run() == 0 && pcs_march_fail_total() == 1 && pcs_march_first_fail() == 77,
+         "idempotent coupling in word 77 missed");
+  one_fault(MARCH_FAULT_COUPLING_STATE, 5, 10, 5, 11, 1, 0, 0);
+  EXPECT(pcs_march_run() == 0 && pcs_march_first_fail() == 5, "state coupling in word 5 missed");
+  one_fault(MARCH_FAULT_COUPLING_IDEMPOTENT, 77, 30, 77, 31, 1, 1, 0);
+  EXPECT(pcs_march_run() == 1, "idempotent coupling that solid data cannot sensitize detected");
+  default_program(0x03);
+  EXPECT(pcs_march_run() == 0 && pcs_march_first_fail() == 77, "idempotent coupling missed under background 1");
+
+  /* partner rules */
+  pcs_march_clear_faults();
+  pcs_model_set_verbose(-1);
+  EXPECT(pcs_march_add_fault(MARCH_FAULT_COUPLING_INVERSION, 127, 4, 128, 4, 1, 0, 0) == 0,
+         "coupling across a tile boundary accepted");
+  EXPECT(pcs_march_add_fault(MARCH_FAULT_ADDR_OTHER_CELL, 12, 0, 15, 0, 0, 0, 0) == 0,
+         "decoder partner two bits away accepted");
+  EXPECT(pcs_model_errors() == 2, "refused faults flagged %d times", pcs_model_errors());
+  pcs_model_clear_errors();
+  pcs_model_set_verbose(0);
 }
 
 int pcs_model_selftest(void) {

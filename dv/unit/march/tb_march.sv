@@ -662,8 +662,11 @@ module tb_march;
       if (requests[index].cycle - requests[index-1].cycle - 1 >= length) begin
         count++;
         if (requests[index].cycle - requests[index-1].cycle - 1 != length) begin
-          fail($sformatf("idle stretch of %0d cycles, pause of %0d",
-                         requests[index].cycle - requests[index-1].cycle - 1, length));
+          fail($sformatf(
+               "idle stretch of %0d cycles, pause of %0d",
+               requests[index].cycle - requests[index-1].cycle - 1,
+               length
+               ));
         end
       end
     end
@@ -684,8 +687,11 @@ module tb_march;
     // both pauses once, in the first background
     program_cycles = 7 * 10 * 1024 + 2 * SpecPause;
     if (model.program_cycles != program_cycles || model.pauses.size() != 2) begin
-      fail($sformatf("default program: model has %0d cycles and %0d pauses", model.program_cycles,
-                     model.pauses.size()));
+      fail($sformatf(
+           "default program: model has %0d cycles and %0d pauses",
+           model.program_cycles,
+           model.pauses.size()
+           ));
     end
     if (long_gaps(SpecPause) != 2) begin
       fail("default program: the bank port does not show two idle pauses");
