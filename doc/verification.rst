@@ -270,6 +270,60 @@ signature mismatch or an ECC report from its own reads. Every run also checks
 that the store is bit-identical afterwards apart from corrected words, and
 that no reader saw inverted data.
 
+The default-program campaign runs in ``tb_march_campaign``
+(``dv/campaign/march/``). It holds the engine and the router, built for one
+channel and one bank, with the bank's RAM wrapper over the memory model. The
+testbench plays the bank map: it keeps the bank in testing, drives the start
+handshake and gives the engine the program of the register reset values. One
+simulator process runs a chunk of faults in turn. For each fault it removes
+the previous fault, writes zero into every word, as an exchanged bank is
+cleared, adds the fault, and then starts the test and waits for its done
+pulse. The checkers of the engine and the router stay bound throughout.
+
+The expected outcome comes from the march model of the C reference model,
+which implements the memory model's fault rules on its own. It runs the
+program with operation k in cycle k plus the pauses before it, and takes the
+bank as cleared in cycle 0, so retention is predicted to the cycle for any
+program whose first element writes. A run compares the verdict with the
+prediction and, for a failing bank, the fail count, the overflow flag and the
+logged words in the order of their first failing read. It also checks a
+single ``march_fail`` report for the first logged word, and none for a pass.
+
+``dv/campaign/march/run.py`` draws the population into the build folder with
+Python's generator from seed 20261220. Fault i has class i modulo 6 (334
+stuck-at and transition faults, 333 of each other class). Words, bits, stuck
+values and transition directions are uniform. A decoder fault is no cell,
+other cell or multiple cells in equal shares, with the partner address one
+bit away. A coupling fault is an inversion, idempotent or state fault in equal
+shares, with a uniform trigger and value, and its victim is a neighbouring
+bit of the word (intra-word) or the same bit of a neighbouring word in the
+128-word tile (inter-word). A retention fault loses a uniform value.
+
+.. list-table::
+   :header-rows: 1
+
+   * - target
+     - faults
+     - fails on
+   * - ``make campaign-march``
+     - all 2,000, split evenly over ``JOBS`` simulator processes of at most
+       500 faults
+     - a disagreement with the model, a harness error or crash, or a missing
+       result
+   * - ``make campaign-march-ci``
+     - 40, every 49th fault of the population, 6 or 7 of each class
+     - the same
+
+A detection below the 99% target is printed as a missed target and does not
+fail either target. In the last run of ``make campaign-march`` (four jobs, 40
+seconds) the default program detected all 2,000 faults, every class at 100%,
+with no disagreement. The retention pauses hold the zeros of each word for
+43,524 to 44,547 cycles and the ones for 44,547, longer than the longest
+retention time drawn, and the alternating background sensitizes the
+intra-word coupling faults that solid data cannot. ``make campaign-march-ci``
+took 4 seconds on two jobs. The transparent-test campaign is not part of
+these targets.
+
 Mutants
 -------
 

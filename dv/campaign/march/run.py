@@ -150,7 +150,7 @@ def main():
     parser.add_argument("--sim", default="tools/sim.sh")
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--subset", choices=["all", "ci"], default="all")
-    parser.add_argument("--chunk", type=int, default=100, help="faults per simulator process")
+    parser.add_argument("--chunk", type=int, default=500, help="most faults per simulator process")
     parser.add_argument("--timeout", type=int, default=3600, help="seconds per simulator process")
     parser.add_argument("--root", default=str(Path(__file__).resolve().parents[3]))
     args = parser.parse_args()
