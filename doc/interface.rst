@@ -400,10 +400,10 @@ test and on which engine.
 
 A bank that passes is cleared and becomes ready, and its ``test_seq`` is set
 to the new value of ``ROT_STATUS.tests_done``. When both engines pass in the
-same cycle, the lower bank number is counted first. A bank that fails is
-logged as ``march_fail`` when its test ends, and is repaired and tested again
-on the same engine, or retired (``retire`` is logged), as described under
-word repair. The allocator takes failed tests one at a time, in the order in
+same cycle, the lower bank number is counted first. A failing test is
+logged as ``march_fail`` at its first failing compare. When the test ends, the
+bank is repaired and tested again on the same engine, or retired (``retire``
+is logged), as described under word repair. The allocator takes failed tests one at a time, in the order in
 which they ended, engine 0 first when both end in the same cycle. An engine
 whose failed test waits for the allocator holds its bank and fail log and
 starts no other test. When no bank is ready or in testing, rotation stops,
