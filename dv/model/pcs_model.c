@@ -912,7 +912,12 @@ static int ref_candidate_match(int addr, long long from, long long to, unsigned 
   uint64_t bins = (uint64_t)bins_lo | ((uint64_t)bins_hi << 32);
 
   candidates[count++] = ref_at(addr, from);
-  for (change = 0; change < model.ref_change_count && count < 16; change++) {
+  /* changes are kept in cycle order, so the scan starts at the first one after from */
+  change = model.ref_change_count;
+  while (change > 0 && model.ref_changes[change - 1].cycle > from) {
+    change--;
+  }
+  for (; change < model.ref_change_count && count < 16; change++) {
     if (model.ref_changes[change].addr == addr && model.ref_changes[change].cycle > from &&
         model.ref_changes[change].cycle <= to) {
       candidates[count++] = model.ref_changes[change].after;
@@ -930,6 +935,40 @@ static int ref_candidate_match(int addr, long long from, long long to, unsigned 
     }
   }
   return 0;
+}
+
+/* reference bins of packets: beats checked, wrong, and wrong in the way an inverted word reads */
+static long long ref_beats_checked;
+static long long ref_beats_wrong;
+static long long ref_beats_inverted;
+
+static int ref_inverted_match(int addr, long long from, long long to, unsigned bins_lo, unsigned bins_hi) {
+  uint64_t bins = (uint64_t)bins_lo | ((uint64_t)bins_hi << 32);
+  uint64_t data_mask = (1ull << 48) - 1u;
+  size_t change;
+  uint64_t word = ref_at(addr, from);
+  if (secded_decode(word ^ SECDED_WORD_MASK, (unsigned)addr).data == bins || ((~word & data_mask) == bins)) {
+    return 1;
+  }
+  for (change = 0; change < model.ref_change_count; change++) {
+    if (model.ref_changes[change].addr == addr && model.ref_changes[change].cycle > from &&
+        model.ref_changes[change].cycle <= to) {
+      word = model.ref_changes[change].after;
+      if (secded_decode(word ^ SECDED_WORD_MASK, (unsigned)addr).data == bins || ((~word & data_mask) == bins)) {
+        return 1;
+      }
+    }
+  }
+  return 0;
+}
+
+long long pcs_model_ref_beat_stat(int which) {
+  switch (which) {
+    case 0: return ref_beats_checked;
+    case 1: return ref_beats_wrong;
+    case 2: return ref_beats_inverted;
+    default: return -1;
+  }
 }
 
 int pcs_model_beat(int tid, int tuser, int tlast, int data0, int data1, int data2, int data3,
@@ -1013,7 +1052,10 @@ int pcs_model_beat(int tid, int tuser, int tlast, int data0, int data1, int data
   }
 
   ref_addr = slot->channel * REF_WORDS_PER_CHANNEL + (int)expected_word;
+  ref_beats_checked++;
   if (!ref_candidate_match(ref_addr, slot->end, cycle, ref_lo, ref_hi, ref_state, &ref)) {
+    ref_beats_wrong++;
+    ref_beats_inverted += ref_inverted_match(ref_addr, slot->end, cycle, ref_lo, ref_hi);
     pcs_model_fail("%lld: channel %d seq %u word %u: reference %04x%08x state %u, expected %012llx state %u",
                    cycle, slot->channel, slot->seq, expected_word, ref_hi, ref_lo, ref_state,
                    (unsigned long long)ref.data, ref.state);

@@ -75,6 +75,7 @@ long long pcs_model_expect(int channel, int counter);
 long long pcs_model_stat(int channel, int which);
 long long pcs_model_class_count(int error_class);
 long long pcs_model_max_beat_gap(void);
+long long pcs_model_ref_beat_stat(int which);
 
 /* expected error reports, matched against the fail-address fifo */
 int pcs_model_report_count(void);

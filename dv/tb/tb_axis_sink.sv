@@ -25,6 +25,9 @@ module tb_axis_sink (
   longint stall_cycles;
   longint gap;
   longint max_gap;
+  // cycles in a row inside a packet with tready high and no beat
+  longint ready_run;
+  longint max_ready_run;
   longint beat_errors;
   longint packet_start_cycle;
   int packet_start_tid;
@@ -65,6 +68,7 @@ module tb_axis_sink (
       hold = 1'b0;
       in_packet = 1'b0;
       gap = 0;
+      ready_run = 0;
     end else begin
       reset_run = 0;
       if ($isunknown(tvalid)) begin
@@ -115,6 +119,14 @@ module tb_axis_sink (
       end
       if (tvalid === 1'b1 && !tready) begin
         stall_cycles++;
+      end
+      if (in_packet && tready && tvalid !== 1'b1) begin
+        ready_run++;
+        if (ready_run > max_ready_run) begin
+          max_ready_run = ready_run;
+        end
+      end else begin
+        ready_run = 0;
       end
       hold = tvalid === 1'b1 && !tready;
       held_data = tdata;

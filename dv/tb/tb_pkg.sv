@@ -107,6 +107,7 @@ package tb_pkg;
     input int which
   );
   import "DPI-C" function longint pcs_model_class_count(input int error_class);
+  import "DPI-C" function longint pcs_model_ref_beat_stat(input int which);
   import "DPI-C" function int pcs_model_report_count();
   import "DPI-C" function int pcs_model_report_take(
     input int error_class,
@@ -167,6 +168,9 @@ package tb_pkg;
   localparam int StatBeats = 4;
   localparam int StatDisabledSlots = 5;
   localparam int StatSkippedChecks = 6;
+  localparam int RefBeatsChecked = 0;
+  localparam int RefBeatsWrong = 1;
+  localparam int RefBeatsInverted = 2;
   localparam int ModeOff = 0;
   localparam int ModeUniform = 1;
   localparam int ModeBurst = 2;
