@@ -161,6 +161,7 @@ module tb_top #(
   `include "../tests/test_tte.svh"
   `include "../tests/test_scrub.svh"
   `include "../tests/test_repair.svh"
+  `include "../tests/test_stress.svh"
 
   // cycle watchdog
   always @(posedge clk) begin
@@ -201,6 +202,7 @@ module tb_top #(
       "tte": test_tte();
       "scrub": test_scrub();
       "repair": test_repair();
+      "stress": test_stress();
       default: tb_error($sformatf("unknown test %s", test_name));
     endcase
     end_test();
