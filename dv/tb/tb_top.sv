@@ -162,6 +162,8 @@ module tb_top #(
   `include "../tests/test_scrub.svh"
   `include "../tests/test_repair.svh"
   `include "../tests/test_stress.svh"
+  `include "../tests/test_scrub_lock.svh"
+  `include "../tests/test_tte_latch.svh"
 
   // cycle watchdog
   always @(posedge clk) begin
@@ -203,6 +205,8 @@ module tb_top #(
       "scrub": test_scrub();
       "repair": test_repair();
       "stress": test_stress();
+      "scrub_lock": test_scrub_lock();
+      "tte_latch": test_tte_latch();
       default: tb_error($sformatf("unknown test %s", test_name));
     endcase
     end_test();
