@@ -180,6 +180,40 @@ Tests
      - top
      - forced fault, alarm enables, W1C, interrupts, injection, FIFO and
        counters over APB
+   * - ``stress``
+     - top, 16 channels
+     - every channel at one event per cycle with same-word bursts and bins
+       past the length, slots of 1,024, 2,048 and 4,096 bins, rotation with
+       the default march program, the scrubber at its shortest interval, the
+       transparent test sweeping, APB reference reads and writes, long and
+       random backpressure, correctable errors planted ahead of the scrubber;
+       events lost or miscounted, lost accept cycles, longest APB reference
+       read wait, longest readout wait with ``tready`` high, reference bins
+       against the model, the whole store read back through APB
+   * - ``scrub_lock``
+     - top
+     - the scrubber timed to overtake the transparent test in segments of
+       corrected words, so that it reads words of a locked segment before the
+       engine copies them: write-backs only for reads before the lock, the
+       dropped ones counted from ``ref_ce``, every word corrected by the
+       engine's write-back
+   * - ``tte_latch``
+     - top
+     - a read-only transparent program committed while a segment is under
+       test, and the default program committed back while another is:
+       stuck-at cells that only a write of the inverse finds, one in each
+       segment, show that the segment in progress at each commit runs the old
+       program and the next one the new
+
+The ``stress`` test runs 1,000,000 cycles of traffic (``+run_cycles=``
+changes the length) with the default march program, retention pauses
+included, and takes about 90 seconds under the simulator. Each figure is
+printed on one line that begins with ``stress:``. The scrubber and the
+transparent test read the store without a trace at the ports, so their read
+waits are not measured there. The readout's wait is bounded by the longest run
+of cycles inside a packet with ``tready`` high and no beat, and the count of
+beats whose reference word the memory held inverted at that moment shows that
+the segment buffer was exercised.
 
 Cover points
 ------------
