@@ -7,6 +7,7 @@ int stress_ref_writes;
 int stress_read_wait_max;
 int stress_write_wait_max;
 int stress_read_mismatches;
+int stress_apb_gap = 250;
 longint stress_inverted_served;
 bit stress_beat_watch;
 
@@ -116,7 +117,7 @@ task automatic stress_apb_traffic();
             stress_read_wait_max = waits;
           end
         end
-        wait_cycles($urandom_range(250, 20));
+        wait_cycles($urandom_range(stress_apb_gap));
       end
       stress_apb_done = 1'b1;
     end
@@ -251,6 +252,9 @@ task automatic test_stress();
   chunk = 0;
   while (cycle < stop_at) begin
     bit planted;
+
+    // APB reference accesses back to back in one chunk of four
+    stress_apb_gap = chunk % 4 == 3 ? 2 : 250;
 
     // backpressure: long stalls now and then, or random ready
     if (chunk % 2 == 0) begin
