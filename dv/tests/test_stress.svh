@@ -264,7 +264,7 @@ task automatic test_stress();
       axis.ready_percent   = 80;
       axis.stall_per_mille = 0;
     end
-    if (chunk % 3 == 1 && cycle < stop_at - run_cycles / 3 && stress_planted.size() < 8) begin
+    if (cycle < stop_at - run_cycles / 3 && stress_planted.size() < 8) begin
       stress_plant(planted);
     end
     chunk_end = cycle + 20_000;
