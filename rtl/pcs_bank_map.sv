@@ -1,8 +1,9 @@
 module pcs_bank_map
   import pcs_pkg::*;
 #(
-    parameter int unsigned NumChannels = 16,
-    parameter int unsigned NumBanks    = 2 * NumChannels + pcs_pkg::NumSpares
+    parameter  int unsigned NumChannels = 16,
+    parameter  int unsigned NumBanks    = 2 * NumChannels + pcs_pkg::NumSpares,
+    localparam int unsigned NumEngines  = NumBanks - 2 * NumChannels
 ) (
     input logic                            clk_i,
     input logic                            rst_ni,
@@ -13,19 +14,21 @@ module pcs_bank_map
           pcs_cfg_if.map                   cfg,
           pcs_role_if.map                  role,
           pcs_job_if.map                   job,
-          pcs_test_if.map                  test,
+          pcs_test_if.map                  test       [NumEngines],
           pcs_err_if.source                err
 );
 
   localparam int unsigned ChannelBanks = 2 * NumChannels;
-  localparam int unsigned SpareBanks = NumBanks - ChannelBanks;
-  localparam int unsigned QueueCountWidth = $clog2(SpareBanks + 1);
+  localparam int unsigned QueueCountWidth = $clog2(NumEngines + 1);
+  localparam int unsigned EngineIdWidth = (NumEngines > 1) ? $clog2(NumEngines) : 1;
+  localparam int unsigned PassCountWidth = $clog2(NumEngines + 1);
   localparam int unsigned OverrunWidth = 32;
 
   typedef logic [NumBanks-1:0] bank_set_t;
   typedef logic [OverrunWidth-1:0] overrun_count_t;
   typedef logic [SlotSeqWidth-1:0] slot_seq_t;
   typedef logic [TestSeqWidth-1:0] test_seq_t;
+  typedef logic [EngineIdWidth-1:0] engine_id_t;
 
   function automatic bank_set_t bank_bit(bank_id_t bank);
     bank_set_t set;
@@ -108,13 +111,27 @@ module pcs_bank_map
   logic no_spare_q;
   logic init_seen_q;
 
-  bank_id_t [SpareBanks-1:0] test_queue_q;
-  logic [QueueCountWidth-1:0] test_count_q;
-  logic in_test_q;
-  bank_id_t in_test_bank_q;
-  logic start_q;
-  logic verdict_wait_q;
-  logic retest_wait_q;
+  // bank tests on the march engines
+  logic [NumEngines-1:0] test_busy;
+  logic [NumEngines-1:0] test_done;
+  logic [NumEngines-1:0] test_pass;
+  logic [NumEngines-1:0] test_start;
+  logic [NumEngines-1:0] held;
+  bank_id_t [NumEngines-1:0] held_bank;
+  logic [NumEngines-1:0] engine_pass;
+  bank_id_t [NumEngines-1:0] test_queue;
+  logic [QueueCountWidth-1:0] test_count;
+  logic [NumEngines-1:0] verdict_wait;
+  logic [NumEngines-1:0] retest_wait;
+  engine_id_t [NumEngines-1:0] fail_order;
+  logic [QueueCountWidth-1:0] fail_count;
+  logic alloc_busy;
+  engine_id_t alloc_engine;
+  bank_id_t retire_bank;
+  test_seq_t [NumEngines-1:0] pass_seq;
+  logic [PassCountWidth-1:0] pass_count;
+  bank_set_t under_test;
+  engine_id_t [NumBanks-1:0] test_engine;
 
   // boundary decisions
   logic [NumChannels-1:0] boundary;
@@ -162,12 +179,7 @@ module pcs_bank_map
   bank_set_t search_set;
   test_seq_t [NumBanks-1:0] test_age;
 
-  logic test_end;
-  logic test_pass;
-  logic verdict;
   logic retire;
-  logic retest_start;
-  logic start;
   logic any_spare;
   logic no_spare_rise;
 
@@ -310,69 +322,88 @@ module pcs_bank_map
     end
   end
 
-  // bank tests, in the order in which the banks entered testing
-  assign start = !in_test_q && !test.busy && (test_count_q != '0) && cfg.rotation_enable;
-  assign test_end = test.done && in_test_q;
-  assign test_pass = test_end && test.pass;
-  assign pass_set = test_pass ? bank_bit(in_test_bank_q) : '0;
-  assign fail_set = retire ? bank_bit(in_test_bank_q) : '0;
+  // bank tests: one queue, one test in flight per engine, failed tests to the allocator in order
+  for (genvar engine = 0; engine < NumEngines; engine++) begin : g_test
+    assign test_busy[engine] = test[engine].busy;
+    assign test_done[engine] = test[engine].done;
+    assign test_pass[engine] = test[engine].pass;
+    assign test[engine].start = test_start[engine];
+    assign test[engine].bank = held_bank[engine];
+  end
 
-  // a failed test waits for the allocator: the bank is tested again with its repair, or retired
-  assign verdict = verdict_wait_q && repair.verdict;
-  assign retire = verdict && !repair.retest;
-  assign retest_start = retest_wait_q && !test.busy && cfg.rotation_enable;
+  pcs_bank_map_tests #(
+      .NumEngines(NumEngines),
+      .FirstSpare(ChannelBanks)
+  ) u_tests (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .run_i           (cfg.rotation_enable),
+      .enter_i         (exchange),
+      .enter_bank_i    (armed_bank_q),
+      .busy_i          (test_busy),
+      .done_i          (test_done),
+      .pass_i          (test_pass),
+      .start_o         (test_start),
+      .held_o          (held),
+      .bank_o          (held_bank),
+      .pass_o          (engine_pass),
+      .retire_o        (retire),
+      .retire_bank_o   (retire_bank),
+      .take_o          (repair.take),
+      .take_engine_o   (repair.take_engine),
+      .take_bank_o     (repair.take_bank),
+      .take_retest_o   (repair.take_retest),
+      .verdict_i       (repair.verdict),
+      .verdict_retest_i(repair.retest),
+      .queue_o         (test_queue),
+      .queue_count_o   (test_count),
+      .wait_o          (verdict_wait),
+      .again_o         (retest_wait),
+      .order_o         (fail_order),
+      .order_count_o   (fail_count),
+      .alloc_o         (alloc_busy),
+      .alloc_engine_o  (alloc_engine)
+  );
 
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      verdict_wait_q <= 1'b0;
-      retest_wait_q  <= 1'b0;
-    end else begin
-      verdict_wait_q <= (test_end && !test.pass) || (verdict_wait_q && !verdict);
-      retest_wait_q  <= (verdict && repair.retest) || (retest_wait_q && !retest_start);
+  // two passes in one cycle are counted lower bank first
+  always_comb begin
+    pass_count = '0;
+    for (int unsigned engine = 0; engine < NumEngines; engine++) begin
+      pass_seq[engine] = tests_done_q + 1'b1;
+      for (int unsigned other = 0; other < NumEngines; other++) begin
+        if (other != engine && engine_pass[other] && held_bank[other] < held_bank[engine]) begin
+          pass_seq[engine] = pass_seq[engine] + 1'b1;
+        end
+      end
+      pass_count = pass_count + PassCountWidth'(engine_pass[engine]);
+    end
+  end
+
+  always_comb begin
+    pass_set = '0;
+    fail_set = retire ? bank_bit(retire_bank) : '0;
+    under_test = '0;
+    test_engine = '0;
+    for (int unsigned engine = 0; engine < NumEngines; engine++) begin
+      if (engine_pass[engine]) begin
+        pass_set |= bank_bit(held_bank[engine]);
+      end
+      for (int unsigned bank = 0; bank < NumBanks; bank++) begin
+        if (held[engine] && held_bank[engine] == bank_id_t'(bank)) begin
+          under_test[bank]  = 1'b1;
+          test_engine[bank] = engine_id_t'(engine);
+        end
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      for (int unsigned index = 0; index < SpareBanks; index++) begin
-        test_queue_q[index] <= bank_id_t'(ChannelBanks + index);
-      end
-      test_count_q <= QueueCountWidth'(SpareBanks);
-    end else begin
-      for (int unsigned index = 0; index < SpareBanks; index++) begin
-        if (start && index + 1 < SpareBanks) begin
-          test_queue_q[index] <= test_queue_q[index+1];
-        end
-        if (exchange && index + (start ? 1 : 0) == 32'(test_count_q)) begin
-          test_queue_q[index] <= armed_bank_q;
-        end
-      end
-      test_count_q <= test_count_q + QueueCountWidth'(exchange) - QueueCountWidth'(start);
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      start_q <= 1'b0;
-      in_test_q <= 1'b0;
-      in_test_bank_q <= '0;
       tests_done_q <= '0;
     end else begin
-      start_q <= start || retest_start;
-      if (start) begin
-        in_test_q <= 1'b1;
-        in_test_bank_q <= test_queue_q[0];
-      end else if (test_pass || retire) begin
-        in_test_q <= 1'b0;
-      end
-      if (test_pass) begin
-        tests_done_q <= tests_done_q + 1'b1;
-      end
+      tests_done_q <= tests_done_q + test_seq_t'(pass_count);
     end
   end
-
-  assign test.start = start_q;
-  assign test.bank = in_test_bank_q;
 
   // no bank left to rotate
   assign any_spare = |(is_ready | is_testing);
@@ -415,7 +446,12 @@ module pcs_bank_map
       if (fail_set[bank]) begin
         role_d[bank] = RoleRetired;
       end
-      test_seq_d[bank] = pass_set[bank] ? tests_done_q + 1'b1 : test_seq_q[bank];
+      test_seq_d[bank] = test_seq_q[bank];
+      for (int unsigned engine = 0; engine < NumEngines; engine++) begin
+        if (engine_pass[engine] && held_bank[engine] == bank_id_t'(bank)) begin
+          test_seq_d[bank] = pass_seq[engine];
+        end
+      end
     end
     draining_d = seal_drain_set | (draining_q & ~drained_set);
     queued_d = seal_set | (queued_q & ~done_set);
@@ -592,7 +628,7 @@ module pcs_bank_map
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .retire_i      (retire),
-      .retire_bank_i (in_test_bank_q),
+      .retire_bank_i (retire_bank),
       .no_spare_i    (no_spare_rise),
       .overrun_i     (overrun),
       .overrun_bank_i(oldest_q),
@@ -612,6 +648,8 @@ module pcs_bank_map
   assign role.cleared = cleared_q;
   assign role.suspect = suspect_q;
   assign role.test_seq = test_seq_q;
+  assign role.under_test = under_test;
+  assign role.test_engine = test_engine;
   assign role.armed_valid = armed_valid_q;
   assign role.armed_bank = armed_bank_q;
   assign role.no_spare = no_spare_q;
@@ -624,12 +662,20 @@ module pcs_bank_map
   assign role.slot_seq = seq_q;
   assign role.overruns = overruns_q;
 
-  // the fail details belong to the repair allocator, the overflow flags to the bound checker
+  // the fail details belong to the repair allocator, the overflow flags and the allocator's
+  // bank to the bound checker
+  logic [NumEngines-1:0] unused_fail;
+
+  for (genvar engine = 0; engine < NumEngines; engine++) begin : g_unused
+    assign unused_fail[engine] = ^{test[engine].fail_count, test[engine].fail_overflow};
+  end
+
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_signals;
   assign unused_signals = ^{
-    test.fail_count, test.fail_overflow, job_order_overflow, job_channel_overflow,
-    report_overrun_lost, repair.bank
+    unused_fail, job_order_overflow, job_channel_overflow, report_overrun_lost, repair.bank,
+    test_queue, test_count, verdict_wait, retest_wait, fail_order, fail_count, alloc_busy,
+    alloc_engine
   };
   /* verilator lint_on UNUSEDSIGNAL */
 

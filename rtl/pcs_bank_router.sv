@@ -1,35 +1,49 @@
 module pcs_bank_router
   import pcs_pkg::*;
 #(
-    parameter int unsigned NumChannels = 16,
-    parameter int unsigned NumBanks    = 2 * NumChannels + pcs_pkg::NumSpares
+    parameter  int unsigned NumChannels = 16,
+    parameter  int unsigned NumBanks    = 2 * NumChannels + pcs_pkg::NumSpares,
+    localparam int unsigned NumEngines  = NumBanks - 2 * NumChannels
 ) (
     input  logic              clk_i,
     input  logic              rst_ni,
            pcs_role_if.view   role,
            pcs_bank_if.router accum      [NumChannels],
            pcs_bank_if.router readout,
-           pcs_bank_if.router march,
+           pcs_bank_if.router march      [NumEngines],
            pcs_inject_if.bank inject,
     output logic              init_done_o,
            pcs_cam_if.router  cam
 );
 
-  // sources: the accumulate engines by channel, then the readout and march engines
-  localparam int unsigned NumSources = NumChannels + 2;
+  // sources: the accumulate engines by channel, then the readout engine and the march engines
+  localparam int unsigned NumSources = NumChannels + 1 + NumEngines;
   localparam int unsigned SourceReadout = NumChannels;
   localparam int unsigned SourceMarch = NumChannels + 1;
+  localparam int unsigned EngineIdWidth = (NumEngines > 1) ? $clog2(NumEngines) : 1;
 
   typedef logic [NumSources-1:0] source_set_t;
+  typedef logic [EngineIdWidth-1:0] engine_id_t;
 
   localparam source_set_t ReadoutSet = source_set_t'(1) << SourceReadout;
-  localparam source_set_t MarchSet = source_set_t'(1) << SourceMarch;
+  localparam source_set_t MarchSet = ((source_set_t'(1) << NumEngines) - 1'b1) << SourceMarch;
+
+  // the march engine that holds a bank under test, none for a bank waiting in testing
+  function automatic source_set_t march_of(logic under_test, engine_id_t engine);
+    source_set_t set;
+    set = '0;
+    for (int unsigned index = 0; index < NumEngines; index++) begin
+      set[SourceMarch+index] = under_test && (engine == engine_id_t'(index));
+    end
+    return set;
+  endfunction
 
   // read and write ports of a bank belong to one source, decided by the role table:
   // an idle readout bank goes to its channel's accumulate engine already, because the
   // engine may address it in the cycle after the boundary that makes it the accumulate bank
   function automatic source_set_t owner_of(bank_role_e bank_role, channel_id_t owner,
-                                           logic draining, logic queued);
+                                           logic draining, logic queued, logic under_test,
+                                           engine_id_t test_engine);
     source_set_t set;
     source_set_t engine;
     engine = '0;
@@ -49,7 +63,7 @@ module pcs_bank_router
         end
       end
       RoleTesting: begin
-        set = MarchSet;
+        set = march_of(under_test, test_engine);
       end
       default: begin
         set = '0;
@@ -130,15 +144,17 @@ module pcs_bank_router
   assign readout.rd_valid = return_valid_q[SourceReadout];
   assign readout.rd_data = return_data_q[SourceReadout];
 
-  assign src_rd_en[SourceMarch] = march.rd_en;
-  assign src_rd_bank[SourceMarch] = march.rd_bank;
-  assign src_rd_addr[SourceMarch] = march.rd_addr;
-  assign src_wr_en[SourceMarch] = march.wr_en;
-  assign src_wr_bank[SourceMarch] = march.wr_bank;
-  assign src_wr_addr[SourceMarch] = march.wr_addr;
-  assign src_wr_data[SourceMarch] = march.wr_data;
-  assign march.rd_valid = return_valid_q[SourceMarch];
-  assign march.rd_data = return_data_q[SourceMarch];
+  for (genvar engine = 0; engine < NumEngines; engine++) begin : g_march
+    assign src_rd_en[SourceMarch+engine] = march[engine].rd_en;
+    assign src_rd_bank[SourceMarch+engine] = march[engine].rd_bank;
+    assign src_rd_addr[SourceMarch+engine] = march[engine].rd_addr;
+    assign src_wr_en[SourceMarch+engine] = march[engine].wr_en;
+    assign src_wr_bank[SourceMarch+engine] = march[engine].wr_bank;
+    assign src_wr_addr[SourceMarch+engine] = march[engine].wr_addr;
+    assign src_wr_data[SourceMarch+engine] = march[engine].wr_data;
+    assign march[engine].rd_valid = return_valid_q[SourceMarch+engine];
+    assign march[engine].rd_data = return_data_q[SourceMarch+engine];
+  end
 
   // clear every bank that is not in testing, one word per cycle in all banks at once
   always_ff @(posedge clk_i) begin
@@ -161,20 +177,20 @@ module pcs_bank_router
       owner_q <= '0;
     end else begin
       for (int unsigned bank = 0; bank < NumBanks; bank++) begin
-        owner_q[bank] <=
-            owner_of(role.role[bank], role.owner[bank], role.draining[bank], role.queued[bank]);
+        owner_q[bank] <= owner_of(role.role[bank], role.owner[bank], role.draining[bank],
+                                  role.queued[bank], role.under_test[bank], role.test_engine[bank]);
       end
     end
   end
 
-  // a bank in testing is reached by the march engine alone, checked on the live table
-  // because the registered select lags the exchange by one cycle
+  // a bank in testing is reached by the engine that holds it alone, checked on the live table
+  // because the registered select lags the exchange and the retirement by one cycle
   always_comb begin
     for (int unsigned bank = 0; bank < NumBanks; bank++) begin
       testing_now[bank] = (role.role[bank] == RoleTesting);
       clear_write[bank] = !init_done_q && !testing_now[bank];
       if (testing_now[bank]) begin
-        allowed[bank] = owner_q[bank] & MarchSet;
+        allowed[bank] = owner_q[bank] & march_of(role.under_test[bank], role.test_engine[bank]);
       end else if (init_done_q) begin
         allowed[bank] = owner_q[bank] & ~MarchSet;
       end else begin

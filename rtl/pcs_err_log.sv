@@ -1,7 +1,7 @@
 module pcs_err_log
   import pcs_pkg::*;
 #(
-    parameter int unsigned NumSources = MaxChannels + 7
+    parameter int unsigned NumSources = MaxChannels + 6 + NumSpares
 ) (
     input  logic                   clk_i,
     input  logic                   rst_ni,

@@ -25,6 +25,7 @@ rtl/pcs_accum.sv
 rtl/pcs_bank_map_search.sv
 rtl/pcs_bank_map_jobs.sv
 rtl/pcs_bank_map_report.sv
+rtl/pcs_bank_map_tests.sv
 rtl/pcs_bank_map.sv
 rtl/pcs_bank_router_cam.sv
 rtl/pcs_bank_router_port.sv

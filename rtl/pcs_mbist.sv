@@ -35,7 +35,6 @@ module pcs_mbist #(
     output logic       irq_o
 );
 
-  import pcs_pkg::ErrBankCe;
   import pcs_pkg::ErrBankUe;
   import pcs_pkg::mem_id_t;
 
@@ -46,11 +45,11 @@ module pcs_mbist #(
   localparam int unsigned SourceReadout = NumChannels;
   localparam int unsigned SourceRefStore = NumChannels + 1;
   localparam int unsigned SourceBankMap = NumChannels + 2;
-  localparam int unsigned SourceMarch = NumChannels + 3;
-  localparam int unsigned SourceTte = NumChannels + 4;
-  localparam int unsigned SourceScrub = NumChannels + 5;
-  localparam int unsigned SourceRepair = NumChannels + 6;
-  localparam int unsigned NumSources = NumChannels + 7;
+  localparam int unsigned SourceTte = NumChannels + 3;
+  localparam int unsigned SourceScrub = NumChannels + 4;
+  localparam int unsigned SourceRepair = NumChannels + 5;
+  localparam int unsigned SourceMarch = NumChannels + 6;
+  localparam int unsigned NumSources = NumChannels + 6 + NumSpares;
 
   logic bank_init_done;
   logic ref_init_done;
@@ -61,16 +60,17 @@ module pcs_mbist #(
   pcs_bank_if accum_bank_bus[NumChannels] ();
   pcs_stat_if stat_bus[NumChannels] ();
   pcs_bank_if readout_bank_bus ();
-  pcs_bank_if march_bank_bus ();
+  pcs_bank_if march_bank_bus[NumSpares] ();
   pcs_err_if err_bus[NumSources] ();
   pcs_role_if #(
       .NumBanks(NumBanks),
-      .NumChannels(NumChannels)
+      .NumChannels(NumChannels),
+      .NumEngines(NumSpares)
   ) role_bus ();
   pcs_cfg_if #(.NumChannels(NumChannels)) cfg_bus ();
   pcs_job_if job_bus ();
-  pcs_test_if test_bus ();
-  pcs_repair_if repair_bus ();
+  pcs_test_if test_bus[NumSpares] ();
+  pcs_repair_if #(.NumEngines(NumSpares)) repair_bus ();
   pcs_cam_if cam_bus ();
   pcs_inject_if inject_bus ();
   pcs_log_if log_bus ();
@@ -165,7 +165,9 @@ module pcs_mbist #(
   );
 
   // repair cam and allocator
-  pcs_repair u_repair (
+  pcs_repair #(
+      .NumEngines(NumSpares)
+  ) u_repair (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .test       (test_bus),
@@ -193,15 +195,17 @@ module pcs_mbist #(
       .m_axis_tuser (m_axis_tuser)
   );
 
-  // march engine
-  pcs_march u_march (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .cfg   (cfg_bus),
-      .test  (test_bus),
-      .bank  (march_bank_bus),
-      .err   (err_bus[SourceMarch])
-  );
+  // march engines, one per spare
+  for (genvar engine = 0; engine < NumSpares; engine++) begin : g_march
+    pcs_march u_march (
+        .clk_i (clk_i),
+        .rst_ni(rst_ni),
+        .cfg   (cfg_bus),
+        .test  (test_bus[engine]),
+        .bank  (march_bank_bus[engine]),
+        .err   (err_bus[SourceMarch+engine])
+    );
+  end
 
   // reference store
   pcs_ref_store #(
@@ -244,14 +248,6 @@ module pcs_mbist #(
       .err        (err_bus[SourceScrub]),
       .status_o   (scrub_status)
   );
-
-  for (genvar source = SourceRepair + 1; source < NumSources; source++) begin : g_idle_source
-    assign err_bus[source].valid = 1'b0;
-    assign err_bus[source].err_class = ErrBankCe;
-    assign err_bus[source].mem = '0;
-    assign err_bus[source].addr = '0;
-    assign err_bus[source].syndrome = '0;
-  end
 
   // register block
   pcs_regs #(

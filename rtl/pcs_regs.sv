@@ -491,7 +491,9 @@ module pcs_regs
     if (bank < NumBanks) begin : g_bank
       assign bank_state_table[bank] = {
         role.test_seq[bank],
-        3'b0,
+        1'b0,
+        role.test_engine[bank][0],
+        role.under_test[bank],
         role.armed_valid && (role.armed_bank == BankIdWidth'(bank)),
         role.suspect[bank],
         role.cleared[bank],

@@ -1,9 +1,11 @@
 module pcs_repair
   import pcs_pkg::*;
-(
+#(
+    parameter int unsigned NumEngines = pcs_pkg::NumSpares
+) (
     input  logic                                    clk_i,
     input  logic                                    rst_ni,
-           pcs_test_if.allocator                    test,
+           pcs_test_if.allocator                    test        [NumEngines],
            pcs_repair_if.allocator                  map,
            pcs_cam_if.cam                           cam,
            pcs_err_if.source                        err,
@@ -13,6 +15,7 @@ module pcs_repair
 );
 
   localparam int unsigned FreeWidth = $clog2(CamEntries + 1);
+  localparam int unsigned EngineIdWidth = (NumEngines > 1) ? $clog2(NumEngines) : 1;
 
   typedef logic [CamEntries-1:0] entry_set_t;
   typedef logic [MaxFails-1:0][BankAddrWidth-1:0] fail_list_t;
@@ -29,9 +32,13 @@ module pcs_repair
   fail_list_t alloc_words_q;
   logic [FailCountWidth-1:0] alloc_left_q;
 
-  // the bank whose retest is outstanding
-  logic retest_valid_q;
-  bank_id_t retest_bank_q;
+  // fail log of each engine, and of the engine whose failed test is taken
+  logic [NumEngines-1:0][FailCountWidth-1:0] engine_count;
+  logic [NumEngines-1:0] engine_overflow;
+  fail_list_t [NumEngines-1:0] engine_words;
+  logic [FailCountWidth-1:0] fail_count;
+  logic fail_overflow;
+  fail_list_t fail_words;
 
   // verdict and report stages
   logic verdict_q;
@@ -44,8 +51,6 @@ module pcs_repair
   logic [FreeWidth-1:0] free_count;
   entry_set_t free_pick;
   entry_set_t bank_entries;
-  logic fail_end;
-  logic is_retest;
   logic fits;
   logic retire;
   logic alloc_last;
@@ -65,16 +70,32 @@ module pcs_repair
 
   always_comb begin
     for (int unsigned entry = 0; entry < CamEntries; entry++) begin
-      bank_entries[entry] = valid_q[entry] && (bank_q[entry] == test.bank);
+      bank_entries[entry] = valid_q[entry] && (bank_q[entry] == map.take_bank);
+    end
+  end
+
+  for (genvar engine = 0; engine < NumEngines; engine++) begin : g_engine
+    assign engine_count[engine] = test[engine].fail_count;
+    assign engine_overflow[engine] = test[engine].fail_overflow;
+    assign engine_words[engine] = test[engine].fail_word;
+  end
+
+  always_comb begin
+    fail_count = engine_count[0];
+    fail_overflow = engine_overflow[0];
+    fail_words = engine_words[0];
+    for (int unsigned engine = 1; engine < NumEngines; engine++) begin
+      if (map.take_engine == EngineIdWidth'(engine)) begin
+        fail_count = engine_count[engine];
+        fail_overflow = engine_overflow[engine];
+        fail_words = engine_words[engine];
+      end
     end
   end
 
   // verdict on a failed test: repair if the words fit, retire on overflow, misfit or failed retest
-  assign fail_end = test.done && !test.pass;
-  assign is_retest = retest_valid_q && (retest_bank_q == test.bank);
-  assign fits = !test.fail_overflow && (test.fail_count != '0)
-      && (FreeWidth'(test.fail_count) <= free_count);
-  assign retire = fail_end && (is_retest || !fits);
+  assign fits = !fail_overflow && (fail_count != '0) && (FreeWidth'(fail_count) <= free_count);
+  assign retire = map.take && (map.take_retest || !fits);
   assign alloc_last = alloc_q && (alloc_left_q == FailCountWidth'(1));
 
   always_comb begin
@@ -116,8 +137,6 @@ module pcs_repair
       alloc_bank_q <= '0;
       alloc_words_q <= '0;
       alloc_left_q <= '0;
-      retest_valid_q <= 1'b0;
-      retest_bank_q <= '0;
       verdict_q <= 1'b0;
       retest_q <= 1'b0;
       verdict_bank_q <= '0;
@@ -129,26 +148,17 @@ module pcs_repair
       retest_q  <= alloc_last;
       report_q  <= alloc_q;
 
-      // a finished retest ends the outstanding repair either way
-      if (test.done && is_retest) begin
-        retest_valid_q <= 1'b0;
-      end
-      if (alloc_last) begin
-        retest_valid_q <= 1'b1;
-        retest_bank_q  <= alloc_bank_q;
-      end
-
       if (retire) begin
-        verdict_bank_q <= test.bank;
+        verdict_bank_q <= map.take_bank;
       end else if (alloc_last) begin
         verdict_bank_q <= alloc_bank_q;
       end
 
-      if (fail_end && !retire) begin
+      if (map.take && !retire) begin
         alloc_q <= 1'b1;
-        alloc_bank_q <= test.bank;
-        alloc_words_q <= test.fail_word;
-        alloc_left_q <= test.fail_count;
+        alloc_bank_q <= map.take_bank;
+        alloc_words_q <= fail_words;
+        alloc_left_q <= fail_count;
       end else if (alloc_q) begin
         alloc_q <= !alloc_last;
         alloc_words_q <= alloc_words_q >> BankAddrWidth;

@@ -1,8 +1,11 @@
 interface pcs_role_if #(
     parameter int unsigned NumBanks = 34,
-    parameter int unsigned NumChannels = 16
+    parameter int unsigned NumChannels = 16,
+    parameter int unsigned NumEngines = pcs_pkg::NumSpares
 );
   import pcs_pkg::*;
+
+  localparam int unsigned EngineIdWidth = (NumEngines > 1) ? $clog2(NumEngines) : 1;
 
   // role table
   bank_role_e [NumBanks-1:0]                      role;
@@ -12,6 +15,10 @@ interface pcs_role_if #(
   logic [NumBanks-1:0]                            cleared;
   logic [NumBanks-1:0]                            suspect;
   logic [NumBanks-1:0][TestSeqWidth-1:0]          test_seq;
+
+  // banks held by a march engine, from the test start to the pass or the retirement
+  logic [NumBanks-1:0]                            under_test;
+  logic [NumBanks-1:0][EngineIdWidth-1:0]         test_engine;
 
   // rotation state
   logic                                           armed_valid;
@@ -36,6 +43,8 @@ interface pcs_role_if #(
       output cleared,
       output suspect,
       output test_seq,
+      output under_test,
+      output test_engine,
       output armed_valid,
       output armed_bank,
       output no_spare,
@@ -57,6 +66,8 @@ interface pcs_role_if #(
       input cleared,
       input suspect,
       input test_seq,
+      input under_test,
+      input test_engine,
       input armed_valid,
       input armed_bank,
       input no_spare,

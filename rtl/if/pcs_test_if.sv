@@ -34,10 +34,8 @@ interface pcs_test_if;
       output fail_word
   );
 
+  // the fail log stays in place until the engine's next test starts
   modport allocator(
-      input bank,
-      input done,
-      input pass,
       input fail_count,
       input fail_overflow,
       input fail_word

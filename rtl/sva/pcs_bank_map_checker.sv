@@ -3,7 +3,9 @@ module pcs_bank_map_checker
 #(
     parameter int unsigned NumChannels = 16,
     parameter int unsigned NumBanks    = 2 * NumChannels + pcs_pkg::NumSpares,
-    parameter int unsigned QueueCountWidth = $clog2(NumBanks - 2 * NumChannels + 1)
+    parameter int unsigned NumEngines = NumBanks - 2 * NumChannels,
+    parameter int unsigned QueueCountWidth = $clog2(NumEngines + 1),
+    parameter int unsigned EngineIdWidth = (NumEngines > 1) ? $clog2(NumEngines) : 1
 ) (
     input logic                                     clk_i,
     input logic                                     rst_ni,
@@ -34,17 +36,27 @@ module pcs_bank_map_checker
     input logic        [              NumBanks-1:0] idle,
     input logic        [              NumBanks-1:0] owner_boundary,
     input logic        [              NumBanks-1:0] is_ready,
-    input logic                                     in_test_q,
-    input bank_id_t                                 in_test_bank_q,
-    input bank_id_t    [NumBanks-2*NumChannels-1:0] test_queue_q,
-    input logic        [       QueueCountWidth-1:0] test_count_q,
-    input logic                                     start_q,
-    input logic                                     test_busy,
-    input logic                                     test_done,
-    input logic                                     verdict_wait_q,
-    input logic                                     retest_wait_q,
+    input logic        [            NumEngines-1:0] held,
+    input bank_id_t    [            NumEngines-1:0] held_bank,
+    input bank_id_t    [            NumEngines-1:0] test_queue,
+    input logic        [       QueueCountWidth-1:0] test_count,
+    input logic        [            NumEngines-1:0] test_start,
+    input logic        [            NumEngines-1:0] test_busy,
+    input logic        [            NumEngines-1:0] test_done,
+    input logic        [            NumEngines-1:0] test_pass,
+    input logic        [            NumEngines-1:0] verdict_wait,
+    input logic        [            NumEngines-1:0] retest_wait,
+    input logic        [NumEngines-1:0][EngineIdWidth-1:0] fail_order,
+    input logic        [       QueueCountWidth-1:0] fail_count,
+    input logic                                     alloc_busy,
+    input logic        [         EngineIdWidth-1:0] alloc_engine,
+    input logic                                     repair_take_i,
+    input logic        [         EngineIdWidth-1:0] repair_take_engine_i,
+    input bank_id_t                                 repair_take_bank_i,
     input logic                                     repair_verdict_i,
     input bank_id_t                                 repair_bank_i,
+    input logic        [              NumBanks-1:0] under_test,
+    input logic        [NumBanks-1:0][EngineIdWidth-1:0] test_engine,
     input logic                                     job_valid,
     input logic                                     job_ready,
     input channel_id_t                              job_channel,
@@ -58,7 +70,7 @@ module pcs_bank_map_checker
     input logic                                     report_overrun_lost
 );
 
-  localparam int unsigned SpareBanks = NumBanks - 2 * NumChannels;
+  localparam int unsigned SpareBanks = NumEngines;
   localparam int unsigned DrainLimit = 16;
   localparam int unsigned JobTrack = 2 * NumChannels;
 
@@ -275,40 +287,155 @@ module pcs_bank_map_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(armed_set_q))
   else flag($sformatf("more than one bank armed"));
 
-  // test handshake
-  assert property (@(posedge clk_i) disable iff (!rst_ni) start_q |-> $past(!test_busy))
-  else flag($sformatf("test started while the march engine was busy"));
+  // test handshake, per engine
+  for (genvar engine = 0; engine < NumEngines; engine++) begin : g_engine
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        test_start[engine] |-> $past(!test_busy[engine]) && held[engine])
+    else flag($sformatf("test started while march engine %0d was busy", engine));
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) in_test_q |-> bank_role(
-      role_q, in_test_bank_q
-  ) == RoleTesting)
-  else flag($sformatf("bank %0d under test is not in testing", in_test_bank_q));
+    assert property (@(posedge clk_i) disable iff (!rst_ni) held[engine] |-> bank_role(
+        role_q, held_bank[engine]
+    ) == RoleTesting)
+    else flag($sformatf("bank %0d held by engine %0d is not in testing", held_bank[engine], engine));
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) test_done |-> in_test_q)
-  else flag($sformatf("test done without a test"));
+    assert property (@(posedge clk_i) disable iff (!rst_ni) test_done[engine] |-> held[engine])
+    else flag($sformatf("engine %0d done without a test", engine));
 
-  // the test queue holds testing banks only, none of them under test
-  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(test_count_q) <= SpareBanks)
-  else flag($sformatf("test queue holds %0d banks", test_count_q));
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        (verdict_wait[engine] || retest_wait[engine]) |-> held[engine]
+        && !(verdict_wait[engine] && retest_wait[engine]))
+    else flag($sformatf("engine %0d waits for a verdict or retest without a bank", engine));
 
-  for (genvar index = 0; index < SpareBanks; index++) begin : g_queue
-    assert property (@(posedge clk_i) disable iff (!rst_ni) index < 32'(test_count_q) |-> bank_role(
-        role_q, test_queue_q[index]
-    ) == RoleTesting && !(in_test_q && test_queue_q[index] == in_test_bank_q))
-    else flag($sformatf("queued bank %0d is not waiting in testing", test_queue_q[index]));
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        test_done[engine] |-> !verdict_wait[engine] && !retest_wait[engine])
+    else flag($sformatf("engine %0d done while its failed test waits", engine));
+
+    // an engine whose failed test waits starts nothing
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        verdict_wait[engine] |-> !test_start[engine] && !test_busy[engine] || $past(test_done[engine]))
+    else flag($sformatf("engine %0d busy while its failed test waits", engine));
+
+    // the role view names the bank and its engine
+    assert property (@(posedge clk_i) disable iff (!rst_ni) held[engine] |-> bank_bit(
+        under_test, held_bank[engine]
+    ) && test_engine[held_bank[engine]] == EngineIdWidth'(engine))
+    else flag($sformatf("role view misses bank %0d under test on engine %0d", held_bank[engine],
+                        engine));
+
+    // exclusive ownership: no bank held by two engines
+    for (genvar other = engine + 1; other < NumEngines; other++) begin : g_other
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          held[engine] && held[other] |-> held_bank[engine] != held_bank[other])
+      else flag($sformatf("bank %0d held by engines %0d and %0d", held_bank[engine], engine, other));
+    end
   end
 
-  // repair verdict
+  // under test means held by an engine, and held banks are testing, so none is in service
+  int unsigned held_count;
+  int unsigned testing_count;
+
+  always_comb begin
+    held_count = 0;
+    testing_count = 0;
+    for (int unsigned engine = 0; engine < NumEngines; engine++) begin
+      held_count += held[engine] ? 1 : 0;
+    end
+    for (int unsigned bank = 0; bank < NumBanks; bank++) begin
+      testing_count += (role_q[bank] == RoleTesting) ? 1 : 0;
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $countones(under_test) == held_count)
+  else flag($sformatf("%0d banks under test, %0d held by engines", $countones(under_test),
+                      held_count));
+
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      repair_verdict_i && verdict_wait_q |-> repair_bank_i == in_test_bank_q)
-  else flag($sformatf("verdict for bank %0d while bank %0d waits", repair_bank_i, in_test_bank_q));
+      testing_count == 32'(test_count) + held_count)
+  else flag($sformatf("%0d banks in testing, %0d queued and %0d held", testing_count, test_count,
+                      held_count));
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (verdict_wait_q || retest_wait_q) |-> in_test_q
-      && !(verdict_wait_q && retest_wait_q))
-  else flag($sformatf("bank %0d waits for a verdict or retest without a test", in_test_bank_q));
+  // the test queue holds testing banks only, none of them under test
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(test_count) <= SpareBanks)
+  else flag($sformatf("test queue holds %0d banks", test_count));
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) test_done |-> !verdict_wait_q && !retest_wait_q)
-  else flag($sformatf("test done while bank %0d waits for its verdict", in_test_bank_q));
+  for (genvar index = 0; index < SpareBanks; index++) begin : g_queue
+    assert property (@(posedge clk_i) disable iff (!rst_ni) index < 32'(test_count) |-> bank_role(
+        role_q, test_queue[index]
+    ) == RoleTesting && !bank_bit(
+        under_test, test_queue[index]
+    ))
+    else flag($sformatf("queued bank %0d is not waiting in testing", test_queue[index]));
+  end
+
+  // failed tests: each waits once in the order, the allocator has one at a time
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(fail_count) <= NumEngines)
+  else flag($sformatf("failure order holds %0d tests", fail_count));
+
+  for (genvar index = 0; index < NumEngines; index++) begin : g_order
+    assert property (@(posedge clk_i) disable iff (!rst_ni) index < 32'(fail_count) |->
+        verdict_wait[fail_order[index]] && !(alloc_busy && alloc_engine == fail_order[index]))
+    else flag($sformatf("failure order names engine %0d without a waiting test",
+                        fail_order[index]));
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      alloc_busy |-> verdict_wait[alloc_engine])
+  else flag($sformatf("allocator busy with engine %0d that has no failed test", alloc_engine));
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      repair_take_i |-> repair_take_bank_i == held_bank[repair_take_engine_i]
+      && verdict_wait[repair_take_engine_i])
+  else flag($sformatf("allocator given bank %0d of engine %0d, which has no failed test",
+                      repair_take_bank_i, repair_take_engine_i));
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      repair_verdict_i && alloc_busy |-> repair_bank_i == held_bank[alloc_engine])
+  else flag($sformatf("verdict for bank %0d while bank %0d waits", repair_bank_i,
+                      held_bank[alloc_engine]));
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) repair_take_i |=> !repair_take_i)
+  else flag($sformatf("allocator given two failed tests back to back"));
+
+  // the allocator takes failed tests in the order in which they ended, engine 0 first
+  logic [NumEngines-1:0] failed_open_q;
+  logic [NumEngines-1:0][31:0] failed_at_q;
+  logic [31:0] test_cycle_q;
+
+  logic take_out_of_order;
+
+  always_comb begin
+    take_out_of_order = 1'b0;
+    for (int unsigned engine = 0; engine < NumEngines; engine++) begin
+      for (int unsigned other = 0; other < NumEngines; other++) begin
+        if (repair_take_i && repair_take_engine_i == EngineIdWidth'(engine) && other != engine
+            && failed_open_q[other] && (failed_at_q[other] < failed_at_q[engine]
+            || (failed_at_q[other] == failed_at_q[engine] && other < engine))) begin
+          take_out_of_order = 1'b1;
+        end
+      end
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !take_out_of_order)
+  else flag($sformatf("failed test of engine %0d taken ahead of an older one", repair_take_engine_i));
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      failed_open_q <= '0;
+      test_cycle_q  <= '0;
+    end else begin
+      test_cycle_q <= test_cycle_q + 1;
+      for (int unsigned engine = 0; engine < NumEngines; engine++) begin
+        if (repair_take_i && repair_take_engine_i == EngineIdWidth'(engine)) begin
+          failed_open_q[engine] <= 1'b0;
+        end
+        if (test_done[engine] && !test_pass[engine] && held[engine]) begin
+          failed_open_q[engine] <= 1'b1;
+          failed_at_q[engine]   <= test_cycle_q;
+        end
+      end
+    end
+  end
 
   // readout job handshake
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -446,17 +573,27 @@ bind pcs_bank_map pcs_bank_map_checker #(
     .idle                (idle),
     .owner_boundary      (owner_boundary),
     .is_ready            (is_ready),
-    .in_test_q           (in_test_q),
-    .in_test_bank_q      (in_test_bank_q),
-    .test_queue_q        (test_queue_q),
-    .test_count_q        (test_count_q),
-    .start_q             (start_q),
-    .test_busy           (test.busy),
-    .test_done           (test.done),
-    .verdict_wait_q      (verdict_wait_q),
-    .retest_wait_q       (retest_wait_q),
+    .held                (held),
+    .held_bank           (held_bank),
+    .test_queue          (test_queue),
+    .test_count          (test_count),
+    .test_start          (test_start),
+    .test_busy           (test_busy),
+    .test_done           (test_done),
+    .test_pass           (test_pass),
+    .verdict_wait        (verdict_wait),
+    .retest_wait         (retest_wait),
+    .fail_order          (fail_order),
+    .fail_count          (fail_count),
+    .alloc_busy          (alloc_busy),
+    .alloc_engine        (alloc_engine),
+    .repair_take_i       (repair.take),
+    .repair_take_engine_i(repair.take_engine),
+    .repair_take_bank_i  (repair.take_bank),
     .repair_verdict_i    (repair.verdict),
     .repair_bank_i       (repair.bank),
+    .under_test          (under_test),
+    .test_engine         (test_engine),
     .job_valid           (job.job_valid),
     .job_ready           (job.job_ready),
     .job_channel         (job.job_channel),

@@ -3,7 +3,9 @@ module pcs_bank_router_checker
 #(
     parameter int unsigned NumChannels = 16,
     parameter int unsigned NumBanks    = 2 * NumChannels + pcs_pkg::NumSpares,
-    parameter int unsigned NumSources  = NumChannels + 2
+    parameter int unsigned NumEngines  = NumBanks - 2 * NumChannels,
+    parameter int unsigned NumSources  = NumChannels + 1 + NumEngines,
+    parameter int unsigned EngineIdWidth = (NumEngines > 1) ? $clog2(NumEngines) : 1
 ) (
     input logic                                         clk_i,
     input logic                                         rst_ni,
@@ -11,6 +13,8 @@ module pcs_bank_router_checker
     input channel_id_t [  NumBanks-1:0]                 owner,
     input logic        [  NumBanks-1:0]                 draining,
     input logic        [  NumBanks-1:0]                 queued,
+    input logic        [  NumBanks-1:0]                 under_test,
+    input logic        [  NumBanks-1:0][EngineIdWidth-1:0] test_engine,
     input logic                                         init_done_q,
     input logic        [NumSources-1:0]                 src_rd_en,
     input bank_id_t    [NumSources-1:0]                 src_rd_bank,
@@ -25,6 +29,8 @@ module pcs_bank_router_checker
   localparam int unsigned SourceMarch = NumChannels + 1;
 
   typedef logic [NumSources-1:0] source_set_t;
+
+  localparam source_set_t MarchSet = ((source_set_t'(1) << NumEngines) - 1'b1) << SourceMarch;
 
   // owner of each bank by the architecture's table, from the live role table; the readout
   // engine has no business on a readout bank without a job
@@ -61,7 +67,12 @@ module pcs_bank_router_checker
             table_owner[bank][SourceReadout] = init_done_q && queued[bank];
           end
         end
-        RoleTesting: table_owner[bank][SourceMarch] = 1'b1;
+        RoleTesting: begin
+          for (int unsigned index = 0; index < NumEngines; index++) begin
+            table_owner[bank][SourceMarch+index] = under_test[bank]
+                && test_engine[bank] == EngineIdWidth'(index);
+          end
+        end
         default: table_owner[bank] = '0;
       endcase
     end
@@ -130,12 +141,22 @@ module pcs_bank_router_checker
   end
 
   for (genvar bank = 0; bank < NumBanks; bank++) begin : g_bank
-    // a bank in testing is reached by the march engine alone, also in the cycle its write lands
+    // a bank in testing is reached by no engine but a march engine, also in the cycle its write lands
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        (|((rd_hit[bank] | wr_hit[bank]) & ~(source_set_t'(1) << SourceMarch))) |->
+        (|((rd_hit[bank] | wr_hit[bank]) & ~MarchSet)) |->
         role[bank] != RoleTesting ##1 role[bank] != RoleTesting)
     else
-      flag($sformatf("bank %0d in testing reached by an engine other than the march engine", bank));
+      flag($sformatf("bank %0d in testing reached by an engine other than a march engine", bank));
+
+    // and only by the engine that holds it, never by the other one
+    for (genvar engine = 0; engine < NumEngines; engine++) begin : g_engine
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          rd_hit[bank][SourceMarch+engine] || wr_hit[bank][SourceMarch+engine] |->
+          role[bank] == RoleTesting && under_test[bank]
+          && test_engine[bank] == EngineIdWidth'(engine))
+      else
+        flag($sformatf("bank %0d reached by march engine %0d that does not hold it", bank, engine));
+    end
 
     // a readout bank that is not draining is written by the readout engine alone
     assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -188,6 +209,7 @@ endmodule
 bind pcs_bank_router pcs_bank_router_checker #(
     .NumChannels(NumChannels),
     .NumBanks   (NumBanks),
+    .NumEngines (NumEngines),
     .NumSources (NumSources)
 ) u_checker (
     .clk_i         (clk_i),
@@ -196,6 +218,8 @@ bind pcs_bank_router pcs_bank_router_checker #(
     .owner         (role.owner),
     .draining      (role.draining),
     .queued        (role.queued),
+    .under_test    (role.under_test),
+    .test_engine   (role.test_engine),
     .init_done_q   (init_done_q),
     .src_rd_en     (src_rd_en),
     .src_rd_bank   (src_rd_bank),

@@ -3,16 +3,14 @@ module pcs_repair_checker
 (
     input logic                        clk_i,
     input logic                        rst_ni,
-    input logic                        test_done,
-    input logic                        test_pass,
-    input bank_id_t                    test_bank,
+    input logic                        take,
+    input bank_id_t                    take_bank,
+    input logic                        take_retest,
     input logic       [CamEntries-1:0] valid_q,
     input bank_id_t   [CamEntries-1:0] bank_q,
     input bank_addr_t [CamEntries-1:0] word_q,
     input logic       [CamEntries-1:0] free_pick,
     input logic                        alloc_q,
-    input logic                        retest_valid_q,
-    input bank_id_t                    retest_bank_q,
     input logic                        verdict_q,
     input logic                        retest_q,
     input bank_id_t                    verdict_bank_q,
@@ -61,12 +59,36 @@ module pcs_repair_checker
     end
   end
 
-  // allocation always finds a free entry, and no test ends while it runs
+  // allocation always finds a free entry, and no failed test is taken while one is in hand
   assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_q |-> $onehot(free_pick))
   else flag("allocation without a free entry");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) test_done |-> !alloc_q)
-  else flag($sformatf("test of bank %0d ended during an allocation", test_bank));
+  logic busy_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      busy_q <= 1'b0;
+    end else begin
+      busy_q <= (take || busy_q) && !verdict_q;
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) take |-> !busy_q)
+  else flag($sformatf("failed test of bank %0d taken during an allocation", take_bank));
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) verdict_q |-> busy_q)
+  else flag($sformatf("verdict on bank %0d without a failed test", verdict_bank_q));
+
+  // a failed test in hand keeps the entries of a repaired bank
+  assert property (@(posedge clk_i) disable iff (!rst_ni) take && take_retest |-> has_entry(
+      valid_q, bank_q, word_q, take_bank, '0, 1'b1
+  ))
+  else flag($sformatf("retest of bank %0d failed without its entries", take_bank));
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) take && !take_retest |-> !has_entry(
+      valid_q, bank_q, word_q, take_bank, '0, 1'b1
+  ))
+  else flag($sformatf("first failed test of bank %0d finds entries already", take_bank));
 
   // every report names an entry that is in place
   assert property (@(posedge clk_i) disable iff (!rst_ni) report_q |-> has_entry(
@@ -86,19 +108,30 @@ module pcs_repair_checker
   ))
   else flag($sformatf("retired bank %0d keeps entries", verdict_bank_q));
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      retest_valid_q && !(test_done && test_bank == retest_bank_q) |-> has_entry(
-      valid_q, bank_q, word_q, retest_bank_q, '0, 1'b1
-  ))
-  else flag($sformatf("bank %0d in retest lost its entries", retest_bank_q));
+  // a repaired bank keeps its entries until a failed retest retires it
+  logic [2**BankIdWidth-1:0] repaired_q;
 
-  // a passing retest keeps the entries
-  assert property (@(posedge clk_i) disable iff (!rst_ni) test_done && test_pass && has_entry(
-      valid_q, bank_q, word_q, test_bank, '0, 1'b1
-  ) |=> has_entry(
-      valid_q, bank_q, word_q, $past(test_bank), '0, 1'b1
-  ))
-  else flag($sformatf("bank %0d lost its entries on a pass", $past(test_bank)));
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      repaired_q <= '0;
+    end else begin
+      if (verdict_q && retest_q) begin
+        repaired_q[verdict_bank_q] <= 1'b1;
+      end
+      if (verdict_q && !retest_q) begin
+        repaired_q[verdict_bank_q] <= 1'b0;
+      end
+    end
+  end
+
+  for (genvar bank = 0; bank < 2 ** BankIdWidth; bank++) begin : g_bank
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        repaired_q[bank] && !(verdict_q && !retest_q && verdict_bank_q == bank_id_t'(bank)) |->
+        has_entry(
+        valid_q, bank_q, word_q, bank_id_t'(bank), '0, 1'b1
+    ))
+    else flag($sformatf("repaired bank %0d lost its entries", bank));
+  end
 
   // reset empties the cam
   assert property (@(posedge clk_i) rst_ni && $past(!rst_ni) |-> valid_q == '0)
@@ -109,16 +142,14 @@ endmodule
 bind pcs_repair pcs_repair_checker u_checker (
     .clk_i         (clk_i),
     .rst_ni        (rst_ni),
-    .test_done     (test.done),
-    .test_pass     (test.pass),
-    .test_bank     (test.bank),
+    .take          (map.take),
+    .take_bank     (map.take_bank),
+    .take_retest   (map.take_retest),
     .valid_q       (valid_q),
     .bank_q        (bank_q),
     .word_q        (word_q),
     .free_pick     (free_pick),
     .alloc_q       (alloc_q),
-    .retest_valid_q(retest_valid_q),
-    .retest_bank_q (retest_bank_q),
     .verdict_q     (verdict_q),
     .retest_q      (retest_q),
     .verdict_bank_q(verdict_bank_q),

@@ -1,0 +1,399 @@
+module tb_rotation;
+  import pcs_pkg::*;
+
+  localparam int unsigned NumChannels = 16;
+  localparam int unsigned NumBanks = 2 * NumChannels + NumSpares;
+  localparam int unsigned RotationTarget = 40;
+  localparam int unsigned DrainDelay = 8;
+  localparam int unsigned ErrorLimit = 20;
+
+  logic clk;
+  logic rst_n;
+  longint now;
+  int unsigned errors;
+
+  // run settings
+  longint unsigned slot_cycles;
+  int unsigned tests_wanted;
+  int unsigned exchanges_wanted;
+  longint unsigned cycle_limit;
+  string test_name;
+
+  initial clk = 1'b0;
+  always #1 clk = ~clk;
+
+  // units under test: the bank map, both march engines, the router with the banks, the allocator
+  pcs_slot_if slot_bus[NumChannels] ();
+  pcs_cfg_if #(.NumChannels(NumChannels)) cfg_bus ();
+  pcs_role_if #(
+      .NumBanks   (NumBanks),
+      .NumChannels(NumChannels),
+      .NumEngines (NumSpares)
+  ) role_bus ();
+  pcs_job_if job_bus ();
+  pcs_test_if test_bus[NumSpares] ();
+  pcs_repair_if #(.NumEngines(NumSpares)) repair_bus ();
+  pcs_err_if map_err_bus ();
+  pcs_err_if march_err_bus[NumSpares] ();
+  pcs_err_if repair_err_bus ();
+  pcs_bank_if accum_bank_bus[NumChannels] ();
+  pcs_bank_if readout_bank_bus ();
+  pcs_bank_if march_bank_bus[NumSpares] ();
+  pcs_inject_if inject_bus ();
+  pcs_cam_if cam_bus ();
+
+  logic bank_init_done;
+  logic init_done;
+  logic [CamEntries-1:0] cam_valid;
+  bank_id_t [CamEntries-1:0] cam_bank;
+  bank_addr_t [CamEntries-1:0] cam_word;
+
+  pcs_bank_map #(
+      .NumChannels(NumChannels),
+      .NumBanks   (NumBanks)
+  ) u_map (
+      .clk_i      (clk),
+      .rst_ni     (rst_n),
+      .init_done_i(init_done),
+      .suspect_i  ('0),
+      .repair     (repair_bus),
+      .slot       (slot_bus),
+      .cfg        (cfg_bus),
+      .role       (role_bus),
+      .job        (job_bus),
+      .test       (test_bus),
+      .err        (map_err_bus)
+  );
+
+  pcs_bank_router #(
+      .NumChannels(NumChannels),
+      .NumBanks   (NumBanks)
+  ) u_router (
+      .clk_i      (clk),
+      .rst_ni     (rst_n),
+      .role       (role_bus),
+      .accum      (accum_bank_bus),
+      .readout    (readout_bank_bus),
+      .march      (march_bank_bus),
+      .inject     (inject_bus),
+      .init_done_o(bank_init_done),
+      .cam        (cam_bus)
+  );
+
+  for (genvar engine = 0; engine < NumSpares; engine++) begin : g_march
+    pcs_march u_march (
+        .clk_i (clk),
+        .rst_ni(rst_n),
+        .cfg   (cfg_bus),
+        .test  (test_bus[engine]),
+        .bank  (march_bank_bus[engine]),
+        .err   (march_err_bus[engine])
+    );
+  end
+
+  pcs_repair #(
+      .NumEngines(NumSpares)
+  ) u_repair (
+      .clk_i      (clk),
+      .rst_ni     (rst_n),
+      .test       (test_bus),
+      .map        (repair_bus),
+      .cam        (cam_bus),
+      .err        (repair_err_bus),
+      .cam_valid_o(cam_valid),
+      .cam_bank_o (cam_bank),
+      .cam_word_o (cam_word)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      init_done <= 1'b0;
+    end else begin
+      init_done <= bank_init_done;
+    end
+  end
+
+  // default configuration from the package, every channel enabled at 1,024 bins
+  assign cfg_bus.next_enable = '1;
+  assign cfg_bus.next_length = '0;
+  assign cfg_bus.rotation_enable = 1'b1;
+  assign cfg_bus.tte_enable = 1'b0;
+  assign cfg_bus.scrub_enable = 1'b0;
+  assign cfg_bus.march_last = DefaultMarchLast;
+  assign cfg_bus.march_backgrounds = DefaultMarchBackgrounds;
+  assign cfg_bus.tte_program = '0;
+  assign cfg_bus.tte_last = '0;
+  assign cfg_bus.scrub_interval = '0;
+
+  for (genvar element = 0; element < MaxElements; element++) begin : g_program
+    assign cfg_bus.march_program[element] = default_march_element(element);
+  end
+
+  assign inject_bus.bank_wr_arm = 1'b0;
+  assign inject_bus.bank_rd_arm = 1'b0;
+  assign inject_bus.bank_sel = '0;
+  assign inject_bus.bank_addr = '0;
+  assign inject_bus.bank_mask = '0;
+  assign inject_bus.ref_wr_arm = 1'b0;
+  assign inject_bus.ref_rd_arm = 1'b0;
+  assign inject_bus.ref_addr = '0;
+  assign inject_bus.ref_mask = '0;
+
+  // channels: slot starts at staggered phases, drained a fixed delay later, no events
+  logic [NumChannels-1:0] boundary;
+  logic [NumChannels-1:0] drained;
+
+  for (genvar channel = 0; channel < NumChannels; channel++) begin : g_channel
+    assign slot_bus[channel].boundary = boundary[channel];
+    assign slot_bus[channel].drained = drained[channel];
+    assign accum_bank_bus[channel].rd_en = 1'b0;
+    assign accum_bank_bus[channel].rd_bank = '0;
+    assign accum_bank_bus[channel].rd_addr = '0;
+    assign accum_bank_bus[channel].wr_en = 1'b0;
+    assign accum_bank_bus[channel].wr_bank = '0;
+    assign accum_bank_bus[channel].wr_addr = '0;
+    assign accum_bank_bus[channel].wr_data = '0;
+  end
+
+  longint first_boundary;
+
+  always @(posedge clk) begin
+    logic [NumChannels-1:0] boundary_next;
+    logic [NumChannels-1:0] drained_next;
+    boundary_next = '0;
+    drained_next  = '0;
+    if (rst_n && first_boundary >= 0) begin
+      for (int channel = 0; channel < NumChannels; channel++) begin
+        longint phase;
+        phase = first_boundary + longint'(channel) * longint'(slot_cycles / NumChannels);
+        if (now + 1 >= phase && (now + 1 - phase) % longint'(slot_cycles) == 0) begin
+          boundary_next[channel] = 1'b1;
+        end
+        if (now + 1 >= phase + DrainDelay
+            && (now + 1 - phase - DrainDelay) % longint'(slot_cycles) == 0) begin
+          drained_next[channel] = 1'b1;
+        end
+      end
+    end
+    boundary <= boundary_next;
+    drained  <= drained_next;
+  end
+
+  // readout: reads and clears every word of the bank, then reports it
+  typedef enum int {
+    ReadoutIdle,
+    ReadoutClear,
+    ReadoutSettle
+  } readout_state_e;
+
+  readout_state_e readout_state;
+  bank_id_t readout_bank;
+  int unsigned readout_word;
+  int unsigned jobs_done;
+
+  assign readout_bank_bus.rd_en = (readout_state == ReadoutClear);
+  assign readout_bank_bus.rd_bank = readout_bank;
+  assign readout_bank_bus.rd_addr = bank_addr_t'(readout_word);
+  assign readout_bank_bus.wr_en = (readout_state == ReadoutClear);
+  assign readout_bank_bus.wr_bank = readout_bank;
+  assign readout_bank_bus.wr_addr = bank_addr_t'(readout_word);
+  assign readout_bank_bus.wr_data = '0;
+  assign job_bus.job_ready = (readout_state == ReadoutIdle);
+
+  always @(posedge clk) begin
+    job_bus.done <= 1'b0;
+    if (!rst_n) begin
+      readout_state <= ReadoutIdle;
+      readout_word <= 0;
+      readout_bank <= '0;
+      job_bus.done_bank <= '0;
+    end else begin
+      case (readout_state)
+        ReadoutIdle: begin
+          if (job_bus.job_valid) begin
+            readout_state <= ReadoutClear;
+            readout_bank <= job_bus.job_bank;
+            readout_word <= 0;
+          end
+        end
+        ReadoutClear: begin
+          if (readout_word == BankWords - 1) begin
+            readout_state <= ReadoutSettle;
+          end else begin
+            readout_word <= readout_word + 1;
+          end
+        end
+        default: begin
+          job_bus.done <= 1'b1;
+          job_bus.done_bank <= readout_bank;
+          jobs_done <= jobs_done + 1;
+          readout_state <= ReadoutIdle;
+        end
+      endcase
+    end
+  end
+
+  // completed tests of each bank, and the longest interval between two of them
+  longint last_pass[NumBanks];
+  int unsigned passes[NumBanks];
+  longint interval_max;
+  int interval_bank;
+  int unsigned exchanges;
+  int unsigned both_under_test;
+  int unsigned tests_total;
+
+  logic [NumSpares-1:0] engine_done;
+  logic [NumSpares-1:0] engine_pass;
+  bank_id_t [NumSpares-1:0] engine_bank;
+  logic [NumSpares-1:0] engine_report;
+  mem_id_t [NumSpares-1:0] engine_report_mem;
+
+  for (genvar engine = 0; engine < NumSpares; engine++) begin : g_engine_view
+    assign engine_done[engine] = test_bus[engine].done;
+    assign engine_pass[engine] = test_bus[engine].pass;
+    assign engine_bank[engine] = test_bus[engine].bank;
+    assign engine_report[engine] = march_err_bus[engine].valid;
+    assign engine_report_mem[engine] = march_err_bus[engine].mem;
+  end
+
+  function automatic void fail(string message);
+    errors++;
+    $error("cycle %0d: %s", now, message);
+    if (errors >= ErrorLimit) begin
+      $display("FAIL %s: %0d errors", test_name, errors);
+      $fatal(1, "tb_rotation failed");
+    end
+  endfunction
+
+  always @(negedge clk) begin
+    if (rst_n) begin
+      for (int engine = 0; engine < NumSpares; engine++) begin
+        if (engine_done[engine]) begin
+          int bank;
+          bank = int'(engine_bank[engine]);
+          if (!engine_pass[engine]) begin
+            fail($sformatf("bank %0d failed its test on engine %0d without a fault", bank, engine));
+          end else begin
+            if (last_pass[bank] >= 0 && now - last_pass[bank] > interval_max) begin
+              interval_max  = now - last_pass[bank];
+              interval_bank = bank;
+            end
+            last_pass[bank] = now;
+            passes[bank]++;
+            tests_total++;
+          end
+        end
+      end
+      if (u_map.exchange) exchanges++;
+      if ($countones(role_bus.under_test) == NumSpares) both_under_test++;
+      if (map_err_bus.valid || repair_err_bus.valid) begin
+        fail($sformatf("unexpected report of class %0d", map_err_bus.valid ? map_err_bus.err_class
+                                                                             : repair_err_bus.err_class));
+      end
+      for (int engine = 0; engine < NumSpares; engine++) begin
+        if (engine_report[engine]) begin
+          fail($sformatf("march_fail on bank %0d", engine_report_mem[engine]));
+        end
+      end
+      if (role_bus.no_spare) fail("rotation stopped");
+    end
+  end
+
+  function automatic int unsigned fewest_passes();
+    int unsigned fewest;
+    fewest = passes[0];
+    for (int bank = 1; bank < NumBanks; bank++) begin
+      if (passes[bank] < fewest) fewest = passes[bank];
+    end
+    return fewest;
+  endfunction
+
+  always @(posedge clk) now <= now + 1;
+
+  initial begin
+    real slots;
+    longint open_max;
+    int open_bank;
+    errors = 0;
+    now = 0;
+    rst_n = 1'b0;
+    first_boundary = -1;
+    jobs_done = 0;
+    interval_max = 0;
+    interval_bank = -1;
+    exchanges = 0;
+    both_under_test = 0;
+    tests_total = 0;
+    for (int bank = 0; bank < NumBanks; bank++) begin
+      last_pass[bank] = -1;
+      passes[bank] = 0;
+    end
+    if (!$value$plusargs("name=%s", test_name)) test_name = "tb_rotation";
+    if (!$value$plusargs("slot_cycles=%d", slot_cycles)) slot_cycles = 85_000;
+    if (!$value$plusargs("tests=%d", tests_wanted)) tests_wanted = 2;
+    if (!$value$plusargs("exchanges=%d", exchanges_wanted)) exchanges_wanted = 0;
+    cycle_limit = longint'(slot_cycles) * 200;
+    if (exchanges_wanted != 0) cycle_limit = 800_000;
+
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    wait (init_done);
+    @(posedge clk);
+    first_boundary = now + 10;
+
+    // a short run stops after a few exchanges, the measurement once every bank has its tests
+    while (now < longint'(cycle_limit)) begin
+      @(posedge clk);
+      if (exchanges_wanted != 0 && exchanges >= exchanges_wanted && tests_total >= NumSpares + 1) break;
+      if (exchanges_wanted == 0 && fewest_passes() >= tests_wanted) break;
+    end
+
+    // a bank whose next test is still outstanding counts with its open interval
+    open_max = 0;
+    open_bank = -1;
+    for (int bank = 0; bank < NumBanks; bank++) begin
+      if (last_pass[bank] >= 0 && now - last_pass[bank] > open_max) begin
+        open_max  = now - last_pass[bank];
+        open_bank = bank;
+      end
+    end
+
+    slots = real'(interval_max) / real'(slot_cycles);
+    $display("rotation: slot %0d cycles, %0d cycles run, %0d exchanges, %0d tests, %0d readouts",
+             slot_cycles, now, exchanges, tests_total, jobs_done);
+    $display("rotation: both spares under test in %0d cycles, fewest tests of a bank %0d",
+             both_under_test, fewest_passes());
+    $display("rotation: longest interval between two tests of one bank %0d cycles, %0.2f slots (bank %0d)",
+             interval_max, slots, interval_bank);
+    $display("rotation: longest open interval at the end %0d cycles, %0.2f slots (bank %0d)",
+             open_max, real'(open_max) / real'(slot_cycles), open_bank);
+    if (u_map.u_checker.failures != 0) fail($sformatf("%0d bank map assertions failed", u_map.u_checker.failures));
+    if (u_router.u_checker.failures != 0) fail($sformatf("%0d router assertions failed", u_router.u_checker.failures));
+    if (both_under_test == 0) fail("never two tests in flight");
+
+    if (exchanges_wanted != 0) begin
+      if (exchanges < exchanges_wanted) fail($sformatf("%0d exchanges, wanted %0d", exchanges, exchanges_wanted));
+    end else begin
+      if (fewest_passes() < tests_wanted) begin
+        fail($sformatf("a bank completed %0d tests within %0d cycles", fewest_passes(), cycle_limit));
+      end
+      if (interval_max > longint'(RotationTarget) * longint'(slot_cycles)
+          || open_max > longint'(RotationTarget) * longint'(slot_cycles)) begin
+        $display("rotation period %0.2f slots at %0d-cycle slots: FAIL against %0d slots", slots,
+                 slot_cycles, RotationTarget);
+        fail("rotation period over the target");
+      end else begin
+        $display("rotation period %0.2f slots at %0d-cycle slots: PASS against %0d slots", slots,
+                 slot_cycles, RotationTarget);
+      end
+    end
+
+    if (errors == 0) begin
+      $display("PASS %s", test_name);
+      $finish;
+    end
+    $display("FAIL %s: %0d errors", test_name, errors);
+    $fatal(1, "tb_rotation failed");
+  end
+
+endmodule
