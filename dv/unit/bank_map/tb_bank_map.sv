@@ -27,6 +27,7 @@ module tb_bank_map #(
   localparam int unsigned ErrorLimit = 50;
   localparam string TestName = RepairEnable ? "tb_bank_map_repair" : "tb_bank_map";
   localparam int unsigned VerdictDelayMax = 12;
+  localparam int unsigned TakeWaitLimit = 4;
 
   typedef enum int {
     PhaseInit,
@@ -67,7 +68,7 @@ module tb_bank_map #(
       .NumChannels(NumChannels)
   ) role_bus ();
   pcs_job_if job_bus ();
-  pcs_test_if test_bus ();
+  pcs_test_if test_bus[NumSpares] ();
   pcs_err_if err_bus ();
 
   logic init_done;
@@ -78,7 +79,7 @@ module tb_bank_map #(
   logic verdict_retest;
   bank_id_t verdict_bank;
 
-  pcs_repair_if repair_bus ();
+  pcs_repair_if #(.NumEngines(NumSpares)) repair_bus ();
 
   assign repair_bus.verdict = verdict;
   assign repair_bus.retest = verdict_retest;
@@ -110,9 +111,11 @@ module tb_bank_map #(
   logic job_ready;
   logic job_done;
   bank_id_t job_done_bank;
-  logic march_busy;
-  logic march_done;
-  logic march_pass;
+  logic [NumSpares-1:0] march_busy;
+  logic [NumSpares-1:0] march_done;
+  logic [NumSpares-1:0] march_pass;
+  logic [NumSpares-1:0] test_start;
+  bank_id_t [NumSpares-1:0] test_bank;
 
   // seen from the design
   logic [NumChannels-1:0] ctx_in_slot;
@@ -145,12 +148,17 @@ module tb_bank_map #(
   assign job_bus.job_ready = job_ready;
   assign job_bus.done = job_done;
   assign job_bus.done_bank = job_done_bank;
-  assign test_bus.busy = march_busy;
-  assign test_bus.done = march_done;
-  assign test_bus.pass = march_pass;
-  assign test_bus.fail_count = march_pass ? '0 : FailCountWidth'(1);
-  assign test_bus.fail_overflow = 1'b0;
-  assign test_bus.fail_word = '0;
+
+  for (genvar engine = 0; engine < NumSpares; engine++) begin : g_engine
+    assign test_bus[engine].busy = march_busy[engine];
+    assign test_bus[engine].done = march_done[engine];
+    assign test_bus[engine].pass = march_pass[engine];
+    assign test_bus[engine].fail_count = march_pass[engine] ? '0 : FailCountWidth'(1);
+    assign test_bus[engine].fail_overflow = 1'b0;
+    assign test_bus[engine].fail_word = '0;
+    assign test_start[engine] = test_bus[engine].start;
+    assign test_bank[engine] = test_bus[engine].bank;
+  end
 
   // reference model of the role table, from the specification
   bank_role_e m_role[NumBanks];
@@ -173,9 +181,16 @@ module tb_bank_map #(
   job_t m_jobs[$];
   job_t m_taken[$];
   int m_test_queue[$];
-  int m_in_test;
-  int m_wait_verdict;
-  int m_retest_pending;
+  int m_engine_bank[NumSpares];
+  bit m_engine_wait[NumSpares];
+  int m_retest_pending[NumSpares];
+  int m_fail_order[$];
+  int m_alloc_engine;
+  bit m_free_seen[NumSpares];
+  bit m_retest_started[NumSpares];
+  bit verdict_plan[NumBanks];
+  int m_queue_seen;
+  bit m_run_seen;
   bit m_retested[NumBanks];
   bit m_no_spare;
   bit m_init_seen;
@@ -214,6 +229,13 @@ module tb_bank_map #(
   int unsigned cov_retest_pass;
   int unsigned cov_retest_fail;
   int unsigned cov_no_spare;
+  int unsigned cov_both_testing;
+  int unsigned cov_same_pass;
+  int unsigned cov_same_end;
+  int unsigned cov_two_failed;
+  int unsigned cov_engine_tests[NumSpares];
+  int unsigned cov_engine_retests[NumSpares];
+  int unsigned take_wait;
   int unsigned cov_length_change;
   int unsigned cov_enable_commit;
   int unsigned cov_disable_commit;
@@ -322,9 +344,17 @@ module tb_bank_map #(
     for (int bank = 2 * NumChannels; bank < NumBanks; bank++) begin
       m_test_queue.push_back(bank);
     end
-    m_in_test = -1;
-    m_wait_verdict = -1;
-    m_retest_pending = -1;
+    for (int engine = 0; engine < NumSpares; engine++) begin
+      m_engine_bank[engine] = -1;
+      m_engine_wait[engine] = 0;
+      m_retest_pending[engine] = -1;
+      m_free_seen[engine] = 0;
+      m_retest_started[engine] = 0;
+    end
+    m_fail_order.delete();
+    m_alloc_engine = -1;
+    m_queue_seen = 0;
+    m_run_seen = 0;
     for (int bank = 0; bank < NumBanks; bank++) m_retested[bank] = 0;
     m_no_spare  = 0;
     m_init_seen = 0;
@@ -365,6 +395,27 @@ module tb_bank_map #(
       if (role_bus.suspect[bank] != m_suspect[bank]) begin
         fail($sformatf(
              "bank %0d suspect %0b, expected %0b", bank, role_bus.suspect[bank], m_suspect[bank]));
+      end
+      begin
+        int holder;
+        holder = -1;
+        for (int engine = 0; engine < NumSpares; engine++) begin
+          // the start pulse and the bank being held show in the same cycle
+          if (m_engine_bank[engine] == bank || (test_start[engine] && int'(test_bank[engine]) == bank))
+          begin
+            holder = engine;
+          end
+        end
+        if (role_bus.under_test[bank] != (holder >= 0)
+            || (holder >= 0 && int'(role_bus.test_engine[bank]) != holder)) begin
+          fail($sformatf(
+               "bank %0d under test %0b on engine %0d, expected engine %0d",
+               bank,
+               role_bus.under_test[bank],
+               role_bus.test_engine[bank],
+               holder
+               ));
+        end
       end
       if (role_bus.test_seq[bank] != TestSeqWidth'(m_test_seq[bank])) begin
         fail($sformatf(
@@ -493,6 +544,8 @@ module tb_bank_map #(
     int seals;
     int boundaries;
     int oldest;
+    bit exchanged_now;
+    bit free_now[NumSpares];
 
     next_role = m_role;
     next_owner = m_owner;
@@ -503,6 +556,7 @@ module tb_bank_map #(
     any_ready = (m_first_ready() >= 0);
     seals = 0;
     boundaries = 0;
+    exchanged_now = 0;
 
     oldest = m_oldest();
     m_oldest_history.push_back(oldest);
@@ -748,6 +802,7 @@ module tb_bank_map #(
           if (m_readout[owner][index] == armed) m_readout[owner][index] = spare;
         end
         m_test_queue.push_back(armed);
+        exchanged_now = 1;
         cov_exchange++;
         if (!m_enable[owner]) cov_exchange_disabled++;
         if (m_readout[owner].size() == 2) cov_exchange_second++;
@@ -761,79 +816,191 @@ module tb_bank_map #(
       m_arm_allowed = rotation_enable && any_ready;
     end
 
-    // bank tests
-    if (test_bus.start && m_retest_pending >= 0) begin
-      if (int'(test_bus.bank) != m_retest_pending) begin
-        fail($sformatf(
-             "retest of bank %0d started, expected bank %0d", test_bus.bank, m_retest_pending));
+    // bank tests: the starts follow from the state of the cycle before, engine 0 first
+    begin
+      int queue_index;
+      bit any_start;
+      any_start = 0;
+      queue_index = 0;
+      for (int engine = 0; engine < NumSpares; engine++) begin
+        bit expected;
+        expected = m_free_seen[engine] && m_run_seen && queue_index < m_queue_seen;
+        if (test_start[engine] && m_retest_pending[engine] >= 0) begin
+          if (int'(test_bank[engine]) != m_retest_pending[engine]) begin
+            fail($sformatf(
+                 "retest of bank %0d started on engine %0d, expected bank %0d",
+                 test_bank[engine],
+                 engine,
+                 m_retest_pending[engine]
+                 ));
+          end
+          m_retest_pending[engine] = -1;
+          m_retest_started[engine] = 1;
+          cov_engine_retests[engine]++;
+          any_start = 1;
+        end else if (test_start[engine] != expected) begin
+          fail($sformatf("engine %0d start %0b, expected %0b", engine, test_start[engine], expected));
+        end else if (test_start[engine]) begin
+          m_retest_started[engine] = 0;
+          if (m_test_queue.size() == 0 || int'(test_bank[engine]) != m_test_queue[0]) begin
+            fail($sformatf(
+                 "test of bank %0d started on engine %0d, expected the queue head",
+                 test_bank[engine],
+                 engine
+                 ));
+          end else begin
+            m_engine_bank[engine] = m_test_queue.pop_front();
+          end
+          queue_index++;
+          cov_engine_tests[engine]++;
+          any_start = 1;
+        end
       end
-      m_retest_pending = -1;
-      start_wait = 0;
-    end else if (test_bus.start) begin
-      if (m_in_test >= 0 || m_test_queue.size() == 0) begin
-        fail($sformatf("test of bank %0d started out of turn", test_bus.bank));
-      end else if (int'(test_bus.bank) != m_test_queue[0]) begin
-        fail($sformatf("test of bank %0d started, expected bank %0d", test_bus.bank, m_test_queue[0]
-             ));
-      end else begin
-        m_in_test = m_test_queue.pop_front();
+      for (int engine = 0; engine < NumSpares; engine++) begin
+        free_now[engine] = (m_engine_bank[engine] < 0) && !march_busy[engine];
       end
-      start_wait = 0;
-    end else if ((m_in_test < 0 && m_test_queue.size() > 0 || m_retest_pending >= 0)
-                 && rotation_enable && !march_busy) begin
-      start_wait++;
-      if (start_wait > StartWaitLimit) begin
-        fail("bank test not started");
+      if (any_start) begin
         start_wait = 0;
-      end
-    end else begin
-      start_wait = 0;
-    end
-    if (march_done && m_in_test >= 0) begin
-      if (march_pass) begin
-        next_role[m_in_test] = RoleReady;
-        next_cleared[m_in_test] = 1;
-        next_suspect[m_in_test] = 0;
-        m_tests_done++;
-        m_test_seq[m_in_test] = m_tests_done;
-        tests_passed[m_in_test]++;
-        if (phase == PhaseRotation) begin
-          longint since;
-          since = (last_pass[m_in_test] >= 0) ? now - last_pass[m_in_test] : now - rotation_start;
-          if (since > rotation_interval_max) begin
-            rotation_interval_max  = since;
-            rotation_interval_bank = m_in_test;
+      end else begin
+        bit waiting;
+        waiting = 0;
+        for (int engine = 0; engine < NumSpares; engine++) begin
+          if (m_retest_pending[engine] >= 0 && !march_busy[engine]) waiting = 1;
+          if (m_engine_bank[engine] < 0 && !march_busy[engine] && m_test_queue.size() > 0) begin
+            waiting = 1;
           end
         end
-        last_pass[m_in_test] = now;
-        if (m_retested[m_in_test]) cov_retest_pass++;
-        m_retested[m_in_test] = 0;
-        m_in_test = -1;
+        if (waiting && rotation_enable) begin
+          start_wait++;
+          if (start_wait > StartWaitLimit) begin
+            fail("bank test not started");
+            start_wait = 0;
+          end
+        end else begin
+          start_wait = 0;
+        end
+      end
+    end
+
+    // ends: two passes in one cycle are counted lower bank first, failures join the order
+    begin
+      int passing[$];
+      int ends;
+      ends = 0;
+      for (int engine = 0; engine < NumSpares; engine++) begin
+        if (march_done[engine] && m_engine_bank[engine] >= 0 && !m_engine_wait[engine]) begin
+          ends++;
+          if (march_pass[engine]) begin
+            passing.push_back(engine);
+          end else begin
+            m_engine_wait[engine] = 1;
+            m_fail_order.push_back(engine);
+            if (m_fail_order.size() + ((m_alloc_engine >= 0) ? 1 : 0) > 1) cov_two_failed++;
+            verdict_plan[m_engine_bank[engine]] = RepairEnable && !m_retested[m_engine_bank[engine]]
+                && (cov_retest_fail == 0 || $urandom_range(1, 0) == 1);
+          end
+        end else if (march_done[engine]) begin
+          fail($sformatf("engine %0d done without a test", engine));
+        end
+      end
+      if (ends > 1) cov_same_end++;
+      if (passing.size() > 1) begin
+        cov_same_pass++;
+        if (m_engine_bank[passing[0]] > m_engine_bank[passing[1]]) begin
+          int first;
+          first = passing[0];
+          passing[0] = passing[1];
+          passing[1] = first;
+        end
+      end
+      foreach (passing[index]) begin
+        int bank;
+        bank = m_engine_bank[passing[index]];
+        next_role[bank] = RoleReady;
+        next_cleared[bank] = 1;
+        next_suspect[bank] = 0;
+        m_tests_done++;
+        m_test_seq[bank] = m_tests_done;
+        tests_passed[bank]++;
+        if (phase == PhaseRotation) begin
+          longint since;
+          since = (last_pass[bank] >= 0) ? now - last_pass[bank] : now - rotation_start;
+          if (since > rotation_interval_max) begin
+            rotation_interval_max  = since;
+            rotation_interval_bank = bank;
+          end
+        end
+        last_pass[bank] = now;
+        if (m_retested[bank]) cov_retest_pass++;
+        m_retested[bank] = 0;
+        m_engine_bank[passing[index]] = -1;
+      end
+    end
+
+    // the allocator takes the oldest failed test
+    if (repair_bus.take) begin
+      if (m_fail_order.size() == 0 || m_alloc_engine >= 0) begin
+        fail($sformatf("failed test of bank %0d handed to the allocator out of turn",
+                       repair_bus.take_bank));
       end else begin
-        // the allocator answers a few cycles later, a bank retested once is retired;
-        // without repair it always answers retire
-        m_wait_verdict = m_in_test;
-        verdict_due = now + $urandom_range(VerdictDelayMax, 1);
-        plan_retest = RepairEnable && !m_retested[m_in_test] && (cov_retest_fail == 0 || $urandom_range(
-            1, 0) == 1);
+        int engine;
+        engine = m_fail_order.pop_front();
+        if (int'(repair_bus.take_engine) != engine
+            || int'(repair_bus.take_bank) != m_engine_bank[engine]
+            || repair_bus.take_retest != m_retested[m_engine_bank[engine]]) begin
+          fail($sformatf(
+               "allocator given engine %0d bank %0d retest %0b, expected engine %0d bank %0d retest %0b",
+               repair_bus.take_engine,
+               repair_bus.take_bank,
+               repair_bus.take_retest,
+               engine,
+               m_engine_bank[engine],
+               m_retested[m_engine_bank[engine]]
+               ));
+        end
+        m_alloc_engine = engine;
+      end
+      take_wait = 0;
+    end else if (m_fail_order.size() > 0 && m_alloc_engine < 0) begin
+      take_wait++;
+      if (take_wait > TakeWaitLimit) begin
+        fail("failed test not handed to the allocator");
+        take_wait = 0;
       end
     end
     if (verdict) begin
-      if (m_wait_verdict < 0 || int'(verdict_bank) != m_wait_verdict) begin
+      int bank;
+      bank = (m_alloc_engine >= 0) ? m_engine_bank[m_alloc_engine] : -1;
+      if (bank < 0 || int'(verdict_bank) != bank) begin
         fail($sformatf("testbench verdict for bank %0d out of turn", verdict_bank));
       end else if (verdict_retest) begin
-        m_retest_pending = m_wait_verdict;
-        m_retested[m_wait_verdict] = 1;
+        m_retest_pending[m_alloc_engine] = bank;
+        m_retested[bank] = 1;
+        m_engine_wait[m_alloc_engine] = 0;
         cov_retest++;
       end else begin
-        next_role[m_wait_verdict] = RoleRetired;
-        next_cleared[m_wait_verdict] = 0;
-        expect_report(ErrRetire, m_wait_verdict, 0, now + RetireLatency);
+        next_role[bank] = RoleRetired;
+        next_cleared[bank] = 0;
+        expect_report(ErrRetire, bank, 0, now + RetireLatency);
         cov_retire++;
-        if (m_retested[m_wait_verdict]) cov_retest_fail++;
-        m_in_test = -1;
+        if (m_retested[bank]) cov_retest_fail++;
+        m_engine_bank[m_alloc_engine] = -1;
+        m_engine_wait[m_alloc_engine] = 0;
       end
-      m_wait_verdict = -1;
+      m_alloc_engine = -1;
+    end
+
+    // what the next cycle's starts are decided on
+    m_free_seen  = free_now;
+    m_queue_seen = m_test_queue.size() - (exchanged_now ? 1 : 0);
+    m_run_seen   = rotation_enable;
+    begin
+      int holding;
+      holding = 0;
+      for (int engine = 0; engine < NumSpares; engine++) begin
+        if (m_engine_bank[engine] >= 0) holding++;
+      end
+      if (holding == NumSpares) cov_both_testing++;
     end
 
     for (int bank = 0; bank < NumBanks; bank++) begin
@@ -885,11 +1052,11 @@ module tb_bank_map #(
   int readout_channel;
   longint readout_done_at;
   bit readout_timed;
-  longint march_done_at;
-  bit march_plan_pass;
+  longint march_done_at[NumSpares];
+  bit march_plan_pass[NumSpares];
   longint verdict_due;
-  bit plan_retest;
-  bit fail_next_test;
+  bank_id_t verdict_take_bank;
+  int unsigned fail_next_tests;
   bit fail_all_tests;
   longint phase_until;
 
@@ -914,9 +1081,10 @@ module tb_bank_map #(
     return $urandom_range(30, 4);
   endfunction
 
+  // two tests in flight: a test takes 158,000 of 85,000 cycles in the budget
   function automatic longint march_time();
     if (phase == PhaseRotation)
-      return $urandom_range(RotationSlot * 87 / 100, RotationSlot * 83 / 100);
+      return $urandom_range(RotationSlot * 188 / 100, RotationSlot * 184 / 100);
     return $urandom_range(400, 60);
   endfunction
 
@@ -1023,28 +1191,45 @@ module tb_bank_map #(
       end
     end
 
-    // allocator
+    // allocator: a verdict some cycles after each failed test it is given
     verdict <= 1'b0;
+    if (rst_n && repair_bus.take) begin
+      verdict_due = upcoming + $urandom_range(VerdictDelayMax, 1);
+      verdict_take_bank = repair_bus.take_bank;
+    end
     if (rst_n && verdict_due == upcoming) begin
       verdict <= 1'b1;
-      verdict_retest <= plan_retest;
-      verdict_bank <= bank_id_t'(m_wait_verdict);
+      verdict_retest <= verdict_plan[verdict_take_bank];
+      verdict_bank <= verdict_take_bank;
       verdict_due = -1;
     end
 
-    // march engine
-    march_done <= 1'b0;
+    // march engines; some tests are made to end in the same cycle as the other engine's
+    march_done <= '0;
     if (rst_n) begin
-      if (march_busy && upcoming == march_done_at) begin
-        march_done <= 1'b1;
-        march_pass <= march_plan_pass;
-      end else if (march_busy && upcoming > march_done_at) begin
-        march_busy <= 1'b0;
-      end else if (test_bus.start) begin
-        march_busy <= 1'b1;
-        march_done_at   = upcoming + march_time();
-        march_plan_pass = !(fail_next_test || fail_all_tests);
-        fail_next_test  = 0;
+      for (int engine = 0; engine < NumSpares; engine++) begin
+        if (march_busy[engine] && upcoming == march_done_at[engine]) begin
+          march_done[engine] <= 1'b1;
+          march_pass[engine] <= march_plan_pass[engine];
+        end else if (march_busy[engine] && upcoming > march_done_at[engine]) begin
+          march_busy[engine] <= 1'b0;
+        end else if (test_start[engine]) begin
+          int other;
+          other = (engine + 1) % NumSpares;
+          march_busy[engine] <= 1'b1;
+          march_done_at[engine] = upcoming + march_time();
+          if (m_retest_started[engine]) begin
+            march_plan_pass[engine] = !fail_all_tests;
+          end else begin
+            march_plan_pass[engine] = !(fail_next_tests > 0 || fail_all_tests);
+            if (fail_next_tests > 0) fail_next_tests--;
+          end
+          if (phase != PhaseRotation && march_busy[other] && march_done_at[other] > upcoming + 20
+              && (!march_plan_pass[engine] && !march_plan_pass[other]
+                  || $urandom_range(2, 0) == 0)) begin
+            march_done_at[engine] = march_done_at[other];
+          end
+        end
       end
     end
 
@@ -1092,16 +1277,17 @@ module tb_bank_map #(
     job_ready = 1'b0;
     job_done = 1'b0;
     job_done_bank = '0;
-    march_busy = 1'b0;
-    march_done = 1'b0;
-    march_pass = 1'b0;
+    march_busy = '0;
+    march_done = '0;
+    march_pass = '0;
+    verdict_take_bank = '0;
+    for (int bank = 0; bank < NumBanks; bank++) verdict_plan[bank] = 0;
     verdict = 1'b0;
     verdict_retest = 1'b0;
     verdict_bank = '0;
     verdict_due = -1;
-    plan_retest = 0;
     readout_busy = 0;
-    fail_next_test = 0;
+    fail_next_tests = 0;
     fail_all_tests = 0;
     aligned = 0;
     mode_until = 0;
@@ -1153,7 +1339,7 @@ module tb_bank_map #(
     period_high = 420;
     start_boundaries(now, 1);
     repeat (StressCycles / 2) @(posedge clk);
-    fail_next_test = 1;
+    fail_next_tests = RepairEnable ? 2 : 1;
     repeat (StressCycles / 2) @(posedge clk);
 
     // the last spare fails, rotation stops, histogramming goes on
@@ -1178,10 +1364,21 @@ module tb_bank_map #(
     $display(
         "coverage: jobs %0d, tests %0d, retired %0d, no spare %0d, longest arming wait %0d cycles",
         cov_jobs, m_tests_done, cov_retire, cov_no_spare, arm_wait_max);
+    $display(
+        "coverage: both engines holding %0d cycles, ends in one cycle %0d, passes in one cycle %0d",
+        cov_both_testing, cov_same_end, cov_same_pass);
+    $display("coverage: failed tests waiting together %0d, tests per engine %0d %0d",
+             cov_two_failed, cov_engine_tests[0], cov_engine_tests[1]);
+    if (cov_both_testing == 0 || cov_same_pass == 0 || cov_engine_tests[0] == 0
+        || cov_engine_tests[1] == 0) begin
+      fail("a required two-engine case was not reached");
+    end
     if (RepairEnable) begin
-      $display("coverage: retests %0d, passed %0d, failed %0d", cov_retest, cov_retest_pass,
+      $display("coverage: retests %0d (engine 0 %0d, engine 1 %0d), passed %0d, failed %0d",
+               cov_retest, cov_engine_retests[0], cov_engine_retests[1], cov_retest_pass,
                cov_retest_fail);
-      if (cov_retest == 0 || cov_retest_pass == 0 || cov_retest_fail == 0) begin
+      if (cov_retest == 0 || cov_retest_pass == 0 || cov_retest_fail == 0 || cov_two_failed == 0
+          || cov_engine_retests[0] == 0 || cov_engine_retests[1] == 0) begin
         fail("a required repair case was not reached");
       end
     end

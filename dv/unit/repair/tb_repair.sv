@@ -30,10 +30,10 @@ module tb_repair;
   ) role_bus ();
   pcs_bank_if accum_bus[NumChannels] ();
   pcs_bank_if readout_bus ();
-  pcs_bank_if march_bus ();
+  pcs_bank_if march_bus[NumSpares] ();
   pcs_inject_if inject_bus ();
-  pcs_test_if test_bus ();
-  pcs_repair_if repair_bus ();
+  pcs_test_if test_bus[NumSpares] ();
+  pcs_repair_if #(.NumEngines(NumSpares)) repair_bus ();
   pcs_cam_if cam_bus ();
   pcs_err_if err_bus ();
   logic init_done;
@@ -41,7 +41,9 @@ module tb_repair;
   bank_id_t [CamEntries-1:0] view_bank;
   bank_addr_t [CamEntries-1:0] view_word;
 
-  pcs_repair u_repair (
+  pcs_repair #(
+      .NumEngines(NumSpares)
+  ) u_repair (
       .clk_i      (clk),
       .rst_ni     (rst_n),
       .test       (test_bus),
@@ -68,10 +70,13 @@ module tb_repair;
       .cam        (cam_bus)
   );
 
-  // fixed roles: channel 0 accumulates in bank 0, the spares are in testing
+  // fixed roles: channel 0 accumulates in bank 0, the spares are under test, each on the engine
+  // of its own number
   for (genvar bank = 0; bank < NumBanks; bank++) begin : g_role
     assign role_bus.role[bank] = (bank == AccumBank) ? RoleAccum
         : (bank < FirstSpare) ? RoleReadout : RoleTesting;
+    assign role_bus.under_test[bank] = (bank >= FirstSpare);
+    assign role_bus.test_engine[bank] = (bank >= FirstSpare) ? 1'(bank - FirstSpare) : 1'b0;
   end
   assign role_bus.owner = '0;
   assign role_bus.draining = '0;
@@ -91,36 +96,46 @@ module tb_repair;
   assign role_bus.slot_seq = '0;
   assign role_bus.overruns = '0;
 
-  // march engine result, driven by the testbench
-  logic done;
-  logic pass;
-  bank_id_t bank;
-  logic [FailCountWidth-1:0] fail_count;
-  logic fail_overflow;
-  logic [MaxFails-1:0][BankAddrWidth-1:0] fail_word;
+  // fail logs of the march engines and the failed tests handed over, driven by the testbench
+  logic [NumSpares-1:0][FailCountWidth-1:0] fail_count;
+  logic [NumSpares-1:0] fail_overflow;
+  logic [NumSpares-1:0][MaxFails-1:0][BankAddrWidth-1:0] fail_word;
+  logic take;
+  logic take_engine;
+  bank_id_t take_bank;
+  logic take_retest;
 
-  assign test_bus.start = 1'b0;
-  assign test_bus.busy = 1'b0;
-  assign test_bus.bank = bank;
-  assign test_bus.done = done;
-  assign test_bus.pass = pass;
-  assign test_bus.fail_count = fail_count;
-  assign test_bus.fail_overflow = fail_overflow;
-  assign test_bus.fail_word = fail_word;
+  for (genvar engine = 0; engine < NumSpares; engine++) begin : g_engine
+    assign test_bus[engine].start = 1'b0;
+    assign test_bus[engine].busy = 1'b0;
+    assign test_bus[engine].bank = bank_id_t'(FirstSpare + engine);
+    assign test_bus[engine].done = 1'b0;
+    assign test_bus[engine].pass = 1'b0;
+    assign test_bus[engine].fail_count = fail_count[engine];
+    assign test_bus[engine].fail_overflow = fail_overflow[engine];
+    assign test_bus[engine].fail_word = fail_word[engine];
+  end
 
-  // two engines used here: the accumulate engine of channel 0 and the march engine
+  assign repair_bus.take = take;
+  assign repair_bus.take_engine = take_engine;
+  assign repair_bus.take_bank = take_bank;
+  assign repair_bus.take_retest = take_retest;
+
+  // engines used here: the accumulate engine of channel 0 and both march engines
   logic accum_rd_en;
   bank_addr_t accum_rd_addr;
   logic accum_wr_en;
   bank_addr_t accum_wr_addr;
   word_t accum_wr_data;
-  logic march_rd_en;
+  logic [NumSpares-1:0] march_rd_en;
   bank_id_t march_rd_bank;
   bank_addr_t march_rd_addr;
-  logic march_wr_en;
+  logic [NumSpares-1:0] march_wr_en;
   bank_id_t march_wr_bank;
   bank_addr_t march_wr_addr;
   word_t march_wr_data;
+  logic [NumSpares-1:0] march_rd_valid;
+  word_t [NumSpares-1:0] march_rd_data;
 
   assign accum_bus[0].rd_en = accum_rd_en;
   assign accum_bus[0].rd_bank = bank_id_t'(AccumBank);
@@ -136,13 +151,18 @@ module tb_repair;
   assign readout_bus.wr_bank = '0;
   assign readout_bus.wr_addr = '0;
   assign readout_bus.wr_data = '0;
-  assign march_bus.rd_en = march_rd_en;
-  assign march_bus.rd_bank = march_rd_bank;
-  assign march_bus.rd_addr = march_rd_addr;
-  assign march_bus.wr_en = march_wr_en;
-  assign march_bus.wr_bank = march_wr_bank;
-  assign march_bus.wr_addr = march_wr_addr;
-  assign march_bus.wr_data = march_wr_data;
+
+  for (genvar engine = 0; engine < NumSpares; engine++) begin : g_march
+    assign march_bus[engine].rd_en = march_rd_en[engine];
+    assign march_bus[engine].rd_bank = march_rd_bank;
+    assign march_bus[engine].rd_addr = march_rd_addr;
+    assign march_bus[engine].wr_en = march_wr_en[engine];
+    assign march_bus[engine].wr_bank = march_wr_bank;
+    assign march_bus[engine].wr_addr = march_wr_addr;
+    assign march_bus[engine].wr_data = march_wr_data;
+    assign march_rd_valid[engine] = march_bus[engine].rd_valid;
+    assign march_rd_data[engine] = march_bus[engine].rd_data;
+  end
 
   // injection controls
   logic wr_arm;
@@ -163,8 +183,7 @@ module tb_repair;
 
   // model: the repaired words as a set, independent of entry positions
   repair_t m_entries[$];
-  int m_retest_bank;
-  int none[$];
+  bit m_retest[NumBanks];
   repair_t reports[$];
   longint report_cycles[$];
   int verdicts;
@@ -259,55 +278,71 @@ module tb_repair;
     repeat (cycles) @(posedge clk);
   endtask
 
-  // one march result; returns the cycles from done to the verdict, or -1 without a verdict
-  task automatic test_result(input int for_bank, input bit passed, input int words[$],
-                             input bit overflow, output int latency);
-    longint done_at;
+  // one failed test handed to the allocator from an engine's fail log; the other engine's log
+  // holds other words, and the log is scrambled once taken, as a later test would change it;
+  // returns the cycles from the hand-over to the verdict, or -1 without a verdict
+  task automatic take_result(input int engine, input int for_bank, input int words[$],
+                             input bit overflow, input bit retest, output int latency);
+    longint take_at;
     int verdicts_before;
     logic [MaxFails-1:0][BankAddrWidth-1:0] list;
     verdicts_before = verdicts;
     reports.delete();
     report_cycles.delete();
-    @(posedge clk);
-    done <= 1'b1;
-    pass <= passed;
-    bank <= bank_id_t'(for_bank);
-    fail_count <= FailCountWidth'(overflow ? MaxFails : words.size());
-    fail_overflow <= overflow;
     list = '0;
     foreach (words[index]) list[index] = bank_addr_t'(words[index]);
-    fail_word <= list;
     @(posedge clk);
-    done_at = now;
-    done <= 1'b0;
-    pass <= 1'b0;
-    fail_word <= {MaxFails{bank_addr_t'($urandom())}};
+    for (int other = 0; other < NumSpares; other++) begin
+      if (other == engine) begin
+        fail_count[other] <= FailCountWidth'(overflow ? MaxFails : words.size());
+        fail_overflow[other] <= overflow;
+        fail_word[other] <= list;
+      end else begin
+        fail_count[other] <= FailCountWidth'($urandom_range(MaxFails, 1));
+        fail_overflow[other] <= 1'($urandom_range(1, 0));
+        fail_word[other] <= {MaxFails{bank_addr_t'($urandom())}};
+      end
+    end
+    @(posedge clk);
+    take <= 1'b1;
+    take_engine <= 1'(engine);
+    take_bank <= bank_id_t'(for_bank);
+    take_retest <= retest;
+    @(posedge clk);
+    take_at = now;
+    take <= 1'b0;
+    take_bank <= bank_id_t'($urandom());
+    take_retest <= 1'($urandom());
+    fail_word[engine] <= {MaxFails{bank_addr_t'($urandom())}};
+    fail_count[engine] <= FailCountWidth'($urandom());
     latency = -1;
     for (int cycle = 0; cycle < VerdictLimit; cycle++) begin
       @(posedge clk);
-      if (latency < 0 && verdicts != verdicts_before) latency = int'(verdict_at - done_at);
+      if (latency < 0 && verdicts != verdicts_before) latency = int'(verdict_at - take_at);
     end
     if (verdicts > verdicts_before + 1) fail($sformatf("%0d verdicts", verdicts - verdicts_before));
   endtask
 
   // a failing test of a bank and the expected verdict, from the rule of the specification
-  task automatic failing_test(int for_bank, int words[$], bit overflow, bit retest_expected,
-                              string label);
+  task automatic failing_test(int engine, int for_bank, int words[$], bit overflow,
+                              bit retest_expected, string label);
     int latency;
     bit fits;
+    bit was_retest;
     fits = !overflow && words.size() > 0 && words.size() <= model_free();
-    if ((fits && m_retest_bank != for_bank) != retest_expected) begin
+    was_retest = m_retest[for_bank];
+    if ((fits && !was_retest) != retest_expected) begin
       fail($sformatf("%s: the testbench plan disagrees with the model", label));
     end
-    test_result(for_bank, 1'b0, words, overflow, latency);
-    if (m_retest_bank == for_bank) m_retest_bank = -1;
-    if (retest_expected) m_retest_bank = for_bank;
+    take_result(engine, for_bank, words, overflow, was_retest, latency);
+    m_retest[for_bank] = retest_expected;
     if (latency < 0) begin
       fail($sformatf("%s: no verdict", label));
     end else begin
-      $display("%s: bank %0d, %0d words, overflow %0d, verdict %s after %0d cycles, %0d reports",
-               label, for_bank, words.size(), overflow, verdict_retest ? "retest" : "retire",
-               latency, reports.size());
+      $display(
+          "%s: engine %0d bank %0d, %0d words, overflow %0d, verdict %s after %0d cycles, %0d reports",
+          label, engine, for_bank, words.size(), overflow, verdict_retest ? "retest" : "retire",
+          latency, reports.size());
       if (verdict_bank != for_bank)
         fail($sformatf("%s: verdict for bank %0d", label, verdict_bank));
       if (verdict_retest != retest_expected) begin
@@ -359,14 +394,14 @@ module tb_repair;
       accum_wr_addr <= bank_addr_t'(addr);
       accum_wr_data <= data;
     end else begin
-      march_wr_en   <= 1'b1;
+      march_wr_en[for_bank-FirstSpare] <= 1'b1;
       march_wr_bank <= bank_id_t'(for_bank);
       march_wr_addr <= bank_addr_t'(addr);
       march_wr_data <= data;
     end
     @(posedge clk);
     accum_wr_en <= 1'b0;
-    march_wr_en <= 1'b0;
+    march_wr_en <= '0;
   endtask
 
   task automatic bank_read(input int for_bank, input int addr, output word_t data);
@@ -374,13 +409,13 @@ module tb_repair;
       accum_rd_en   <= 1'b1;
       accum_rd_addr <= bank_addr_t'(addr);
     end else begin
-      march_rd_en   <= 1'b1;
+      march_rd_en[for_bank-FirstSpare] <= 1'b1;
       march_rd_bank <= bank_id_t'(for_bank);
       march_rd_addr <= bank_addr_t'(addr);
     end
     @(posedge clk);
     accum_rd_en <= 1'b0;
-    march_rd_en <= 1'b0;
+    march_rd_en <= '0;
     for (int cycle = 1; cycle < BankReadLatency; cycle++) @(posedge clk);
     @(negedge clk);
     if (for_bank == AccumBank) begin
@@ -388,9 +423,9 @@ module tb_repair;
         fail($sformatf("read of bank %0d word %0d not returned", for_bank, addr));
       data = accum_bus[0].rd_data;
     end else begin
-      if (!march_bus.rd_valid)
+      if (!march_rd_valid[for_bank-FirstSpare])
         fail($sformatf("read of bank %0d word %0d not returned", for_bank, addr));
-      data = march_bus.rd_data;
+      data = march_rd_data[for_bank-FirstSpare];
     end
   endtask
 
@@ -415,7 +450,6 @@ module tb_repair;
 
   initial begin
     int words[$];
-    int latency;
     int stuck_word;
     word_t data;
     word_t sentinel;
@@ -425,18 +459,19 @@ module tb_repair;
     errors = 0;
     now = 0;
     verdicts = 0;
-    m_retest_bank = -1;
+    for (int index = 0; index < NumBanks; index++) m_retest[index] = 0;
     rst_n = 1'b0;
-    done = 1'b0;
-    pass = 1'b0;
-    bank = '0;
+    take = 1'b0;
+    take_engine = 1'b0;
+    take_bank = '0;
+    take_retest = 1'b0;
     fail_count = '0;
-    fail_overflow = 1'b0;
+    fail_overflow = '0;
     fail_word = '0;
     accum_rd_en = 1'b0;
     accum_wr_en = 1'b0;
-    march_rd_en = 1'b0;
-    march_wr_en = 1'b0;
+    march_rd_en = '0;
+    march_wr_en = '0;
     accum_rd_addr = '0;
     accum_wr_addr = '0;
     accum_wr_data = '0;
@@ -467,7 +502,7 @@ module tb_repair;
 
     // fit: three words of the first spare are repaired and the bank is tested again
     words = '{stuck_word, 3, 1000};
-    failing_test(FirstSpare, words, 1'b0, 1'b1, "fit");
+    failing_test(0, FirstSpare, words, 1'b0, 1'b1, "fit");
 
     // the repaired words are served from their entries for the march engine
     sentinel = word_t'(sram_peek(mem_id_t'(FirstSpare), 32'(stuck_word)));
@@ -482,10 +517,9 @@ module tb_repair;
       fail("a repaired word was written to its cell");
     end
 
-    // a passing retest keeps the entries and gives no verdict
-    test_result(FirstSpare, 1'b1, none, 1'b0, latency);
-    m_retest_bank = -1;
-    if (latency >= 0) fail("verdict on a passing test");
+    // a passing retest never reaches the allocator and keeps the entries
+    m_retest[FirstSpare] = 0;
+    wait_cycles(4);
     check_view();
 
     // write injection lands in the entry, read injection only on the delivered word
@@ -521,46 +555,57 @@ module tb_repair;
     bank_read(FirstSpare, 1000, read_data);
     if (read_data !== data) fail("read injection changed the entry");
 
-    // a second bank in testing
+    // two failed tests one after the other, from engine 1 and then engine 0, each with its own
+    // log: the second bank's first failure, and a new failure of the repaired first spare
     words = '{8};
-    failing_test(SecondSpare, words, 1'b0, 1'b1, "second bank");
-    test_result(SecondSpare, 1'b1, none, 1'b0, latency);
-    m_retest_bank = -1;
-    write_read(SecondSpare, 8, 55'h1234, 55'h1234, "second bank word");
+    failing_test(1, SecondSpare, words, 1'b0, 1'b1, "engine 1 first");
+    words = '{5, 6};
+    failing_test(0, FirstSpare, words, 1'b0, 1'b1, "engine 0 second");
+    if (model_count(FirstSpare) != 5) fail("first spare lost its earlier entries");
+
+    // both retests pass, each bank on its own engine reaches its entries
+    m_retest[SecondSpare] = 0;
+    m_retest[FirstSpare]  = 0;
+    write_read(SecondSpare, 8, 55'h1234, 55'h1234, "engine 1 repaired word");
+    write_read(FirstSpare, 6, 55'h4321, 55'h4321, "engine 0 repaired word");
 
     // no fit: more words than the free entries
     words.delete();
     for (int index = 0; index < model_free() + 1; index++) words.push_back(100 + index);
-    failing_test(AccumBank, words, 1'b0, 1'b0, "no fit");
+    failing_test(1, AccumBank, words, 1'b0, 1'b0, "no fit");
 
     // overflow: retired whatever the count
     words = '{200, 201};
-    failing_test(AccumBank, words, 1'b1, 1'b0, "overflow");
+    failing_test(0, AccumBank, words, 1'b1, 1'b0, "overflow");
 
     // exact fit: the remaining entries all used
     words.delete();
     for (int index = 0; index < model_free(); index++) words.push_back(300 + index);
-    failing_test(AccumBank, words, 1'b0, 1'b1, "exact fit");
+    failing_test(1, AccumBank, words, 1'b0, 1'b1, "exact fit");
     if (model_free() != 0) fail("model not full");
     write_read(AccumBank, 300, 55'h77, 55'h77, "accumulate engine");
     words = '{9};
-    failing_test(SecondSpare, words, 1'b0, 1'b0, "full");
+    failing_test(1, SecondSpare, words, 1'b0, 1'b0, "full");
 
     // the failed retest retires the accumulate bank and frees its entries
-    failing_test(AccumBank, '{400}, 1'b0, 1'b0, "failed retest");
+    failing_test(1, AccumBank, '{400}, 1'b0, 1'b0, "failed retest");
     if (model_count(AccumBank) != 0 || model_free() == 0) fail("entries not freed");
 
     // the freed entries are allocated again
     words = '{20, 21, 22};
-    failing_test(FirstSpare, words, 1'b0, 1'b1, "reuse");
+    failing_test(0, FirstSpare, words, 1'b0, 1'b1, "reuse");
     write_read(FirstSpare, 21, 55'h55, 55'h55, "reused entry");
+
+    // the last spare fails its retest: retired, every entry of it freed
+    failing_test(0, FirstSpare, '{40}, 1'b0, 1'b0, "last spare");
+    if (model_count(FirstSpare) != 0 || model_free() != CamEntries) fail("entries not freed");
 
     // reset clears every entry
     rst_n <= 1'b0;
     wait_cycles(3);
     rst_n <= 1'b1;
     m_entries.delete();
-    m_retest_bank = -1;
+    for (int index = 0; index < NumBanks; index++) m_retest[index] = 0;
     wait_cycles(2);
     check_view();
 

@@ -18,6 +18,7 @@ module tb_rotation;
   int unsigned exchanges_wanted;
   longint unsigned cycle_limit;
   string test_name;
+  bit trace;
 
   initial clk = 1'b0;
   always #1 clk = ~clk;
@@ -278,13 +279,25 @@ module tb_rotation;
               interval_max  = now - last_pass[bank];
               interval_bank = bank;
             end
+            if (trace) begin
+              $display("trace %0d slot %0.2f: bank %0d passed on engine %0d, test_seq %0d", now,
+                       real'(now) / real'(slot_cycles), bank, engine, role_bus.tests_done + 1);
+            end
             last_pass[bank] = now;
             passes[bank]++;
             tests_total++;
           end
         end
       end
-      if (u_map.exchange) exchanges++;
+      if (u_map.exchange) begin
+        exchanges++;
+        if (trace) begin
+          $display("trace %0d slot %0.2f: bank %0d (%s of channel %0d, test_seq %0d) exchanged", now,
+                   real'(now) / real'(slot_cycles), role_bus.armed_bank,
+                   role_bus.role[role_bus.armed_bank].name(), role_bus.owner[role_bus.armed_bank],
+                   role_bus.test_seq[role_bus.armed_bank]);
+        end
+      end
       if ($countones(role_bus.under_test) == NumSpares) both_under_test++;
       if (map_err_bus.valid || repair_err_bus.valid) begin
         fail($sformatf("unexpected report of class %0d", map_err_bus.valid ? map_err_bus.err_class
@@ -329,6 +342,7 @@ module tb_rotation;
       passes[bank] = 0;
     end
     if (!$value$plusargs("name=%s", test_name)) test_name = "tb_rotation";
+    trace = $test$plusargs("trace");
     if (!$value$plusargs("slot_cycles=%d", slot_cycles)) slot_cycles = 85_000;
     if (!$value$plusargs("tests=%d", tests_wanted)) tests_wanted = 2;
     if (!$value$plusargs("exchanges=%d", exchanges_wanted)) exchanges_wanted = 0;

@@ -4,7 +4,7 @@ module tb_router;
 
   localparam int NumChannels = 2;
   localparam int NumBanks = 2 * NumChannels + NumSpares;
-  localparam int NumSources = NumChannels + 2;
+  localparam int NumSources = NumChannels + 1 + NumSpares;
   localparam int SourceReadout = NumChannels;
   localparam int SourceMarch = NumChannels + 1;
   localparam int HotWords = 8;
@@ -39,7 +39,7 @@ module tb_router;
   ) role_bus ();
   pcs_bank_if accum_bus[NumChannels] ();
   pcs_bank_if readout_bus ();
-  pcs_bank_if march_bus ();
+  pcs_bank_if march_bus[NumSpares] ();
   pcs_inject_if inject_bus ();
   logic init_done;
 
@@ -73,11 +73,17 @@ module tb_router;
   channel_id_t [NumBanks-1:0] view_owner;
   logic [NumBanks-1:0] view_draining;
   logic [NumBanks-1:0] view_queued;
+  logic [NumBanks-1:0] view_under_test;
+  logic [NumBanks-1:0] view_engine;
 
   assign role_bus.role = view_role;
   assign role_bus.owner = view_owner;
   assign role_bus.draining = view_draining;
   assign role_bus.queued = view_queued;
+  assign role_bus.under_test = view_under_test;
+  for (genvar bank = 0; bank < NumBanks; bank++) begin : g_engine_view
+    assign role_bus.test_engine[bank] = view_engine[bank];
+  end
   assign role_bus.cleared = '0;
   assign role_bus.suspect = '0;
   assign role_bus.test_seq = '0;
@@ -128,15 +134,17 @@ module tb_router;
   assign rd_valid[SourceReadout] = readout_bus.rd_valid;
   assign rd_data[SourceReadout] = readout_bus.rd_data;
 
-  assign march_bus.rd_en = rd_en[SourceMarch];
-  assign march_bus.rd_bank = rd_bank[SourceMarch];
-  assign march_bus.rd_addr = rd_addr[SourceMarch];
-  assign march_bus.wr_en = wr_en[SourceMarch];
-  assign march_bus.wr_bank = wr_bank[SourceMarch];
-  assign march_bus.wr_addr = wr_addr[SourceMarch];
-  assign march_bus.wr_data = wr_data[SourceMarch];
-  assign rd_valid[SourceMarch] = march_bus.rd_valid;
-  assign rd_data[SourceMarch] = march_bus.rd_data;
+  for (genvar engine = 0; engine < NumSpares; engine++) begin : g_march
+    assign march_bus[engine].rd_en = rd_en[SourceMarch+engine];
+    assign march_bus[engine].rd_bank = rd_bank[SourceMarch+engine];
+    assign march_bus[engine].rd_addr = rd_addr[SourceMarch+engine];
+    assign march_bus[engine].wr_en = wr_en[SourceMarch+engine];
+    assign march_bus[engine].wr_bank = wr_bank[SourceMarch+engine];
+    assign march_bus[engine].wr_addr = wr_addr[SourceMarch+engine];
+    assign march_bus[engine].wr_data = wr_data[SourceMarch+engine];
+    assign rd_valid[SourceMarch+engine] = march_bus[engine].rd_valid;
+    assign rd_data[SourceMarch+engine] = march_bus[engine].rd_data;
+  end
 
   // injection controls, as the register block drives them
   logic wr_arm;
@@ -166,6 +174,9 @@ module tb_router;
   int unsigned dropped;
   int unsigned lag_accesses;
   int unsigned march_init_writes;
+  int unsigned both_under_test;
+  int unsigned cross_requests;
+  int unsigned march_served[NumSpares];
   int unsigned wr_fired_count;
   int unsigned rd_fired_count;
   bit drop_phase;
@@ -193,6 +204,8 @@ module tb_router;
   channel_id_t [NumBanks-1:0] next_owner;
   logic [NumBanks-1:0] next_draining;
   logic [NumBanks-1:0] next_queued;
+  logic [NumBanks-1:0] next_under_test;
+  logic [NumBanks-1:0] next_engine;
   bit manual;
   bit shot_read;
   bit shot_write;
@@ -214,7 +227,7 @@ module tb_router;
         if (next_draining[bank]) return int'(next_owner[bank]);
         return next_queued[bank] ? SourceReadout : -1;
       end
-      RoleTesting: return SourceMarch;
+      RoleTesting: return next_under_test[bank] ? SourceMarch + int'(next_engine[bank]) : -1;
       default: return -1;
     endcase
   endfunction
@@ -237,7 +250,7 @@ module tb_router;
       if (!legal && table_owner(
               bank
           ) != source && (owned_since[bank] < cycle - 2 || next_role[bank] == RoleTesting ||
-                          source == SourceMarch) &&
+                          source >= SourceMarch) &&
               !(next_role[bank] == RoleReadout && int'(next_owner[bank]) == source &&
                 !next_queued[bank] && !next_draining[bank])) begin
         choices.push_back(bank);
@@ -284,13 +297,33 @@ module tb_router;
         touched[readout] = 1;
       end
     end
+    // tests: a waiting bank starts on a free engine, a bank under test passes
+    for (int engine = 0; engine < NumSpares; engine++) begin
+      bit busy;
+      busy = 0;
+      for (int bank = 0; bank < NumBanks; bank++) begin
+        if (view_role[bank] == RoleTesting && view_under_test[bank]
+            && int'(view_engine[bank]) == engine) begin
+          busy = 1;
+        end
+      end
+      for (int bank = 0; bank < NumBanks; bank++) begin
+        if (!busy && view_role[bank] == RoleTesting && !view_under_test[bank] && !touched[bank]
+            && $urandom_range(9, 0) == 0) begin
+          next_under_test[bank] = 1'b1;
+          next_engine[bank] = 1'(engine);
+          touched[bank] = 1;
+          busy = 1;
+        end
+      end
+    end
     for (int bank = 0; bank < NumBanks; bank++) begin
-      if (view_role[bank] == RoleTesting && !touched[bank] && owned_since[bank] < cycle - 40
-          && $urandom_range(
-              49, 0
-          ) == 0) begin
+      if (view_role[bank] == RoleTesting && view_under_test[bank] && !touched[bank]
+          && owned_since[bank] < cycle - 40 && $urandom_range(49, 0) == 0) begin
         next_role[bank] = RoleReady;
-        touched[bank]   = 1;
+        next_under_test[bank] = 1'b0;
+        next_engine[bank] = 1'b0;
+        touched[bank] = 1;
       end
     end
     for (int spare = 0; spare < NumBanks; spare++) begin
@@ -329,10 +362,14 @@ module tb_router;
     next_owner = view_owner;
     next_draining = view_draining;
     next_queued = view_queued;
+    next_under_test = view_under_test;
+    next_engine = view_engine;
     if (rst_n && traffic && init_seen && !hold) change_roles(upcoming);
     for (int bank = 0; bank < NumBanks; bank++) begin
       if (next_role[bank] != view_role[bank] || next_draining[bank] != view_draining[bank]
-          || next_queued[bank] != view_queued[bank] || next_owner[bank] != view_owner[bank]) begin
+          || next_queued[bank] != view_queued[bank] || next_owner[bank] != view_owner[bank]
+          || next_under_test[bank] != view_under_test[bank]
+          || next_engine[bank] != view_engine[bank]) begin
         owned_since[bank] = upcoming;
       end
     end
@@ -340,6 +377,8 @@ module tb_router;
     view_owner <= next_owner;
     view_draining <= next_draining;
     view_queued <= next_queued;
+    view_under_test <= next_under_test;
+    view_engine <= next_engine;
 
     next_rd_en = '0;
     next_wr_en = '0;
@@ -499,6 +538,27 @@ module tb_router;
         if (!init_seen) march_init_writes++;
       end else if (wr_en[source]) begin
         dropped++;
+      end
+    end
+    begin
+      int holding;
+      holding = 0;
+      for (int bank = 0; bank < NumBanks; bank++) begin
+        if (view_role[bank] == RoleTesting && view_under_test[bank]) holding++;
+      end
+      if (holding == NumSpares) both_under_test++;
+    end
+    for (int engine = 0; engine < NumSpares; engine++) begin
+      int source;
+      source = SourceMarch + engine;
+      if (rd_en[source] && rd_legal[source]) march_served[engine]++;
+      for (int bank = 0; bank < NumBanks; bank++) begin
+        if (view_role[bank] == RoleTesting && view_under_test[bank]
+            && int'(view_engine[bank]) != engine
+            && (rd_en[source] && !rd_legal[source] && int'(rd_bank[source]) == bank
+                || wr_en[source] && !wr_legal[source] && int'(wr_bank[source]) == bank)) begin
+          cross_requests++;
+        end
       end
     end
     if (inject_bus.bank_wr_fired) wr_fired_count++;
@@ -665,6 +725,9 @@ module tb_router;
     dropped = 0;
     lag_accesses = 0;
     march_init_writes = 0;
+    both_under_test = 0;
+    cross_requests = 0;
+    for (int engine = 0; engine < NumSpares; engine++) march_served[engine] = 0;
     wr_fired_count = 0;
     rd_fired_count = 0;
     for (int bank = 0; bank < NumBanks; bank++) begin
@@ -675,6 +738,9 @@ module tb_router;
         view_role[bank]  = RoleTesting;
         view_owner[bank] = '0;
       end
+      // both spares start on their engines at reset, as the bank map starts them
+      view_under_test[bank] = (bank >= 2 * NumChannels);
+      view_engine[bank] = (bank >= 2 * NumChannels) ? 1'(bank - 2 * NumChannels) : 1'b0;
       view_draining[bank] = 1'b0;
       view_queued[bank]   = 1'b0;
       owned_since[bank]   = -10;
@@ -773,7 +839,14 @@ module tb_router;
 
     $display("traffic: %0d reads and %0d writes served, %0d accesses right after a boundary",
              served_reads, served_writes, lag_accesses);
+    $display(
+        "march engines: %0d and %0d reads served, both holding a bank %0d cycles, %0d requests to the other engine's bank dropped",
+        march_served[0], march_served[1], both_under_test, cross_requests);
     if (lag_accesses == 0) fail("no boundary with an access in the following cycle");
+    if (both_under_test == 0 || cross_requests == 0 || march_served[0] == 0 || march_served[1] == 0)
+    begin
+      fail("a two-engine case was not reached");
+    end
     if (u_dut.u_checker.failures != 0) begin
       fail($sformatf("%0d checker assertions failed", u_dut.u_checker.failures));
     end
