@@ -16,44 +16,55 @@ module pcs_bank_map_formal
     input logic                        job_ready_i,
     input logic                        done_i,
     input bank_id_t                    done_bank_i,
-    input logic                        test_done_i,
-    input logic                        test_pass_i,
+    input logic      [  NumSpares-1:0] test_done_i,
+    input logic      [  NumSpares-1:0] test_pass_i,
     input logic                        verdict_i,
     input logic                        retest_i
 );
 
   localparam int unsigned SpareBanks = NumBanks - 2 * NumChannels;
+  localparam int unsigned NumEngines = SpareBanks;
 
   // slot starts of one channel at least SlotGap cycles apart, drained at most DrainMax
   // cycles after its boundary, where the engine takes a fixed eight and the slots 64
   localparam int unsigned DrainMax = 3;
   localparam int unsigned SlotGap = DrainMax + 1;
 
-  pcs_repair_if repair ();
+  pcs_repair_if #(.NumEngines(NumEngines)) repair ();
   pcs_slot_if slot[NumChannels] ();
   pcs_cfg_if #(.NumChannels(NumChannels)) cfg ();
   pcs_role_if #(
       .NumBanks   (NumBanks),
-      .NumChannels(NumChannels)
+      .NumChannels(NumChannels),
+      .NumEngines (NumEngines)
   ) role ();
   pcs_job_if job ();
-  pcs_test_if test ();
+  pcs_test_if test[NumEngines] ();
   pcs_err_if err ();
 
   logic [NumChannels-1:0] boundary;
 
-  // march engine model: busy from the start pulse to its done pulse
-  logic march_busy_q;
+  // march engine models: busy from the start pulse to the done pulse
+  logic [NumEngines-1:0] march_busy_q;
+  logic [NumEngines-1:0] test_start;
+  bank_id_t [NumEngines-1:0] test_bank;
 
-  assign test.busy = march_busy_q;
-  assign test.done = test_done_i;
-  assign test.pass = test_pass_i;
-  assign test.fail_count = '0;
-  assign test.fail_overflow = 1'b0;
+  for (genvar engine = 0; engine < NumEngines; engine++) begin : g_engine
+    assign test[engine].busy = march_busy_q[engine];
+    assign test[engine].done = test_done_i[engine];
+    assign test[engine].pass = test_pass_i[engine];
+    assign test[engine].fail_count = '0;
+    assign test[engine].fail_overflow = 1'b0;
+    assign test_start[engine] = test[engine].start;
+    assign test_bank[engine] = test[engine].bank;
+  end
+
+  // allocator model: a verdict on the failed test it was given
+  bank_id_t verdict_bank_q;
 
   assign repair.verdict = verdict_i;
   assign repair.retest = retest_i;
-  assign repair.bank = test.bank;
+  assign repair.bank = verdict_bank_q;
 
   assign cfg.next_enable = next_enable_i;
   assign cfg.next_length = next_length_i;
@@ -105,6 +116,7 @@ module pcs_bank_map_formal
       drain_due_q <= '0;
       march_busy_q <= 1'b0;
       verdict_due_q <= 1'b0;
+      verdict_bank_q <= '0;
       for (int unsigned channel = 0; channel < NumChannels; channel++) begin
         since_start_q[channel] <= '1;
       end
@@ -118,12 +130,17 @@ module pcs_bank_map_formal
         end
         drain_due_q[channel] <= (boundary[channel] || drain_due_q[channel]) && !drained_i[channel];
       end
-      if (test.start) begin
-        march_busy_q <= 1'b1;
-      end else if (test_done_i) begin
-        march_busy_q <= 1'b0;
+      for (int unsigned engine = 0; engine < NumEngines; engine++) begin
+        if (test_start[engine]) begin
+          march_busy_q[engine] <= 1'b1;
+        end else if (test_done_i[engine]) begin
+          march_busy_q[engine] <= 1'b0;
+        end
       end
-      verdict_due_q <= (test_done_i && !test_pass_i) || (verdict_due_q && !verdict_i);
+      verdict_due_q <= repair.take || (verdict_due_q && !verdict_i);
+      if (repair.take) begin
+        verdict_bank_q <= repair.take_bank;
+      end
     end
   end
 
@@ -149,8 +166,10 @@ module pcs_bank_map_formal
     if (done_i) begin
       assume (u_map.queued_q[done_bank_i] && !u_map.draining_q[done_bank_i]);
     end
-    if (test_done_i) begin
-      assume (march_busy_q && !test.start);
+    for (int unsigned engine = 0; engine < NumEngines; engine++) begin
+      if (test_done_i[engine]) begin
+        assume (march_busy_q[engine] && !test_start[engine]);
+      end
     end
     if (verdict_i) begin
       assume (verdict_due_q);
@@ -225,28 +244,57 @@ module pcs_bank_map_formal
           assert (u_map.role_q[bank] == RoleReadout);
         end
       end
-      assert (32'(testing_count) == 32'(u_map.test_count_q) + 32'(u_map.in_test_q));
-      if (32'(u_map.test_count_q) == 32'd2) begin
-        assert (u_map.test_queue_q[0] != u_map.test_queue_q[1]);
+      assert (32'(testing_count) == 32'(u_map.test_count) + 32'($countones(u_map.held)));
+      if (32'(u_map.test_count) == 32'd2) begin
+        assert (u_map.test_queue[0] != u_map.test_queue[1]);
       end
       assert (u_map.armed_set_q == (u_map.armed_valid_q ? u_map.bank_bit(u_map.armed_bank_q) : '0));
-      assert (!(u_map.verdict_wait_q || u_map.retest_wait_q) || u_map.in_test_q);
-      assert (!(u_map.verdict_wait_q && u_map.retest_wait_q));
-      assert (u_map.in_test_bank_q < bank_id_t'(NumBanks));
       assert (u_map.armed_bank_q < bank_id_t'(NumBanks));
       for (int unsigned index = 0; index < SpareBanks; index++) begin
-        assert (u_map.test_queue_q[index] < bank_id_t'(NumBanks));
+        assert (u_map.test_queue[index] < bank_id_t'(NumBanks));
+      end
+      for (int unsigned engine = 0; engine < NumEngines; engine++) begin
+        assert (!(u_map.verdict_wait[engine] || u_map.retest_wait[engine]) || u_map.held[engine]);
+        assert (!(u_map.verdict_wait[engine] && u_map.retest_wait[engine]));
+        assert (u_map.held_bank[engine] < bank_id_t'(NumBanks));
+        if (u_map.verdict_wait[engine] || u_map.retest_wait[engine]) begin
+          assert (!march_busy_q[engine] && !test_start[engine]);
+        end
+        if (march_busy_q[engine] || test_start[engine]) begin
+          assert (u_map.held[engine]);
+        end
+      end
+
+      // failed tests: in the order or with the allocator, never both, never twice
+      assert (32'(u_map.fail_count) <= 32'(NumEngines));
+      assert (32'($countones(u_map.verdict_wait)) == 32'(u_map.fail_count)
+              + 32'(u_map.alloc_busy));
+      for (int unsigned index = 0; index < NumEngines; index++) begin
+        if (32'(index) < 32'(u_map.fail_count)) begin
+          assert (u_map.verdict_wait[u_map.fail_order[index]]);
+          assert (!u_map.alloc_busy || u_map.fail_order[index] != u_map.alloc_engine);
+        end
+      end
+      if (32'(u_map.fail_count) == 32'd2) begin
+        assert (u_map.fail_order[0] != u_map.fail_order[1]);
+      end
+      if (u_map.alloc_busy) begin
+        assert (u_map.verdict_wait[u_map.alloc_engine]);
+        assert (verdict_due_q || repair.take);
+      end else begin
+        assert (!verdict_due_q && !repair.take);
+      end
+      if (repair.take) begin
+        assert (u_map.alloc_busy && repair.take_engine == u_map.alloc_engine);
+        assert (repair.take_bank == u_map.held_bank[u_map.alloc_engine]);
+      end
+      if (verdict_due_q) begin
+        assert (verdict_bank_q == u_map.held_bank[u_map.alloc_engine]);
       end
       for (int unsigned channel = 0; channel < NumChannels; channel++) begin
         assert (u_map.accum_bank_q[channel] < bank_id_t'(NumBanks));
         assert (u_map.oldest_q[channel] < bank_id_t'(NumBanks));
         assert (u_map.second_q[channel] < bank_id_t'(NumBanks));
-      end
-      if (u_map.verdict_wait_q || u_map.retest_wait_q) begin
-        assert (!march_busy_q && !u_map.start_q);
-      end
-      if (march_busy_q || u_map.start_q) begin
-        assert (u_map.in_test_q);
       end
       for (int unsigned bank = 0; bank < NumBanks; bank++) begin
         for (int unsigned channel = 0; channel < NumChannels; channel++) begin
@@ -275,22 +323,30 @@ module pcs_bank_map_formal
       end
       assert (spare_count == 3'(SpareBanks));
 
-      // a bank in testing belongs to the march engine
-      if (u_map.in_test_q) begin
-        assert (u_map.role_q[u_map.in_test_bank_q] == RoleTesting);
+      // a bank under test is in testing and belongs to the one engine that holds it
+      for (int unsigned engine = 0; engine < NumEngines; engine++) begin
+        if (u_map.held[engine]) begin
+          assert (u_map.role_q[u_map.held_bank[engine]] == RoleTesting);
+          assert (u_map.under_test[u_map.held_bank[engine]]);
+          assert (u_map.test_engine[u_map.held_bank[engine]] == 1'(engine));
+        end
+        if (test_start[engine]) begin
+          assert (u_map.role_q[test_bank[engine]] == RoleTesting);
+        end
       end
-      if (test.start) begin
-        assert (u_map.role_q[test.bank] == RoleTesting);
+      if (u_map.held[0] && u_map.held[1]) begin
+        assert (u_map.held_bank[0] != u_map.held_bank[1]);
       end
+      assert (32'($countones(u_map.under_test)) == 32'($countones(u_map.held)));
 
       // the test queue holds only testing banks, none of them under test
       for (int unsigned index = 0; index < SpareBanks; index++) begin
-        if (32'(index) < 32'(u_map.test_count_q)) begin
-          assert (u_map.role_q[u_map.test_queue_q[index]] == RoleTesting);
-          assert (!u_map.in_test_q || u_map.test_queue_q[index] != u_map.in_test_bank_q);
+        if (32'(index) < 32'(u_map.test_count)) begin
+          assert (u_map.role_q[u_map.test_queue[index]] == RoleTesting);
+          assert (!u_map.under_test[u_map.test_queue[index]]);
         end
       end
-      assert (32'(u_map.test_count_q) <= 32'(SpareBanks));
+      assert (32'(u_map.test_count) <= 32'(SpareBanks));
 
       // exchange of an eligible idle bank with a ready one, never at its channel's boundary
       if (u_map.exchange) begin
@@ -308,7 +364,10 @@ module pcs_bank_map_formal
     if (rst_ni) begin
       cover (u_map.exchange && u_map.exchange_role == RoleReadout);
       cover (u_map.exchange && u_map.exchange_role == RoleAccum);
-      cover (u_map.test_pass);
+      cover (u_map.engine_pass == 2'b11);
+      cover (u_map.held == 2'b11);
+      cover (u_map.fail_count == 2'd2);
+      cover (u_map.retest_wait[1]);
       cover (u_map.retire);
       cover (u_map.overrun != '0);
       cover ((u_map.seal & u_map.take) != '0);
