@@ -20,7 +20,7 @@ unit (``rtl/sva``).
               │  │ pcs_readout ──bank───┘         │
               │  │     │ref     └──► AXI4-Stream  │
               │ test   ▼                          │
-              └─► pcs_march ──bank────────────────┘
+              └─► pcs_march[0..1] ──bank──────────┘
                    pcs_ref_store ◄── pcs_regs (APB), pcs_tte, pcs_scrub
    every unit ──err──► pcs_err_log ──► fault_o, irq_o
 
@@ -43,7 +43,8 @@ Units
    * - bank map
      - ``pcs_bank_map``
      - role table, boundaries, drain, overrun, readout jobs, arming,
-       exchange, test start and result, retirement
+       exchange, test queue, test starts and results on both march engines,
+       failed tests to the allocator, retirement
    * - bank port router
      - ``pcs_bank_router``
      - connects each bank to the engine its role names, initialization
@@ -52,8 +53,8 @@ Units
      - ``pcs_readout``
      - AXI4-Stream packets with reference bins, clear behind the read
    * - march engine
-     - ``pcs_march``
-     - microcoded destructive march on one testing bank at a time
+     - ``pcs_march`` (one per spare, two)
+     - microcoded destructive march, each engine on the one bank it holds
    * - transparent test engine
      - ``pcs_tte``
      - content-preserving march of one 64-word reference segment
@@ -112,8 +113,10 @@ Ownership follows the role table alone:
      - ``pcs_accum`` of the owner channel, because the router's selects are
        registered and the bank can become the accumulate bank at the next
        boundary
-   * - testing
-     - ``pcs_march``
+   * - testing, under test
+     - the ``pcs_march`` engine that holds the bank, never the other one
+   * - testing, waiting in the test queue
+     - nobody
    * - ready, retired
      - nobody
    * - any bank not in testing, during initialization
@@ -235,19 +238,44 @@ which sustains one beat per cycle. The arbiter numbers its clients readout
 Test handshake
 --------------
 
-The map starts a test with ``start`` and ``bank`` on ``pcs_test_if`` while the
-march engine is not busy. The engine latches the program in force, runs it,
-clears a passing bank and pulses ``done`` with ``pass``, the fail count, the
-overflow flag and up to 16 distinct failing words in the order of their
-first failure, after its last write is visible. ``busy`` stays high through
-the ``done`` cycle, so the map never starts a test in that cycle. The default
-program with its clear takes 72,714 cycles: 71,680 operations, 1,024 clear
-writes and 10 cycles of start, drain and hand-over. A failing bank waits for the repair allocator (``pcs_repair_if``). The
-allocator answers in the cycle after ``done`` with a retirement when the fail
-log overflowed, the failing words do not fit the free entries or the bank was
-already retested, and otherwise allocates one entry per cycle and then asks
-for a retest, which the map starts once the march engine is free. A retired
-bank's entries are freed in the cycle of the decision.
+Each march engine has its own ``pcs_test_if``, its own bank port into the
+router and its own error report port. The bank map (``pcs_bank_map_tests``)
+keeps the banks in testing in one queue, in the order in which they entered
+testing, with the two spares of reset first in increasing bank number. An
+engine is free when it holds no bank and is not busy. In every cycle the free
+engines take the queue head in engine order, so engine 0 takes the head when
+both are free and engine 1 the next bank. The map pulses ``start`` with
+``bank`` one cycle later, and from that cycle the bank is under test on that
+engine (``under_test`` and ``test_engine`` in ``pcs_role_if``,
+``BANK_STATE[13]`` and ``[14]``) until it passes or is retired. The router
+connects a bank under test to its own engine alone and checks this on the
+live table, so a request of the other engine is dropped.
+
+The engine latches the program in force, runs it, clears a passing bank and
+pulses ``done`` with ``pass``, the fail count, the overflow flag and up to 16
+distinct failing words in the order of their first failure, after its last
+write is visible. Its fail log stays in place until its next test starts.
+``busy`` stays high through the ``done`` cycle, so the map never starts a test
+in that cycle. A passing bank becomes ready in the next cycle. When both
+engines pass in one cycle, ``tests_done`` advances by two and the lower bank
+number gets the lower ``test_seq``.
+
+A failed test joins a failure queue of engine numbers, engine 0 first when
+both fail in one cycle. The engine keeps its bank and starts nothing else.
+While the allocator is idle, the map hands it the queue head on
+``pcs_repair_if`` as a one-cycle ``take`` with the engine, the bank and
+whether the test was a retest. The allocator reads the fail log of that
+engine and answers with one ``verdict``. A retirement when the test was a
+retest, the log overflowed or the failing words do not fit the free entries,
+and otherwise one entry per cycle and then a retest, which the map starts on
+the same engine once it is no longer busy. The next failed test is handed
+over in the cycle after the verdict. A retired bank's entries are freed in the
+cycle of the decision, and its engine is free from the next cycle.
+
+The default program with its clear takes 157,716 cycles from the exchange
+that puts a bank into testing to its ``done``, when an engine is free: two
+retention pauses of 42,500 cycles, 71,680 operations, 1,024 clear writes, and
+the rest for the queue, start, drain and hand-over.
 
 Repair CAM
 ----------
@@ -278,8 +306,10 @@ Errors
 
 Every unit reports through its own ``pcs_err_if`` source, one report per
 cycle at most. The logger has one port per source: one per accumulate
-engine, then readout, reference store, bank map, march engine, transparent
-test, scrubber and repair CAM.
+engine, then readout, reference store, bank map, transparent test, scrubber,
+repair CAM and one per march engine. Each march engine reports
+``march_fail`` once per test, at its first failing compare, so that the
+alarm meets its 16-cycle bound.
 
 Budgets
 -------
@@ -294,7 +324,9 @@ Budgets
    * - cycles per slot at 200 us
      - 85,000
    * - default program on one bank with clear
-     - 71,680 + 1,024 cycles
+     - 2 x 42,500 + 71,680 + 1,024 cycles, 157,716 from exchange to done
+   * - tests in flight
+     - two, one per march engine, so one exchange per about 79,000 cycles
    * - rotation period
      - every bank tested within 40 slots of 200 us or more
    * - reference read wait
@@ -303,6 +335,45 @@ Budgets
      - at most 16 cycles to ``fault_o``
    * - accumulate throughput
      - one event per cycle per channel
+
+Rotation period
+---------------
+
+``make rotation-period`` runs the bank map, both march engines, the router
+with its 34 banks and the allocator at the full size with the default
+program, 16 enabled channels whose slot starts are spread evenly over the
+slot, and a testbench readout that reads and clears every readout bank. It
+stops once every bank has completed two tests and reports the longest
+interval between two completed tests of one bank, and the longest interval
+still open at the end. A short run of the same bench (three exchanges) is in
+the test list.
+
+.. list-table::
+   :header-rows: 1
+
+   * - slot
+     - cycles run
+     - longest interval
+     - target
+   * - 85,000 cycles (200 us)
+     - 5,835,567
+     - 44.53 slots
+     - 40 slots, missed
+   * - 170,000 cycles (400 us)
+     - 5,677,849
+     - 16.70 slots
+     - 40 slots, met
+
+Both spares start their tests at reset, pass in the same cycle and are
+exchanged within a few cycles of each other, and every later pair of tests
+stays together. Exchanges therefore come in pairs every 157,718 cycles, which
+at 85,000-cycle slots is 1.86 slots, close to the two-slot period in which a
+channel's banks swap roles. Only a channel's readout bank can be exchanged,
+so a bank that is the accumulate bank at one pair of exchanges tends to be
+the accumulate bank at the next few, while younger banks are taken ahead of
+it. Holding engine 1's first start back by 79,000 cycles, outside the
+specified start rule, gave 33.40 slots in the same bench. The miss is listed
+as a known issue.
 
 Timing
 ------
