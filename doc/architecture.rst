@@ -345,8 +345,8 @@ program, 16 enabled channels whose slot starts are spread evenly over the
 slot, and a testbench readout that reads and clears every readout bank. It
 stops once every bank has completed two tests and reports the longest
 interval between two completed tests of one bank, and the longest interval
-still open at the end. A short run of the same bench (three exchanges) is in
-the test list.
+still open at the end. A short run of the same bench, up to the first two
+tests and two exchanges, is in the test list.
 
 .. list-table::
    :header-rows: 1

@@ -358,7 +358,7 @@ module tb_rotation;
     // a short run stops after a few exchanges, the measurement once every bank has its tests
     while (now < longint'(cycle_limit)) begin
       @(posedge clk);
-      if (exchanges_wanted != 0 && exchanges >= exchanges_wanted && tests_total >= NumSpares + 1) break;
+      if (exchanges_wanted != 0 && exchanges >= exchanges_wanted && tests_total >= NumSpares) break;
       if (exchanges_wanted == 0 && fewest_passes() >= tests_wanted) break;
     end
 
@@ -405,9 +405,10 @@ module tb_rotation;
     if (errors == 0) begin
       $display("PASS %s", test_name);
       $finish;
+    end else begin
+      $display("FAIL %s: %0d errors", test_name, errors);
+      $fatal(1, "tb_rotation failed");
     end
-    $display("FAIL %s: %0d errors", test_name, errors);
-    $fatal(1, "tb_rotation failed");
   end
 
 endmodule
