@@ -267,8 +267,7 @@ module pcs_bank_map_formal
 
       // failed tests: in the order or with the allocator, never both, never twice
       assert (32'(u_map.fail_count) <= 32'(NumEngines));
-      assert (32'($countones(u_map.verdict_wait)) == 32'(u_map.fail_count)
-              + 32'(u_map.alloc_busy));
+      assert (32'($countones(u_map.verdict_wait)) == 32'(u_map.fail_count) + 32'(u_map.alloc_busy));
       for (int unsigned index = 0; index < NumEngines; index++) begin
         if (32'(index) < 32'(u_map.fail_count)) begin
           assert (u_map.verdict_wait[u_map.fail_order[index]]);

@@ -14,7 +14,7 @@ module pcs_bank_map
           pcs_cfg_if.map                   cfg,
           pcs_role_if.map                  role,
           pcs_job_if.map                   job,
-          pcs_test_if.map                  test       [NumEngines],
+          pcs_test_if.map                  test       [ NumEngines],
           pcs_err_if.source                err
 );
 
@@ -324,11 +324,11 @@ module pcs_bank_map
 
   // bank tests: one queue, one test in flight per engine, failed tests to the allocator in order
   for (genvar engine = 0; engine < NumEngines; engine++) begin : g_test
-    assign test_busy[engine] = test[engine].busy;
-    assign test_done[engine] = test[engine].done;
-    assign test_pass[engine] = test[engine].pass;
+    assign test_busy[engine]  = test[engine].busy;
+    assign test_done[engine]  = test[engine].done;
+    assign test_pass[engine]  = test[engine].pass;
     assign test[engine].start = test_start[engine];
-    assign test[engine].bank = held_bank[engine];
+    assign test[engine].bank  = held_bank[engine];
   end
 
   pcs_bank_map_tests #(

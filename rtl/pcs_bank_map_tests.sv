@@ -6,34 +6,34 @@ module pcs_bank_map_tests
     localparam int unsigned EngineIdWidth   = (NumEngines > 1) ? $clog2(NumEngines) : 1,
     localparam int unsigned QueueCountWidth = $clog2(NumEngines + 1)
 ) (
-    input  logic                                       clk_i,
-    input  logic                                       rst_ni,
-    input  logic                                       run_i,
-    input  logic                                       enter_i,
-    input  bank_id_t                                   enter_bank_i,
-    input  logic           [     NumEngines-1:0]       busy_i,
-    input  logic           [     NumEngines-1:0]       done_i,
-    input  logic           [     NumEngines-1:0]       pass_i,
-    output logic           [     NumEngines-1:0]       start_o,
-    output logic           [     NumEngines-1:0]       held_o,
-    output bank_id_t       [     NumEngines-1:0]       bank_o,
-    output logic           [     NumEngines-1:0]       pass_o,
-    output logic                                       retire_o,
-    output bank_id_t                                   retire_bank_o,
-    output logic                                       take_o,
-    output logic           [  EngineIdWidth-1:0]       take_engine_o,
-    output bank_id_t                                   take_bank_o,
-    output logic                                       take_retest_o,
-    input  logic                                       verdict_i,
-    input  logic                                       verdict_retest_i,
-    output bank_id_t       [     NumEngines-1:0]       queue_o,
-    output logic           [QueueCountWidth-1:0]       queue_count_o,
-    output logic           [     NumEngines-1:0]       wait_o,
-    output logic           [     NumEngines-1:0]       again_o,
-    output logic           [     NumEngines-1:0][EngineIdWidth-1:0] order_o,
-    output logic           [QueueCountWidth-1:0]       order_count_o,
-    output logic                                       alloc_o,
-    output logic           [  EngineIdWidth-1:0]       alloc_engine_o
+    input  logic                                              clk_i,
+    input  logic                                              rst_ni,
+    input  logic                                              run_i,
+    input  logic                                              enter_i,
+    input  bank_id_t                                          enter_bank_i,
+    input  logic     [     NumEngines-1:0]                    busy_i,
+    input  logic     [     NumEngines-1:0]                    done_i,
+    input  logic     [     NumEngines-1:0]                    pass_i,
+    output logic     [     NumEngines-1:0]                    start_o,
+    output logic     [     NumEngines-1:0]                    held_o,
+    output bank_id_t [     NumEngines-1:0]                    bank_o,
+    output logic     [     NumEngines-1:0]                    pass_o,
+    output logic                                              retire_o,
+    output bank_id_t                                          retire_bank_o,
+    output logic                                              take_o,
+    output logic     [  EngineIdWidth-1:0]                    take_engine_o,
+    output bank_id_t                                          take_bank_o,
+    output logic                                              take_retest_o,
+    input  logic                                              verdict_i,
+    input  logic                                              verdict_retest_i,
+    output bank_id_t [     NumEngines-1:0]                    queue_o,
+    output logic     [QueueCountWidth-1:0]                    queue_count_o,
+    output logic     [     NumEngines-1:0]                    wait_o,
+    output logic     [     NumEngines-1:0]                    again_o,
+    output logic     [     NumEngines-1:0][EngineIdWidth-1:0] order_o,
+    output logic     [QueueCountWidth-1:0]                    order_count_o,
+    output logic                                              alloc_o,
+    output logic     [  EngineIdWidth-1:0]                    alloc_engine_o
 );
 
   typedef logic [EngineIdWidth-1:0] engine_id_t;
@@ -95,7 +95,7 @@ module pcs_bank_map_tests
       end
       if (free[engine] && run_i && (start_count < count_q)) begin
         start[engine] = 1'b1;
-        start_count = start_count + 1'b1;
+        start_count   = start_count + 1'b1;
       end
     end
   end

@@ -10,7 +10,7 @@ module pcs_bank_router
            pcs_role_if.view   role,
            pcs_bank_if.router accum      [NumChannels],
            pcs_bank_if.router readout,
-           pcs_bank_if.router march      [NumEngines],
+           pcs_bank_if.router march      [ NumEngines],
            pcs_inject_if.bank inject,
     output logic              init_done_o,
            pcs_cam_if.router  cam
@@ -177,8 +177,14 @@ module pcs_bank_router
       owner_q <= '0;
     end else begin
       for (int unsigned bank = 0; bank < NumBanks; bank++) begin
-        owner_q[bank] <= owner_of(role.role[bank], role.owner[bank], role.draining[bank],
-                                  role.queued[bank], role.under_test[bank], role.test_engine[bank]);
+        owner_q[bank] <= owner_of(
+            role.role[bank],
+            role.owner[bank],
+            role.draining[bank],
+            role.queued[bank],
+            role.under_test[bank],
+            role.test_engine[bank]
+        );
       end
     end
   end

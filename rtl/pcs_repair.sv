@@ -5,7 +5,7 @@ module pcs_repair
 ) (
     input  logic                                    clk_i,
     input  logic                                    rst_ni,
-           pcs_test_if.allocator                    test        [NumEngines],
+           pcs_test_if.allocator                    test       [NumEngines],
            pcs_repair_if.allocator                  map,
            pcs_cam_if.cam                           cam,
            pcs_err_if.source                        err,

@@ -6,15 +6,15 @@ interface pcs_repair_if #(
   localparam int unsigned EngineIdWidth = (NumEngines > 1) ? $clog2(NumEngines) : 1;
 
   // failed test handed to the allocator, a one-cycle pulse, one at a time
-  logic                     take;
-  logic [EngineIdWidth-1:0] take_engine;
-  bank_id_t                 take_bank;
-  logic                     take_retest;
+  logic                         take;
+  logic     [EngineIdWidth-1:0] take_engine;
+  bank_id_t                     take_bank;
+  logic                         take_retest;
 
   // verdict on the failed test taken last, a one-cycle pulse
-  logic                     verdict;
-  logic                     retest;
-  bank_id_t                 bank;
+  logic                         verdict;
+  logic                         retest;
+  bank_id_t                     bank;
 
   modport allocator(
       input take,

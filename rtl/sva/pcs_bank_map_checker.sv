@@ -7,67 +7,67 @@ module pcs_bank_map_checker
     parameter int unsigned QueueCountWidth = $clog2(NumEngines + 1),
     parameter int unsigned EngineIdWidth = (NumEngines > 1) ? $clog2(NumEngines) : 1
 ) (
-    input logic                                     clk_i,
-    input logic                                     rst_ni,
-    input logic                                     init_seen_q,
-    input logic        [           NumChannels-1:0] boundary,
-    input logic        [           NumChannels-1:0] drained,
-    input logic        [           NumChannels-1:0] seal,
-    input logic        [           NumChannels-1:0] enable_q,
-    input bank_role_e  [              NumBanks-1:0] role_q,
-    input channel_id_t [              NumBanks-1:0] owner_q,
-    input logic        [              NumBanks-1:0] draining_q,
-    input logic        [              NumBanks-1:0] queued_q,
-    input logic        [              NumBanks-1:0] cleared_q,
-    input logic        [           NumChannels-1:0] accum_valid_q,
-    input bank_id_t    [           NumChannels-1:0] accum_bank_q,
-    input bank_id_t    [           NumChannels-1:0] oldest_q,
-    input logic        [           NumChannels-1:0] second_valid_q,
-    input bank_id_t    [           NumChannels-1:0] second_q,
-    input logic        [           NumChannels-1:0] next_valid_q,
-    input bank_id_t    [           NumChannels-1:0] next_bank_q,
-    input logic        [           NumChannels-1:0] drain_wait_q,
-    input logic        [           NumChannels-1:0] drain_pending_q,
-    input bank_id_t    [           NumChannels-1:0] drain_bank_q,
-    input logic                                     exchange,
-    input logic                                     armed_valid_q,
-    input logic        [              NumBanks-1:0] armed_set_q,
-    input logic        [              NumBanks-1:0] eligible,
-    input logic        [              NumBanks-1:0] idle,
-    input logic        [              NumBanks-1:0] owner_boundary,
-    input logic        [              NumBanks-1:0] is_ready,
-    input logic        [            NumEngines-1:0] held,
-    input bank_id_t    [            NumEngines-1:0] held_bank,
-    input bank_id_t    [            NumEngines-1:0] test_queue,
-    input logic        [       QueueCountWidth-1:0] test_count,
-    input logic        [            NumEngines-1:0] test_start,
-    input logic        [            NumEngines-1:0] test_busy,
-    input logic        [            NumEngines-1:0] test_done,
-    input logic        [            NumEngines-1:0] test_pass,
-    input logic        [            NumEngines-1:0] verdict_wait,
-    input logic        [            NumEngines-1:0] retest_wait,
-    input logic        [NumEngines-1:0][EngineIdWidth-1:0] fail_order,
-    input logic        [       QueueCountWidth-1:0] fail_count,
-    input logic                                     alloc_busy,
-    input logic        [         EngineIdWidth-1:0] alloc_engine,
-    input logic                                     repair_take_i,
-    input logic        [         EngineIdWidth-1:0] repair_take_engine_i,
-    input bank_id_t                                 repair_take_bank_i,
-    input logic                                     repair_verdict_i,
-    input bank_id_t                                 repair_bank_i,
-    input logic        [              NumBanks-1:0] under_test,
-    input logic        [NumBanks-1:0][EngineIdWidth-1:0] test_engine,
-    input logic                                     job_valid,
-    input logic                                     job_ready,
-    input channel_id_t                              job_channel,
-    input bank_id_t                                 job_bank,
-    input hist_len_e                                job_length,
-    input logic        [          SlotSeqWidth-1:0] job_seq,
-    input logic                                     done,
-    input bank_id_t                                 done_bank,
-    input logic                                     job_order_overflow,
-    input logic        [           NumChannels-1:0] job_channel_overflow,
-    input logic                                     report_overrun_lost
+    input logic                                                 clk_i,
+    input logic                                                 rst_ni,
+    input logic                                                 init_seen_q,
+    input logic        [    NumChannels-1:0]                    boundary,
+    input logic        [    NumChannels-1:0]                    drained,
+    input logic        [    NumChannels-1:0]                    seal,
+    input logic        [    NumChannels-1:0]                    enable_q,
+    input bank_role_e  [       NumBanks-1:0]                    role_q,
+    input channel_id_t [       NumBanks-1:0]                    owner_q,
+    input logic        [       NumBanks-1:0]                    draining_q,
+    input logic        [       NumBanks-1:0]                    queued_q,
+    input logic        [       NumBanks-1:0]                    cleared_q,
+    input logic        [    NumChannels-1:0]                    accum_valid_q,
+    input bank_id_t    [    NumChannels-1:0]                    accum_bank_q,
+    input bank_id_t    [    NumChannels-1:0]                    oldest_q,
+    input logic        [    NumChannels-1:0]                    second_valid_q,
+    input bank_id_t    [    NumChannels-1:0]                    second_q,
+    input logic        [    NumChannels-1:0]                    next_valid_q,
+    input bank_id_t    [    NumChannels-1:0]                    next_bank_q,
+    input logic        [    NumChannels-1:0]                    drain_wait_q,
+    input logic        [    NumChannels-1:0]                    drain_pending_q,
+    input bank_id_t    [    NumChannels-1:0]                    drain_bank_q,
+    input logic                                                 exchange,
+    input logic                                                 armed_valid_q,
+    input logic        [       NumBanks-1:0]                    armed_set_q,
+    input logic        [       NumBanks-1:0]                    eligible,
+    input logic        [       NumBanks-1:0]                    idle,
+    input logic        [       NumBanks-1:0]                    owner_boundary,
+    input logic        [       NumBanks-1:0]                    is_ready,
+    input logic        [     NumEngines-1:0]                    held,
+    input bank_id_t    [     NumEngines-1:0]                    held_bank,
+    input bank_id_t    [     NumEngines-1:0]                    test_queue,
+    input logic        [QueueCountWidth-1:0]                    test_count,
+    input logic        [     NumEngines-1:0]                    test_start,
+    input logic        [     NumEngines-1:0]                    test_busy,
+    input logic        [     NumEngines-1:0]                    test_done,
+    input logic        [     NumEngines-1:0]                    test_pass,
+    input logic        [     NumEngines-1:0]                    verdict_wait,
+    input logic        [     NumEngines-1:0]                    retest_wait,
+    input logic        [     NumEngines-1:0][EngineIdWidth-1:0] fail_order,
+    input logic        [QueueCountWidth-1:0]                    fail_count,
+    input logic                                                 alloc_busy,
+    input logic        [  EngineIdWidth-1:0]                    alloc_engine,
+    input logic                                                 repair_take_i,
+    input logic        [  EngineIdWidth-1:0]                    repair_take_engine_i,
+    input bank_id_t                                             repair_take_bank_i,
+    input logic                                                 repair_verdict_i,
+    input bank_id_t                                             repair_bank_i,
+    input logic        [       NumBanks-1:0]                    under_test,
+    input logic        [       NumBanks-1:0][EngineIdWidth-1:0] test_engine,
+    input logic                                                 job_valid,
+    input logic                                                 job_ready,
+    input channel_id_t                                          job_channel,
+    input bank_id_t                                             job_bank,
+    input hist_len_e                                            job_length,
+    input logic        [   SlotSeqWidth-1:0]                    job_seq,
+    input logic                                                 done,
+    input bank_id_t                                             done_bank,
+    input logic                                                 job_order_overflow,
+    input logic        [    NumChannels-1:0]                    job_channel_overflow,
+    input logic                                                 report_overrun_lost
 );
 
   localparam int unsigned SpareBanks = NumEngines;
@@ -289,14 +289,16 @@ module pcs_bank_map_checker
 
   // test handshake, per engine
   for (genvar engine = 0; engine < NumEngines; engine++) begin : g_engine
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        test_start[engine] |-> $past(!test_busy[engine]) && held[engine])
+    assert property (@(posedge clk_i) disable iff (!rst_ni) test_start[engine] |-> $past(
+        !test_busy[engine]
+    ) && held[engine])
     else flag($sformatf("test started while march engine %0d was busy", engine));
 
     assert property (@(posedge clk_i) disable iff (!rst_ni) held[engine] |-> bank_role(
         role_q, held_bank[engine]
     ) == RoleTesting)
-    else flag($sformatf("bank %0d held by engine %0d is not in testing", held_bank[engine], engine));
+    else
+      flag($sformatf("bank %0d held by engine %0d is not in testing", held_bank[engine], engine));
 
     assert property (@(posedge clk_i) disable iff (!rst_ni) test_done[engine] |-> held[engine])
     else flag($sformatf("engine %0d done without a test", engine));
@@ -312,21 +314,25 @@ module pcs_bank_map_checker
 
     // an engine whose failed test waits starts nothing
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        verdict_wait[engine] |-> !test_start[engine] && !test_busy[engine] || $past(test_done[engine]))
+        verdict_wait[engine] |-> !test_start[engine] && !test_busy[engine] || $past(
+        test_done[engine]
+    ))
     else flag($sformatf("engine %0d busy while its failed test waits", engine));
 
     // the role view names the bank and its engine
     assert property (@(posedge clk_i) disable iff (!rst_ni) held[engine] |-> bank_bit(
         under_test, held_bank[engine]
     ) && test_engine[held_bank[engine]] == EngineIdWidth'(engine))
-    else flag($sformatf("role view misses bank %0d under test on engine %0d", held_bank[engine],
-                        engine));
+    else
+      flag($sformatf("role view misses bank %0d under test on engine %0d", held_bank[engine], engine
+           ));
 
     // exclusive ownership: no bank held by two engines
     for (genvar other = engine + 1; other < NumEngines; other++) begin : g_other
       assert property (@(posedge clk_i) disable iff (!rst_ni)
           held[engine] && held[other] |-> held_bank[engine] != held_bank[other])
-      else flag($sformatf("bank %0d held by engines %0d and %0d", held_bank[engine], engine, other));
+      else
+        flag($sformatf("bank %0d held by engines %0d and %0d", held_bank[engine], engine, other));
     end
   end
 
@@ -346,13 +352,15 @@ module pcs_bank_map_checker
   end
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) $countones(under_test) == held_count)
-  else flag($sformatf("%0d banks under test, %0d held by engines", $countones(under_test),
-                      held_count));
+  else
+    flag($sformatf("%0d banks under test, %0d held by engines", $countones(under_test), held_count
+         ));
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       testing_count == 32'(test_count) + held_count)
-  else flag($sformatf("%0d banks in testing, %0d queued and %0d held", testing_count, test_count,
-                      held_count));
+  else
+    flag($sformatf(
+         "%0d banks in testing, %0d queued and %0d held", testing_count, test_count, held_count));
 
   // the test queue holds testing banks only, none of them under test
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(test_count) <= SpareBanks)
@@ -374,24 +382,28 @@ module pcs_bank_map_checker
   for (genvar index = 0; index < NumEngines; index++) begin : g_order
     assert property (@(posedge clk_i) disable iff (!rst_ni) index < 32'(fail_count) |->
         verdict_wait[fail_order[index]] && !(alloc_busy && alloc_engine == fail_order[index]))
-    else flag($sformatf("failure order names engine %0d without a waiting test",
-                        fail_order[index]));
+    else
+      flag($sformatf("failure order names engine %0d without a waiting test", fail_order[index]));
   end
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      alloc_busy |-> verdict_wait[alloc_engine])
+  assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_busy |-> verdict_wait[alloc_engine])
   else flag($sformatf("allocator busy with engine %0d that has no failed test", alloc_engine));
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       repair_take_i |-> repair_take_bank_i == held_bank[repair_take_engine_i]
       && verdict_wait[repair_take_engine_i])
-  else flag($sformatf("allocator given bank %0d of engine %0d, which has no failed test",
-                      repair_take_bank_i, repair_take_engine_i));
+  else
+    flag($sformatf(
+         "allocator given bank %0d of engine %0d, which has no failed test",
+         repair_take_bank_i,
+         repair_take_engine_i
+         ));
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       repair_verdict_i && alloc_busy |-> repair_bank_i == held_bank[alloc_engine])
-  else flag($sformatf("verdict for bank %0d while bank %0d waits", repair_bank_i,
-                      held_bank[alloc_engine]));
+  else
+    flag($sformatf(
+         "verdict for bank %0d while bank %0d waits", repair_bank_i, held_bank[alloc_engine]));
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) repair_take_i |=> !repair_take_i)
   else flag($sformatf("allocator given two failed tests back to back"));
@@ -417,7 +429,8 @@ module pcs_bank_map_checker
   end
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) !take_out_of_order)
-  else flag($sformatf("failed test of engine %0d taken ahead of an older one", repair_take_engine_i));
+  else
+    flag($sformatf("failed test of engine %0d taken ahead of an older one", repair_take_engine_i));
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin

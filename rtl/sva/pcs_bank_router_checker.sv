@@ -7,22 +7,22 @@ module pcs_bank_router_checker
     parameter int unsigned NumSources  = NumChannels + 1 + NumEngines,
     parameter int unsigned EngineIdWidth = (NumEngines > 1) ? $clog2(NumEngines) : 1
 ) (
-    input logic                                         clk_i,
-    input logic                                         rst_ni,
-    input bank_role_e  [  NumBanks-1:0]                 role,
-    input channel_id_t [  NumBanks-1:0]                 owner,
-    input logic        [  NumBanks-1:0]                 draining,
-    input logic        [  NumBanks-1:0]                 queued,
-    input logic        [  NumBanks-1:0]                 under_test,
+    input logic                                            clk_i,
+    input logic                                            rst_ni,
+    input bank_role_e  [  NumBanks-1:0]                    role,
+    input channel_id_t [  NumBanks-1:0]                    owner,
+    input logic        [  NumBanks-1:0]                    draining,
+    input logic        [  NumBanks-1:0]                    queued,
+    input logic        [  NumBanks-1:0]                    under_test,
     input logic        [  NumBanks-1:0][EngineIdWidth-1:0] test_engine,
-    input logic                                         init_done_q,
-    input logic        [NumSources-1:0]                 src_rd_en,
-    input bank_id_t    [NumSources-1:0]                 src_rd_bank,
-    input logic        [NumSources-1:0]                 src_wr_en,
-    input bank_id_t    [NumSources-1:0]                 src_wr_bank,
-    input logic        [  NumBanks-1:0][NumSources-1:0] rd_hit,
-    input logic        [  NumBanks-1:0][NumSources-1:0] wr_hit,
-    input logic        [NumSources-1:0]                 return_valid_q
+    input logic                                            init_done_q,
+    input logic        [NumSources-1:0]                    src_rd_en,
+    input bank_id_t    [NumSources-1:0]                    src_rd_bank,
+    input logic        [NumSources-1:0]                    src_wr_en,
+    input bank_id_t    [NumSources-1:0]                    src_wr_bank,
+    input logic        [  NumBanks-1:0][   NumSources-1:0] rd_hit,
+    input logic        [  NumBanks-1:0][   NumSources-1:0] wr_hit,
+    input logic        [NumSources-1:0]                    return_valid_q
 );
 
   localparam int unsigned SourceReadout = NumChannels;
@@ -73,7 +73,7 @@ module pcs_bank_router_checker
                 && test_engine[bank] == EngineIdWidth'(index);
           end
         end
-        default: table_owner[bank] = '0;
+        default:   table_owner[bank] = '0;
       endcase
     end
     for (int unsigned source = 0; source < NumSources; source++) begin

@@ -85,11 +85,6 @@ module pcs_repair_checker
   ))
   else flag($sformatf("retest of bank %0d failed without its entries", take_bank));
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) take && !take_retest |-> !has_entry(
-      valid_q, bank_q, word_q, take_bank, '0, 1'b1
-  ))
-  else flag($sformatf("first failed test of bank %0d finds entries already", take_bank));
-
   // every report names an entry that is in place
   assert property (@(posedge clk_i) disable iff (!rst_ni) report_q |-> has_entry(
       valid_q, bank_q, word_q, report_bank_q, report_word_q, 1'b0

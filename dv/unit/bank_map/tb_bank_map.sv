@@ -820,7 +820,7 @@ module tb_bank_map #(
     begin
       int queue_index;
       bit any_start;
-      any_start = 0;
+      any_start   = 0;
       queue_index = 0;
       for (int engine = 0; engine < NumSpares; engine++) begin
         bit expected;
@@ -839,7 +839,8 @@ module tb_bank_map #(
           cov_engine_retests[engine]++;
           any_start = 1;
         end else if (test_start[engine] != expected) begin
-          fail($sformatf("engine %0d start %0b, expected %0b", engine, test_start[engine], expected));
+          fail($sformatf("engine %0d start %0b, expected %0b", engine, test_start[engine], expected
+               ));
         end else if (test_start[engine]) begin
           m_retest_started[engine] = 0;
           if (m_test_queue.size() == 0 || int'(test_bank[engine]) != m_test_queue[0]) begin
@@ -940,8 +941,8 @@ module tb_bank_map #(
     // the allocator takes the oldest failed test
     if (repair_bus.take) begin
       if (m_fail_order.size() == 0 || m_alloc_engine >= 0) begin
-        fail($sformatf("failed test of bank %0d handed to the allocator out of turn",
-                       repair_bus.take_bank));
+        fail($sformatf(
+             "failed test of bank %0d handed to the allocator out of turn", repair_bus.take_bank));
       end else begin
         int engine;
         engine = m_fail_order.pop_front();
@@ -1226,7 +1227,9 @@ module tb_bank_map #(
           end
           if (phase != PhaseRotation && march_busy[other] && march_done_at[other] > upcoming + 20
               && (!march_plan_pass[engine] && !march_plan_pass[other]
-                  || $urandom_range(2, 0) == 0)) begin
+                  || $urandom_range(
+                  2, 0
+              ) == 0)) begin
             march_done_at[engine] = march_done_at[other];
           end
         end

@@ -213,8 +213,8 @@ module tb_rotation;
         ReadoutIdle: begin
           if (job_bus.job_valid) begin
             readout_state <= ReadoutClear;
-            readout_bank <= job_bus.job_bank;
-            readout_word <= 0;
+            readout_bank  <= job_bus.job_bank;
+            readout_word  <= 0;
           end
         end
         ReadoutClear: begin
@@ -292,16 +292,18 @@ module tb_rotation;
       if (u_map.exchange) begin
         exchanges++;
         if (trace) begin
-          $display("trace %0d slot %0.2f: bank %0d (%s of channel %0d, test_seq %0d) exchanged", now,
-                   real'(now) / real'(slot_cycles), role_bus.armed_bank,
+          $display("trace %0d slot %0.2f: bank %0d (%s of channel %0d, test_seq %0d) exchanged",
+                   now, real'(now) / real'(slot_cycles), role_bus.armed_bank,
                    role_bus.role[role_bus.armed_bank].name(), role_bus.owner[role_bus.armed_bank],
                    role_bus.test_seq[role_bus.armed_bank]);
         end
       end
       if ($countones(role_bus.under_test) == NumSpares) both_under_test++;
       if (map_err_bus.valid || repair_err_bus.valid) begin
-        fail($sformatf("unexpected report of class %0d", map_err_bus.valid ? map_err_bus.err_class
-                                                                             : repair_err_bus.err_class));
+        fail($sformatf(
+             "unexpected report of class %0d",
+             map_err_bus.valid ? map_err_bus.err_class : repair_err_bus.err_class
+             ));
       end
       for (int engine = 0; engine < NumSpares; engine++) begin
         if (engine_report[engine]) begin
@@ -363,7 +365,7 @@ module tb_rotation;
     end
 
     // a bank whose next test is still outstanding counts with its open interval
-    open_max = 0;
+    open_max  = 0;
     open_bank = -1;
     for (int bank = 0; bank < NumBanks; bank++) begin
       if (last_pass[bank] >= 0 && now - last_pass[bank] > open_max) begin
@@ -377,19 +379,24 @@ module tb_rotation;
              slot_cycles, now, exchanges, tests_total, jobs_done);
     $display("rotation: both spares under test in %0d cycles, fewest tests of a bank %0d",
              both_under_test, fewest_passes());
-    $display("rotation: longest interval between two tests of one bank %0d cycles, %0.2f slots (bank %0d)",
-             interval_max, slots, interval_bank);
+    $display(
+        "rotation: longest interval between two tests of one bank %0d cycles, %0.2f slots (bank %0d)",
+        interval_max, slots, interval_bank);
     $display("rotation: longest open interval at the end %0d cycles, %0.2f slots (bank %0d)",
              open_max, real'(open_max) / real'(slot_cycles), open_bank);
-    if (u_map.u_checker.failures != 0) fail($sformatf("%0d bank map assertions failed", u_map.u_checker.failures));
-    if (u_router.u_checker.failures != 0) fail($sformatf("%0d router assertions failed", u_router.u_checker.failures));
+    if (u_map.u_checker.failures != 0)
+      fail($sformatf("%0d bank map assertions failed", u_map.u_checker.failures));
+    if (u_router.u_checker.failures != 0)
+      fail($sformatf("%0d router assertions failed", u_router.u_checker.failures));
     if (both_under_test == 0) fail("never two tests in flight");
 
     if (exchanges_wanted != 0) begin
-      if (exchanges < exchanges_wanted) fail($sformatf("%0d exchanges, wanted %0d", exchanges, exchanges_wanted));
+      if (exchanges < exchanges_wanted)
+        fail($sformatf("%0d exchanges, wanted %0d", exchanges, exchanges_wanted));
     end else begin
       if (fewest_passes() < tests_wanted) begin
-        fail($sformatf("a bank completed %0d tests within %0d cycles", fewest_passes(), cycle_limit));
+        fail($sformatf("a bank completed %0d tests within %0d cycles", fewest_passes(), cycle_limit
+             ));
       end
       if (interval_max > longint'(RotationTarget) * longint'(slot_cycles)
           || open_max > longint'(RotationTarget) * longint'(slot_cycles)) begin

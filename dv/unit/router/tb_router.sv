@@ -309,7 +309,9 @@ module tb_router;
       end
       for (int bank = 0; bank < NumBanks; bank++) begin
         if (!busy && view_role[bank] == RoleTesting && !view_under_test[bank] && !touched[bank]
-            && $urandom_range(9, 0) == 0) begin
+            && $urandom_range(
+                9, 0
+            ) == 0) begin
           next_under_test[bank] = 1'b1;
           next_engine[bank] = 1'(engine);
           touched[bank] = 1;
@@ -319,7 +321,9 @@ module tb_router;
     end
     for (int bank = 0; bank < NumBanks; bank++) begin
       if (view_role[bank] == RoleTesting && view_under_test[bank] && !touched[bank]
-          && owned_since[bank] < cycle - 40 && $urandom_range(49, 0) == 0) begin
+          && owned_since[bank] < cycle - 40 && $urandom_range(
+              49, 0
+          ) == 0) begin
         next_role[bank] = RoleReady;
         next_under_test[bank] = 1'b0;
         next_engine[bank] = 1'b0;
@@ -742,8 +746,8 @@ module tb_router;
       view_under_test[bank] = (bank >= 2 * NumChannels);
       view_engine[bank] = (bank >= 2 * NumChannels) ? 1'(bank - 2 * NumChannels) : 1'b0;
       view_draining[bank] = 1'b0;
-      view_queued[bank]   = 1'b0;
-      owned_since[bank]   = -10;
+      view_queued[bank] = 1'b0;
+      owned_since[bank] = -10;
     end
 
     repeat (3) @(posedge clk);
