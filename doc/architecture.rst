@@ -371,9 +371,12 @@ at 85,000-cycle slots is 1.86 slots, close to the two-slot period in which a
 channel's banks swap roles. Only a channel's readout bank can be exchanged,
 so a bank that is the accumulate bank at one pair of exchanges tends to be
 the accumulate bank at the next few, while younger banks are taken ahead of
-it. Holding engine 1's first start back by 79,000 cycles, outside the
-specified start rule, gave 33.40 slots in the same bench. The miss is listed
-as a known issue.
+it. Two changes outside the specified rules each met the target in the same
+bench at 85,000-cycle slots: holding engine 1's first start back by 79,000
+cycles gave 33.40 slots, and arming the oldest bank in service even while it
+is an accumulate bank, with the exchange after its channel's next boundary
+once it is read out and cleared, gave 34.82 slots. The miss is listed as a
+known issue.
 
 Timing
 ------
