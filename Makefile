@@ -140,3 +140,4 @@ include tools/synth.mk
 include dv/coverage/coverage.mk
 include formal/formal.mk
 include dv/campaign/march.mk
+include dv/unit/rotation/rotation.mk
