@@ -29,7 +29,9 @@ module tb_march_campaign;
   import "DPI-C" function longint pcs_march_operations();
 
   localparam int unsigned NumChannels = 1;
-  localparam int unsigned NumBanks = 1;
+  localparam int unsigned NumEngines = 1;
+  // the router takes two banks per channel besides the engines' banks; only bank 0 is tested
+  localparam int unsigned NumBanks = 2 * NumChannels + NumEngines;
   localparam bank_id_t TestBank = '0;
   localparam mem_id_t TestMemory = mem_id_t'(TestBank);
   localparam longint unsigned DoneMargin = 2000;
@@ -56,11 +58,12 @@ module tb_march_campaign;
   pcs_err_if err_bus ();
   pcs_role_if #(
       .NumBanks   (NumBanks),
-      .NumChannels(NumChannels)
+      .NumChannels(NumChannels),
+      .NumEngines (NumEngines)
   ) role_bus ();
   pcs_bank_if accum_bus[NumChannels] ();
   pcs_bank_if readout_bus ();
-  pcs_bank_if march_bus ();
+  pcs_bank_if march_bus[NumEngines] ();
   pcs_inject_if inject_bus ();
   pcs_cam_if cam_bus ();
   logic init_done;
@@ -72,6 +75,8 @@ module tb_march_campaign;
   assign role_bus.cleared = '0;
   assign role_bus.suspect = '0;
   assign role_bus.test_seq = '0;
+  assign role_bus.under_test = NumBanks'(1);
+  assign role_bus.test_engine = '0;
   assign role_bus.armed_valid = 1'b0;
   assign role_bus.armed_bank = '0;
   assign role_bus.no_spare = 1'b0;
@@ -123,7 +128,7 @@ module tb_march_campaign;
       .rst_ni(rst_n),
       .cfg   (cfg_bus),
       .test  (test_bus),
-      .bank  (march_bus),
+      .bank  (march_bus[0]),
       .err   (err_bus)
   );
 
