@@ -366,26 +366,37 @@ bank in testing is accessed by the march engine alone. Roles are visible in
 ``BANK_STATE``.
 
 While rotation is enabled (``TEST_CTRL.rotation``) and a bank is ready, the
-rotation controller arms an eligible bank. The eligible banks are the readout
-bank of every channel whose current slot is enabled and both banks of every
-channel whose current slot is disabled. A channel before its first boundary
-counts as disabled. Turning rotation off drops the arming. It arms the eligible bank whose last
-completed test is oldest, as the ages stood up to four cycles earlier (largest ``ROT_STATUS.tests_done - test_seq``
-modulo 65,536, then lowest bank number), except that a bank that has had an uncorrectable error since its
-last test (``BANK_STATE.suspect``) goes first. The exchange takes place in
-the first cycle in which all of the following hold:
+rotation controller arms one bank in service. The banks in service are the
+accumulate and readout banks of every channel. It arms the bank in service
+whose last completed test is oldest (largest ``ROT_STATUS.tests_done -
+test_seq`` modulo 65,536, then lowest bank number), except that a bank that
+has had an uncorrectable error since its last test (``BANK_STATE.suspect``)
+goes first. The ages and roles are taken as they stood up to four cycles
+earlier, and a bank that has entered service in the last four cycles is never
+armed. The armed bank stays armed across the boundaries of its channel.
+Turning rotation off drops the arming.
 
-* the armed bank is still eligible;
+The armed bank is exchanged in the first cycle in which all of the following
+hold:
+
+* it is exchangeable: the readout bank of a channel whose current slot is
+  enabled, or either bank of a channel whose current slot is disabled (a
+  channel before its first boundary counts as disabled);
 * it is idle: not draining, read out and cleared, and no packet of it is
   waiting or in progress;
 * its channel has no boundary in that cycle.
 
-In the exchange, the lowest-numbered ready bank takes the armed bank's role and owner, is
+An accumulate bank that is armed is therefore exchanged after its channel's
+next boundary, once its slot has been read out and cleared. In the exchange,
+the lowest-numbered ready bank takes the armed bank's role and owner, is
 marked read out and cleared, and the armed bank goes to testing. A bank that
 passes its test in cycle t can be exchanged from cycle t+1, and an exchange
-may take place in a boundary cycle of another channel. At most one exchange takes place per cycle. A
-boundary of the armed bank's channel drops the arming, and a bank is armed
-again afterwards, possibly the same one.
+may take place in a boundary cycle of another channel. At most one exchange
+takes place per cycle.
+
+While rotation is off, no bank is armed and no test starts. A test in
+progress runs to its end, and its bank becomes ready or goes to the allocator
+as usual.
 
 Two march engines test banks, so that both spares can be under test at once
 and the retention pause of one test overlaps the march of the other. Banks in
