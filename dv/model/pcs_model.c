@@ -147,6 +147,7 @@ typedef struct {
 
 static model_t model;
 static int init_finished(long long cycle);
+static void rotation_reset(void);
 static int error_count;
 static char first_error[512];
 
@@ -487,6 +488,7 @@ static void reset_state(void) {
     model.channel[index].pending_changed = -100;
   }
   reset_registers();
+  rotation_reset();
   model.ref = (uint64_t *)calloc(ref_words() ? ref_words() : 1, sizeof(uint64_t));
   for (addr = 0; addr < ref_words(); addr++) {
     model.ref[addr] = secded_encode(0, addr);
@@ -1589,4 +1591,457 @@ int pcs_model_apb(int write, int addr, int wdata, int strb, int rdata, int slver
     }
   }
   return error_count != errors_before;
+}
+
+/* bank rotation, judged from stable BANK_STATE snapshots */
+
+#define ROT_MAX_BANKS 64
+#define ROT_ENGINES 2
+#define ROT_RESET_INDEX (-50)
+/* the specification gives no start latency, so a free engine may leave the head waiting this long */
+#define ROT_START_LIMIT 2048
+/* no test is shorter than the clear of 1,024 words, so no engine starts and ends a test in this gap */
+#define ROT_SHORT_GAP 1000
+/* the reset program runs for over 150,000 cycles, so the first tests are still running this long */
+#define ROT_RESET_GAP 100000
+
+typedef struct {
+  int channels;
+  int spares;
+  int banks;
+  unsigned pending[ROT_MAX_BANKS];
+  uint64_t pending_mask;
+  unsigned last[ROT_MAX_BANKS];
+  long long out_index[ROT_MAX_BANKS];
+  long long in_index[ROT_MAX_BANKS];
+  long long start_before[ROT_MAX_BANKS];
+  long long start_seen[ROT_MAX_BANKS];
+  int start_engine[ROT_MAX_BANKS];
+  long long snapshots;
+  long long last_cycle;
+  int from_reset;
+  int last_under;
+  long long wait_since;
+  unsigned long long wait_key;
+  int wait_reported;
+  long long stats[MODEL_ROT_STATS];
+  int selftest;
+  long long release;
+  int violations;
+} rotation_t;
+
+static rotation_t rotation;
+
+static unsigned rot_role(unsigned state) {
+  return field(state, PCS_BANK_STATE_ROLE_SHIFT, PCS_BANK_STATE_ROLE_WIDTH);
+}
+
+static int rot_under(unsigned state) { return (int)((state >> PCS_BANK_STATE_UNDER_TEST_SHIFT) & 1u); }
+
+static int rot_engine(unsigned state) { return (int)((state >> PCS_BANK_STATE_ENGINE_SHIFT) & 1u); }
+
+static unsigned rot_seq(unsigned state) {
+  return field(state, PCS_BANK_STATE_TEST_SEQ_SHIFT, PCS_BANK_STATE_TEST_SEQ_WIDTH);
+}
+
+static void rotation_fail(const char *format, ...) {
+  char text[400];
+  va_list args;
+  va_start(args, format);
+  vsnprintf(text, sizeof(text), format, args);
+  va_end(args);
+  rotation.violations++;
+  if (!rotation.selftest) {
+    pcs_model_fail("%s", text);
+  } else if (model.verbose > 1) {
+    printf("model rotation selftest: %s\n", text);
+  }
+}
+
+static void rotation_setup(int channels, int spares) {
+  int selftest = rotation.selftest;
+  int bank;
+  memset(&rotation, 0, sizeof(rotation));
+  rotation.selftest = selftest;
+  rotation.channels = channels;
+  rotation.spares = spares;
+  rotation.banks = 2 * channels + spares;
+  if (rotation.banks > ROT_MAX_BANKS) {
+    rotation.banks = ROT_MAX_BANKS;
+  }
+  for (bank = 0; bank < rotation.banks; bank++) {
+    rotation.start_before[bank] = -1;
+    rotation.start_seen[bank] = -1;
+    rotation.start_engine[bank] = -1;
+    if (bank < 2 * channels) {
+      rotation.last[bank] = ((unsigned)(bank % 2) << PCS_BANK_STATE_ROLE_SHIFT) |
+                            ((unsigned)(bank / 2) << PCS_BANK_STATE_OWNER_SHIFT);
+      rotation.out_index[bank] = ROT_RESET_INDEX;
+      rotation.in_index[bank] = -1;
+    } else {
+      /* the spares queue at reset in increasing bank number, ahead of every later entry */
+      rotation.last[bank] = PCS_ROLE_TESTING << PCS_BANK_STATE_ROLE_SHIFT;
+      rotation.in_index[bank] = ROT_RESET_INDEX - 40 + 2 * (bank - 2 * channels);
+      rotation.out_index[bank] = rotation.in_index[bank] - 1;
+    }
+  }
+  rotation.from_reset = 1;
+  rotation.wait_since = -1;
+}
+
+static void rotation_reset(void) { rotation_setup(model.channels, model.spares); }
+
+void pcs_model_bank_state(int bank, int value) {
+  if (bank < 0 || bank >= rotation.banks) {
+    pcs_model_fail("BANK_STATE snapshot of bank %d", bank);
+    return;
+  }
+  rotation.pending[bank] = (unsigned)value;
+  rotation.pending_mask |= 1ull << bank;
+}
+
+/* which of two banks certainly entered testing first, or -1 */
+static int rotation_first(int a, int b) {
+  if (rotation.in_index[a] <= rotation.out_index[b]) return a;
+  if (rotation.in_index[b] <= rotation.out_index[a]) return b;
+  return -1;
+}
+
+int pcs_model_roles_check(long long first_cycle, long long cycle) {
+  uint64_t all = rotation.banks >= 64 ? ~0ull : ((1ull << rotation.banks) - 1ull);
+  long long release = rotation.selftest ? rotation.release : model.release;
+  long long index = rotation.snapshots;
+  long long previous = rotation.from_reset ? ROT_RESET_INDEX : index - 1;
+  long long previous_cycle = rotation.from_reset ? release : rotation.last_cycle;
+  long long gap_limit = rotation.from_reset ? ROT_RESET_GAP : ROT_SHORT_GAP;
+  int before = rotation.violations;
+  int on_engine[ROT_ENGINES] = {-1, -1};
+  int started[ROT_MAX_BANKS];
+  int started_count = 0;
+  int under_count = 0;
+  int waiting_count = 0;
+  int head = -1;
+  unsigned long long key = 0;
+  int bank;
+  int other;
+
+  if (rotation.pending_mask != all) {
+    pcs_model_fail("%lld: BANK_STATE snapshot without every bank", cycle);
+    rotation.pending_mask = 0;
+    return 1;
+  }
+  rotation.pending_mask = 0;
+  if (first_cycle < release || (!rotation.selftest && model.in_reset)) {
+    rotation.stats[MODEL_ROT_SKIPPED]++;
+    return 0;
+  }
+
+  for (bank = 0; bank < rotation.banks; bank++) {
+    unsigned now = rotation.pending[bank];
+    unsigned was = rotation.last[bank];
+    unsigned role = rot_role(now);
+    unsigned was_role = rot_role(was);
+    int under = rot_under(now);
+    int engine = rot_engine(now);
+    int was_under = rot_under(was) && was_role == PCS_ROLE_TESTING;
+    int same_stay = role == PCS_ROLE_TESTING && was_role == PCS_ROLE_TESTING && rot_seq(now) == rot_seq(was);
+
+    if (was_role == PCS_ROLE_RETIRED && role != PCS_ROLE_RETIRED) {
+      rotation_fail("%lld: retired bank %d shows role %u", cycle, bank, role);
+    }
+    if (under && role != PCS_ROLE_TESTING) {
+      rotation_fail("%lld: bank %d is under test in role %u", cycle, bank, role);
+      under = 0;
+    }
+
+    /* stays in testing and positions in the queue */
+    if (role == PCS_ROLE_TESTING && !same_stay) {
+      rotation.in_index[bank] = index;
+      rotation.out_index[bank] = previous;
+    } else if (role != PCS_ROLE_TESTING) {
+      rotation.out_index[bank] = index;
+    }
+
+    /* a test keeps its engine until the bank passes or is retired, also through a retest */
+    if (was_under && same_stay) {
+      if (!under) {
+        rotation_fail("%lld: bank %d left engine %d while still in testing with test_seq %u", cycle, bank,
+                      rot_engine(was), rot_seq(now));
+      } else if (engine != rot_engine(was)) {
+        rotation_fail("%lld: bank %d moved from engine %d to engine %d during its test", cycle, bank,
+                      rot_engine(was), engine);
+      }
+    }
+
+    if (under) {
+      under_count++;
+      key = key * 131u + (unsigned long long)(2 * bank + engine + 1);
+      if (on_engine[engine] >= 0) {
+        rotation_fail("%lld: banks %d and %d are both under test on engine %d", cycle, on_engine[engine], bank,
+                      engine);
+      } else {
+        on_engine[engine] = bank;
+      }
+      if (!(was_under && same_stay)) {
+        started[started_count++] = bank;
+        rotation.start_before[bank] = previous_cycle;
+        rotation.start_seen[bank] = cycle;
+        rotation.start_engine[bank] = engine;
+        rotation.stats[engine ? MODEL_ROT_STARTS_ENGINE1 : MODEL_ROT_STARTS_ENGINE0]++;
+      }
+    } else if (role == PCS_ROLE_TESTING) {
+      waiting_count++;
+      if (head < 0 || rotation_first(bank, head) == bank) {
+        head = bank;
+      }
+    }
+  }
+
+  /* tests start in the order in which their banks entered testing */
+  for (bank = 0; bank < rotation.banks; bank++) {
+    unsigned now = rotation.pending[bank];
+    if (rot_role(now) != PCS_ROLE_TESTING || rot_under(now)) {
+      continue;
+    }
+    for (other = 0; other < rotation.banks; other++) {
+      unsigned running = rotation.pending[other];
+      if (rot_role(running) == PCS_ROLE_TESTING && rot_under(running) &&
+          rotation.in_index[bank] <= rotation.out_index[other]) {
+        rotation_fail("%lld: bank %d is under test on engine %d while bank %d, in testing before it, still waits",
+                      cycle, other, rot_engine(running), bank);
+        break;
+      }
+    }
+  }
+
+  /* engine 0 takes the head when both engines are free */
+  if (rotation.last_under == 0 && started_count > 0 && cycle - previous_cycle <= gap_limit) {
+    if (started_count == 1 && rot_engine(rotation.pending[started[0]]) != 0) {
+      rotation_fail("%lld: bank %d started on engine 1 while both engines were free", cycle, started[0]);
+    } else if (started_count == 2) {
+      int first = rotation_first(started[0], started[1]);
+      if (first >= 0 && rot_engine(rotation.pending[first]) != 0) {
+        rotation_fail("%lld: bank %d, ahead in the queue, started on engine 1 while both engines were free",
+                      cycle, first);
+      }
+    }
+  }
+
+  /* a free engine takes the head of the queue */
+  if (waiting_count > 0 && under_count < ROT_ENGINES) {
+    if (rotation.wait_since < 0 || key != rotation.wait_key) {
+      rotation.wait_since = cycle;
+      rotation.wait_key = key;
+      rotation.wait_reported = 0;
+    } else {
+      long long waited = cycle - rotation.wait_since;
+      if (waited > rotation.stats[MODEL_ROT_LONGEST_WAIT]) {
+        rotation.stats[MODEL_ROT_LONGEST_WAIT] = waited;
+      }
+      if (waited > ROT_START_LIMIT && !rotation.wait_reported) {
+        rotation_fail("%lld: bank %d has waited in testing since %lld with %d of %d engines busy", cycle, head,
+                      rotation.wait_since, under_count, ROT_ENGINES);
+        rotation.wait_reported = 1;
+      }
+    }
+  } else {
+    rotation.wait_since = -1;
+  }
+
+  /* every pass takes a new tests_done value */
+  for (bank = 0; bank < rotation.banks; bank++) {
+    unsigned seq = rot_seq(rotation.pending[bank]);
+    for (other = bank + 1; seq != 0 && other < rotation.banks; other++) {
+      if (rot_seq(rotation.pending[other]) == seq) {
+        rotation_fail("%lld: banks %d and %d both have test_seq %u", cycle, bank, other, seq);
+        bank = rotation.banks;
+        break;
+      }
+    }
+  }
+
+  rotation.stats[MODEL_ROT_SNAPSHOTS]++;
+  if (under_count >= 2) {
+    rotation.stats[MODEL_ROT_TWO_UNDER_TEST]++;
+  }
+  memcpy(rotation.last, rotation.pending, sizeof(rotation.last));
+  rotation.last_cycle = cycle;
+  rotation.last_under = under_count;
+  rotation.from_reset = 0;
+  rotation.snapshots++;
+  return rotation.violations - before;
+}
+
+long long pcs_model_rotation_stat(int which) {
+  if (which < 0 || which >= MODEL_ROT_STATS) {
+    return -1;
+  }
+  return rotation.stats[which];
+}
+
+long long pcs_model_rotation_start(int bank, int late) {
+  if (bank < 0 || bank >= rotation.banks) {
+    return -1;
+  }
+  return late ? rotation.start_seen[bank] : rotation.start_before[bank];
+}
+
+int pcs_model_rotation_engine(int bank) {
+  if (bank < 0 || bank >= rotation.banks) {
+    return -1;
+  }
+  return rotation.start_engine[bank];
+}
+
+int pcs_model_bank_field(int value, int which) {
+  return which ? rot_engine((unsigned)value) : rot_under((unsigned)value);
+}
+
+/* hand-worked snapshots at four channels and two spares */
+
+static unsigned rot_state(unsigned role, unsigned owner, int under, int engine, unsigned seq) {
+  return (role << PCS_BANK_STATE_ROLE_SHIFT) | (owner << PCS_BANK_STATE_OWNER_SHIFT) |
+         ((unsigned)under << PCS_BANK_STATE_UNDER_TEST_SHIFT) | ((unsigned)engine << PCS_BANK_STATE_ENGINE_SHIFT) |
+         (seq << PCS_BANK_STATE_TEST_SEQ_SHIFT);
+}
+
+static void rot_initial(unsigned *states) {
+  int bank;
+  for (bank = 0; bank < 8; bank++) {
+    states[bank] = rot_state((unsigned)(bank % 2), (unsigned)(bank / 2), 0, 0, 0);
+  }
+  states[8] = rot_state(PCS_ROLE_TESTING, 0, 1, 0, 0);
+  states[9] = rot_state(PCS_ROLE_TESTING, 0, 1, 1, 0);
+}
+
+static int rot_snapshot(const unsigned *states, long long cycle) {
+  int bank;
+  for (bank = 0; bank < 10; bank++) {
+    pcs_model_bank_state(bank, (int)states[bank]);
+  }
+  return pcs_model_roles_check(cycle - 60, cycle);
+}
+
+static int rot_expect(const char *name, int found, int expected) {
+  if (found != expected) {
+    printf("model rotation selftest: %s: %d violations, expected %d\n", name, found, expected);
+    return 1;
+  }
+  return 0;
+}
+
+static void rot_start(void) {
+  rotation_setup(4, 2);
+  rotation.release = 100;
+}
+
+int pcs_model_rotation_selftest(void) {
+  rotation_t saved = rotation;
+  unsigned states[10];
+  int failures = 0;
+  int found;
+
+  rotation.selftest = 1;
+
+  /* the spares on engines 0 and 1, a pass, a retest and an exchange */
+  rot_start();
+  rot_initial(states);
+  found = rot_snapshot(states, 5000);
+  found += rot_snapshot(states, 5300);
+  states[8] = rot_state(PCS_ROLE_READY, 0, 0, 0, 1);
+  found += rot_snapshot(states, 160000);
+  states[8] = rot_state(PCS_ROLE_READOUT, 0, 0, 0, 1);
+  states[1] = rot_state(PCS_ROLE_TESTING, 0, 1, 0, 0);
+  found += rot_snapshot(states, 160300);
+  states[9] = rot_state(PCS_ROLE_READY, 0, 0, 0, 2);
+  found += rot_snapshot(states, 320000);
+  states[9] = rot_state(PCS_ROLE_READOUT, 2, 0, 0, 2);
+  states[5] = rot_state(PCS_ROLE_TESTING, 0, 1, 1, 0);
+  found += rot_snapshot(states, 320300);
+  failures += rot_expect("legal sequence", found, 0);
+
+  /* the head of the queue on engine 1 */
+  rot_start();
+  rot_initial(states);
+  states[8] = rot_state(PCS_ROLE_TESTING, 0, 1, 1, 0);
+  states[9] = rot_state(PCS_ROLE_TESTING, 0, 1, 0, 0);
+  failures += rot_expect("spares on swapped engines", rot_snapshot(states, 5000), 1);
+
+  /* one start from two free engines on engine 1 */
+  rot_start();
+  rot_initial(states);
+  states[8] = rot_state(PCS_ROLE_TESTING, 0, 1, 1, 0);
+  states[9] = rot_state(PCS_ROLE_TESTING, 0, 0, 0, 0);
+  failures += rot_expect("single start on engine 1", rot_snapshot(states, 5000), 1);
+
+  /* tests moving between engines */
+  rot_start();
+  rot_initial(states);
+  found = rot_snapshot(states, 5000);
+  states[8] = rot_state(PCS_ROLE_TESTING, 0, 1, 1, 0);
+  states[9] = rot_state(PCS_ROLE_TESTING, 0, 1, 0, 0);
+  failures += rot_expect("engines swapped in mid-test", found + rot_snapshot(states, 5300), 2);
+
+  /* a test dropped from its engine, leaving the head behind the other */
+  rot_start();
+  rot_initial(states);
+  found = rot_snapshot(states, 5000);
+  states[8] = rot_state(PCS_ROLE_TESTING, 0, 0, 0, 0);
+  failures += rot_expect("test dropped in mid-test", found + rot_snapshot(states, 5300), 2);
+
+  /* under test outside testing */
+  rot_start();
+  rot_initial(states);
+  states[3] = rot_state(PCS_ROLE_READOUT, 1, 1, 0, 0);
+  failures += rot_expect("readout bank under test", rot_snapshot(states, 5000), 1);
+
+  /* a later entry started before the head */
+  rot_start();
+  rot_initial(states);
+  found = rot_snapshot(states, 5000);
+  states[8] = rot_state(PCS_ROLE_READY, 0, 0, 0, 1);
+  states[1] = rot_state(PCS_ROLE_TESTING, 0, 0, 0, 0);
+  found += rot_snapshot(states, 160000);
+  states[8] = rot_state(PCS_ROLE_READOUT, 0, 0, 0, 1);
+  states[3] = rot_state(PCS_ROLE_TESTING, 0, 1, 0, 0);
+  failures += rot_expect("queue order", found + rot_snapshot(states, 160300), 1);
+
+  /* a free engine leaving the head waiting */
+  rot_start();
+  rot_initial(states);
+  found = rot_snapshot(states, 5000);
+  states[8] = rot_state(PCS_ROLE_READY, 0, 0, 0, 1);
+  states[1] = rot_state(PCS_ROLE_TESTING, 0, 0, 0, 0);
+  found += rot_snapshot(states, 160000);
+  found += rot_snapshot(states, 161000);
+  failures += rot_expect("short wait", found, 0);
+  found = rot_snapshot(states, 162500);
+  found += rot_snapshot(states, 163000);
+  failures += rot_expect("free engine", found, 1);
+
+  /* one test_seq on two banks, and a retired bank back in use */
+  rot_start();
+  rot_initial(states);
+  states[0] = rot_state(PCS_ROLE_ACCUMULATE, 0, 0, 0, 3);
+  states[2] = rot_state(PCS_ROLE_ACCUMULATE, 1, 0, 0, 3);
+  failures += rot_expect("duplicate test_seq", rot_snapshot(states, 5000), 1);
+  rot_start();
+  rot_initial(states);
+  states[9] = rot_state(PCS_ROLE_RETIRED, 0, 0, 0, 0);
+  found = rot_snapshot(states, 5000);
+  states[9] = rot_state(PCS_ROLE_READY, 0, 0, 0, 0);
+  failures += rot_expect("retired bank in use", found + rot_snapshot(states, 5300), 1);
+
+  /* a snapshot that began before the reset is not judged */
+  rot_start();
+  rot_initial(states);
+  states[8] = rot_state(PCS_ROLE_TESTING, 0, 1, 1, 0);
+  for (found = 0; found < 10; found++) {
+    pcs_model_bank_state(found, (int)states[found]);
+  }
+  found = pcs_model_roles_check(50, 5000);
+  failures += rot_expect("snapshot across reset", found + (int)rotation.stats[MODEL_ROT_SNAPSHOTS], 0);
+
+  rotation = saved;
+  return failures;
 }

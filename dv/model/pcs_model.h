@@ -93,6 +93,22 @@ int pcs_march_run(void);
 int pcs_march_first_fail(void);
 long long pcs_march_operations(void);
 
+/* bank rotation, from stable BANK_STATE snapshots */
+#define MODEL_ROT_SNAPSHOTS 0
+#define MODEL_ROT_TWO_UNDER_TEST 1
+#define MODEL_ROT_STARTS_ENGINE0 2
+#define MODEL_ROT_STARTS_ENGINE1 3
+#define MODEL_ROT_SKIPPED 4
+#define MODEL_ROT_LONGEST_WAIT 5
+#define MODEL_ROT_STATS 6
+void pcs_model_bank_state(int bank, int value);
+int pcs_model_roles_check(long long first_cycle, long long cycle);
+long long pcs_model_rotation_stat(int which);
+long long pcs_model_rotation_start(int bank, int late);
+int pcs_model_rotation_engine(int bank);
+int pcs_model_bank_field(int value, int which);
+int pcs_model_rotation_selftest(void);
+
 /* self test */
 int pcs_model_selftest(void);
 

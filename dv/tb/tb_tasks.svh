@@ -268,6 +268,42 @@ task automatic check_zero_counts(input int unsigned classes);
   end
 endtask
 
+// bank roles and test engines, judged by the C model
+import "DPI-C" function void pcs_model_bank_state(
+  input int bank,
+  input int value
+);
+import "DPI-C" function int pcs_model_roles_check(
+  input longint first_cycle,
+  input longint snapshot_cycle
+);
+import "DPI-C" function longint pcs_model_rotation_stat(input int which);
+import "DPI-C" function longint pcs_model_rotation_start(
+  input int bank,
+  input int late
+);
+import "DPI-C" function int pcs_model_rotation_engine(input int bank);
+import "DPI-C" function int pcs_model_bank_field(
+  input int value,
+  input int which
+);
+import "DPI-C" function int pcs_model_rotation_selftest();
+
+localparam int RotSnapshots = 0;
+localparam int RotTwoUnderTest = 1;
+localparam int RotStartsEngine0 = 2;
+localparam int RotStartsEngine1 = 3;
+localparam int RotSkipped = 4;
+localparam int RotLongestWait = 5;
+
+function automatic bit under_test(int unsigned state);
+  return pcs_model_bank_field(int'(state), 0) != 0;
+endfunction
+
+function automatic int test_engine(int unsigned state);
+  return pcs_model_bank_field(int'(state), 1);
+endfunction
+
 // bank roles, sampled twice so that a change in the middle of a sweep is not judged
 int role[NumBanks];
 int owner[NumBanks];
@@ -289,7 +325,8 @@ task automatic sample_roles(output bit stable);
   int owned[NumChannels];
   int count[5];
   int armed;
-  int unsigned mask = 32'hffff_1fff;
+  int unsigned mask = 32'hffff_7fff;
+  longint first_cycle = cycle;
   for (int pass = 0; pass < 2; pass++) begin
     for (int bank = 0; bank <= NumBanks; bank++) begin
       int unsigned data;
@@ -394,6 +431,10 @@ task automatic sample_roles(output bit stable);
   if (armed > 1) begin
     tb_error($sformatf("%0d banks armed", armed));
   end
+  for (int bank = 0; bank < NumBanks; bank++) begin
+    pcs_model_bank_state(bank, int'(second[bank]));
+  end
+  void'(pcs_model_roles_check(first_cycle, cycle));
   if (get_field(
           second[NumBanks], "PCS_STATUS_READY"
       ) != count[3] || get_field(
