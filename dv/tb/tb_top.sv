@@ -161,6 +161,9 @@ module tb_top #(
   `include "../tests/test_tte.svh"
   `include "../tests/test_scrub.svh"
   `include "../tests/test_repair.svh"
+  `include "../tests/test_two_tests.svh"
+  `include "../tests/test_two_tests_repair.svh"
+  `include "../tests/test_two_tests_retire.svh"
 
   // cycle watchdog
   always @(posedge clk) begin
@@ -201,6 +204,9 @@ module tb_top #(
       "tte": test_tte();
       "scrub": test_scrub();
       "repair": test_repair();
+      "two_tests": test_two_tests();
+      "two_tests_repair": test_two_tests_repair();
+      "two_tests_retire": test_two_tests_retire();
       default: tb_error($sformatf("unknown test %s", test_name));
     endcase
     end_test();
