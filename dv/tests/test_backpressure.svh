@@ -19,10 +19,19 @@ task automatic test_backpressure();
   end
   begin_slots(cycle + 20, 5000, 1'b0, 200);
 
-  // random backpressure, then long stalls once a spare is ready, so that exchanges fall due in them
+  // random backpressure, then long stalls once a spare is ready, so that exchanges fall due in
+  // them; the first tests run the reset program, whose pauses make them long
   axis.ready_percent = 70;
   start_sampler(200);
-  wait_cycles(20_000);
+  stop_at = cycle + 200_000;
+  do begin
+    wait_cycles(2000);
+    tests_done(done_before);
+  end while (done_before == 0 && cycle < stop_at);
+  $display("backpressure: first test passed by %0d", cycle);
+  if (done_before == 0) begin
+    tb_error("no bank test passed");
+  end
   stop_at = cycle + 110_000;
   while (cycle < stop_at) begin
     int length;

@@ -31,6 +31,15 @@ task automatic test_full_rate();
   wait_cycles(25_000);
   check_active_program();
   start_sampler(400);
+
+  // the first tests run the reset program with its pauses; exchanges are measured after them
+  stop_at = cycle + 200_000;
+  done_after = done_before;
+  while (done_after == done_before && cycle < stop_at) begin
+    wait_cycles(5000);
+    tests_done(done_after);
+  end
+  $display("full_rate: first test passed by %0d", cycle);
   stop_at = cycle + run_cycles;
   while (cycle < stop_at) begin
     wait_cycles(5000);

@@ -168,13 +168,15 @@ task automatic test_repair();
   longint deadline;
   int watch;
   int entries[$];
+  longint reset_program_cycles;
 
   init_roles();
   @(negedge clk);
   add_stuck_words(spare, spare_words, spare_bits);
   reset_and_init();
   pcs_model_cam_open(1);
-  program_short_march();
+  // the spare's first test runs the reset program, which both engines latch at reset
+  model_reset_program(reset_program_cycles);
   if (pcs_march_run() != 0 || pcs_march_first_fail() != 3) begin
     tb_error("model does not predict a failure at word 3");
   end
@@ -188,6 +190,7 @@ task automatic test_repair();
       tb_error($sformatf("model does not detect the fault on word %0d", spare_words[index]));
     end
   end
+  program_short_march();
   pcs_model_expect_report(hdr("PCS_CLASS_MARCH_FAIL"), spare, 3, -1);
   foreach (spare_words[index]) begin
     pcs_model_expect_report(hdr("PCS_CLASS_REPAIR"), spare, spare_words[index], -1);
