@@ -1,6 +1,6 @@
 task automatic test_dr2_disable();
   int unsigned data;
-  int ready_banks;
+  int passed;
   longint deadline;
   int channel;
   int before_exchanges;
@@ -16,16 +16,16 @@ task automatic test_dr2_disable();
   begin_slots(cycle + 20, 6000, 1'b0, 100);
   start_sampler(150);
 
-  // a spare must be ready before the readout stalls
+  // a spare must have passed before the readout stalls; the first tests run the reset program,
+  // and a ready bank may be exchanged before a poll sees it
   deadline = cycle + 200_000;
   do begin
     wait_cycles(1000);
-    rd(hdr("PCS_STATUS_OFFSET"), data);
-    ready_banks = get_field(data, "PCS_STATUS_READY");
-  end while (ready_banks == 0 && cycle < deadline);
-  $display("dr2_disable: %0d ready banks at %0d", ready_banks, cycle);
-  if (ready_banks == 0) begin
-    tb_error("no bank became ready");
+    tests_done(passed);
+  end while (passed == 0 && cycle < deadline);
+  $display("dr2_disable: %0d tests passed by %0d", passed, cycle);
+  if (passed == 0) begin
+    tb_error("no bank passed its test");
   end
 
   for (int round = 0; round < NumChannels; round++) begin
