@@ -180,6 +180,23 @@ Tests
      - top
      - forced fault, alarm enables, W1C, interrupts, injection, FIFO and
        counters over APB
+   * - ``two_tests``
+     - top
+     - both spares under test at reset on engines 0 and 1, a repaired spare
+       retested on its engine, a later test whose first retention pause lies
+       inside the last march of the test on the other engine (pause edges
+       and bank accesses timed at the memory model), every channel at full
+       rate with same-word bursts
+   * - ``two_tests_repair``
+     - top
+     - two failures ending together repaired in engine order, a failing bank
+       repaired and retested on each engine, a spare retired by fail-log
+       overflow, the last spare tested on engine 0 and failing, no-spare
+       alarm
+   * - ``two_tests_retire``
+     - top
+     - both spares failing together, retired in engine order, no-spare
+       report once, histogramming with no spare
 
 Cover points
 ------------
