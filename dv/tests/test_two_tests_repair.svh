@@ -144,6 +144,100 @@ function automatic void check_fifo_order(input int unsigned heads[$], input int 
   end
 endfunction
 
+// commit the shadow program and wait until a boundary of channel 0 has put it in force
+task automatic commit_program(output longint landed);
+  int unsigned data;
+  longint deadline;
+  wr(hdr("PCS_COMMIT_OFFSET"), 1);
+  deadline = cycle + 20_000;
+  do begin
+    rd(hdr("PCS_STATUS_OFFSET"), data);
+  end while (get_field(
+      data, "PCS_STATUS_GLOBAL_PENDING", 1
+  ) && cycle < deadline);
+  landed = apb.last_done;
+  if (get_field(data, "PCS_STATUS_GLOBAL_PENDING", 1)) begin
+    tb_error("a program commit stayed pending");
+  end
+endtask
+
+// tests under way when a new program comes in force finish their own program, and the next
+// test runs the new one
+task automatic check_program_latch(input int short_pause, input int long_pause);
+  int unsigned data;
+  int running[$];
+  longint ended[$];
+  longint boundary;
+  longint landed;
+  longint short_cycles = short_pause + 3 * 1024;
+  longint long_cycles = long_pause + 3 * 1024;
+  longint deadline;
+  longint seen;
+  int bank;
+  int bank_engine;
+  bit open;
+
+  // the commit lands at channel 0's next boundary; the banks under test just before it
+  program_paused_march(long_pause);
+  while (tdc.next_slot[0] - cycle < 400) begin
+    wait_cycles(200);
+  end
+  boundary = tdc.next_slot[0];
+  wr(hdr("PCS_COMMIT_OFFSET"), 1);
+  wait_until(boundary - 120);
+  for (int index = 0; index < NumBanks; index++) begin
+    rd(bank_state_reg(index), data);
+    if (under_test(data)) begin
+      running.push_back(index);
+      ended.push_back(-1);
+    end
+  end
+  commit_program(landed);
+  deadline = cycle + 2 * long_cycles;
+  do begin
+    open = 1'b0;
+    foreach (running[index]) begin
+      if (ended[index] < 0) begin
+        rd(bank_state_reg(running[index]), data);
+        if (bank_role_of(data) != hdr("PCS_ROLE_TESTING")) begin
+          ended[index] = apb.last_done;
+        end else begin
+          open = 1'b1;
+        end
+      end
+    end
+    wait_cycles(32);
+  end while (open && cycle < deadline);
+  foreach (running[index]) begin
+    $display(
+        "two_tests_repair: bank %0d under test at the boundary %0d that put a program of %0d cycles in force (seen %0d), over by %0d",
+        running[index], boundary, long_cycles, landed, ended[index]);
+    if (ended[index] < 0 || ended[index] > boundary + short_cycles + 1000) begin
+      tb_error($sformatf(
+               "bank %0d, under test when the program changed, did not keep its own program",
+               running[index]
+               ));
+    end
+  end
+  if (running.size() == 0) begin
+    tb_error("no test under way when the program changed");
+  end
+
+  next_entry(long_cycles, bank);
+  if (bank >= 0) begin
+    wait_under_test(bank, 2 * long_cycles, bank_engine, seen);
+    wait_test_end(bank, 2 * long_cycles, data);
+    $display("two_tests_repair: bank %0d under test from %0d on engine %0d, over by %0d", bank,
+             seen, bank_engine, cycle);
+    if (seen < 0 || cycle - seen < long_cycles - 500) begin
+      tb_error($sformatf("bank %0d, started after the program changed, ran a shorter program", bank
+               ));
+    end
+  end
+  program_paused_march(short_pause);
+  commit_program(landed);
+endtask
+
 task automatic moderate_traffic();
   for (int channel = 0; channel < NumChannels; channel++) begin
     tdc.bin_limit[channel] = 1024;
@@ -275,6 +369,8 @@ task automatic test_two_tests_repair();
     tb_error($sformatf("only %0d tests passed in rotation", done - done_before));
   end
 
+  check_program_latch(3000, 12_000);
+
   // a failing bank on each engine, repaired and retested on the engine that found it; faults
   // are planted during the leading pause once the engine is known
   covered = 0;
@@ -283,14 +379,13 @@ task automatic test_two_tests_repair();
     if (bank < 0) begin
       break;
     end
-    wait_under_test(bank, 20_000, bank_engine, seen);
-    if (bank_engine < 0) begin
-      tb_error($sformatf("bank %0d in testing was never under test", bank));
-      continue;
-    end
-    if (covered[bank_engine]) begin
+    wait_under_test(bank, 8000, bank_engine, seen);
+    if (bank_engine >= 0 && covered[bank_engine]) begin
       wait_test_end(bank, 30_000, data);
       continue;
+    end
+    if (bank_engine < 0) begin
+      tb_error($sformatf("bank %0d in testing was never under test", bank));
     end
     words = {150 + 60 * attempt, 600 + 60 * attempt};
     bits  = {7 + attempt, 40 - attempt};
@@ -306,7 +401,7 @@ task automatic test_two_tests_repair();
              bank, bank_engine, seen, ok, cycle);
     if (!ok) begin
       tb_error($sformatf("bank %0d was not repaired", bank));
-      continue;
+      break;
     end
     expect_bank(bank, hdr("PCS_ROLE_TESTING"), bank_engine, "retest after a repair", data);
     wait_test_end(bank, 30_000, data);
@@ -320,6 +415,9 @@ task automatic test_two_tests_repair();
             "PCS_ROLE_RETIRED"
         )) begin
       tb_error($sformatf("bank %0d's retest did not pass (role %0d)", bank, bank_role_of(data)));
+    end
+    if (bank_engine < 0) begin
+      break;
     end
     covered[bank_engine] = 1'b1;
   end
