@@ -189,10 +189,10 @@ Tests
        rate with same-word bursts
    * - ``two_tests_repair``
      - top
-     - two failures ending together repaired in engine order, a failing bank
-       repaired and retested on each engine, a spare retired by fail-log
-       overflow, the last spare tested on engine 0 and failing, no-spare
-       alarm
+     - two failures ending together repaired in engine order, tests under
+       way keeping their program across a commit, a failing bank repaired
+       and retested on each engine, a spare retired by fail-log overflow,
+       the last spare tested on engine 0 and failing, no-spare alarm
    * - ``two_tests_retire``
      - top
      - both spares failing together, retired in engine order, no-spare
