@@ -1775,7 +1775,7 @@ int pcs_model_roles_check(long long first_cycle, long long cycle) {
 
     if (under) {
       under_count++;
-      key = key * 131u + (unsigned long long)(2 * bank + engine + 1);
+      key = (key * 131u + (unsigned long long)(2 * bank + engine + 1)) * 65537u + rot_seq(now);
       if (on_engine[engine] >= 0) {
         rotation_fail("%lld: banks %d and %d are both under test on engine %d", cycle, on_engine[engine], bank,
                       engine);
@@ -1827,9 +1827,10 @@ int pcs_model_roles_check(long long first_cycle, long long cycle) {
     }
   }
 
-  /* a free engine takes the head of the queue */
+  /* a free engine takes the head of the queue; a wait is timed over snapshots close enough
+     that no test can start and end between them */
   if (waiting_count > 0 && under_count < ROT_ENGINES) {
-    if (rotation.wait_since < 0 || key != rotation.wait_key) {
+    if (rotation.wait_since < 0 || key != rotation.wait_key || cycle - previous_cycle > ROT_SHORT_GAP) {
       rotation.wait_since = cycle;
       rotation.wait_key = key;
       rotation.wait_reported = 0;
@@ -2014,10 +2015,14 @@ int pcs_model_rotation_selftest(void) {
   states[1] = rot_state(PCS_ROLE_TESTING, 0, 0, 0, 0);
   found += rot_snapshot(states, 160000);
   found += rot_snapshot(states, 161000);
+  found += rot_snapshot(states, 162000);
   failures += rot_expect("short wait", found, 0);
   found = rot_snapshot(states, 162500);
   found += rot_snapshot(states, 163000);
   failures += rot_expect("free engine", found, 1);
+  found = rot_snapshot(states, 170000);
+  found += rot_snapshot(states, 172500);
+  failures += rot_expect("wait across a gap in the snapshots", found, 0);
 
   /* one test_seq on two banks, and a retired bank back in use */
   rot_start();
