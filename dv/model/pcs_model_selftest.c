@@ -341,6 +341,7 @@ int pcs_model_selftest(void) {
   check_code();
   check_histograms();
   check_march();
+  failures += pcs_model_rotation_selftest();
   pcs_model_set_verbose(0);
   failures += pcs_model_errors();
   printf("model selftest: %d checks, %d failures\n", checks, failures);
