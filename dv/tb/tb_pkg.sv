@@ -147,7 +147,11 @@ package tb_pkg;
     input int kind,
     input int addr,
     input int bit_index,
-    input int value
+    input int partner_addr,
+    input int partner_bit,
+    input int trigger,
+    input int value,
+    input longint cycles
   );
   import "DPI-C" function int pcs_march_run();
   import "DPI-C" function int pcs_march_first_fail();

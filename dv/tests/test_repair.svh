@@ -93,7 +93,9 @@ task automatic add_stuck_words(input int bank, input int words[$], input int bit
     if (to_memory && !pcs_sram_fault_pkg::sram_add_fault(bank, fault)) begin
       tb_error("stuck-at fault refused");
     end
-    void'(pcs_march_add_fault(MarchStuckAt, words[index], bits[index], 1));
+    void'(pcs_march_add_fault(
+        MarchStuckAt, words[index], bits[index], words[index], bits[index], 0, 1, 0
+    ));
   end
 endtask
 

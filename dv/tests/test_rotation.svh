@@ -33,7 +33,7 @@ task automatic fail_next_test(input int fault_addr, input int fault_bit, output 
     if (!pcs_sram_fault_pkg::sram_add_fault(victim, fault)) begin
       tb_error("stuck-at fault refused");
     end
-    void'(pcs_march_add_fault(MarchStuckAt, word, fault_bit, 1));
+    void'(pcs_march_add_fault(MarchStuckAt, word, fault_bit, word, fault_bit, 0, 1, 0));
   end
   if (pcs_march_run() != 0 || pcs_march_first_fail() < fault_addr
       || pcs_march_first_fail() >= fault_addr + 17) begin
