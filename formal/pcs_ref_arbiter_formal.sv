@@ -88,6 +88,40 @@ module pcs_ref_arbiter_formal
     end
   end
 
+  // scrub write-back rule: other writes to the word waiting at the scrub read or granted after it
+  logic      scrub_read_q;
+  ref_addr_t scrub_addr_q;
+  logic      scrub_raced_q;
+  logic      other_write_waiting;
+  logic      other_write_granted;
+
+  always_comb begin
+    other_write_waiting = 1'b0;
+    other_write_granted = 1'b0;
+    for (int unsigned client = 0; client < NumClients; client++) begin
+      if (client != ClientScrub) begin
+        other_write_waiting = other_write_waiting ||
+            (wr_req_i[client] && wr_addr_i[client] == rd_addr_i[ClientScrub]);
+        other_write_granted = other_write_granted ||
+            (wr_gnt[client] && wr_addr_i[client] == scrub_addr_q);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      scrub_read_q  <= 1'b0;
+      scrub_addr_q  <= '0;
+      scrub_raced_q <= 1'b0;
+    end else if (rd_gnt[ClientScrub]) begin
+      scrub_read_q  <= 1'b1;
+      scrub_addr_q  <= rd_addr_i[ClientScrub];
+      scrub_raced_q <= other_write_waiting;
+    end else if (other_write_granted) begin
+      scrub_raced_q <= 1'b1;
+    end
+  end
+
   // environment: requests held until granted, the store opens once after reset
   always_comb begin
     if (!started_q) begin
@@ -114,14 +148,6 @@ module pcs_ref_arbiter_formal
         end
       end
     end
-    // writes to one word stop before a read of it has aged
-    for (int unsigned reader = 0; reader < NumClients; reader++) begin
-      for (int unsigned writer = 0; writer < NumClients; writer++) begin
-        if (rd_req_i[reader] && wait_q[reader] >= 7'(AgeCycles)) begin
-          assume (!(wr_req_i[writer] && wr_addr_i[writer] == rd_addr_i[reader]));
-        end
-      end
-    end
   end
 
   always_comb begin
@@ -130,10 +156,20 @@ module pcs_ref_arbiter_formal
       assert ((wr_gnt & (wr_gnt - 1'b1)) == '0);
       assert (!(init_gnt && wr_gnt != '0));
       assert (open_i || rd_gnt == '0);
+      assert (!(wr_gnt[ClientScrub] && wr_cond_i[ClientScrub] && !wr_drop &&
+                (!scrub_read_q || scrub_raced_q || wr_addr_i[ClientScrub] != scrub_addr_q)));
       for (int unsigned reader = 0; reader < NumClients; reader++) begin
         for (int unsigned writer = 0; writer < NumClients; writer++) begin
-          assert (!(rd_gnt[reader] && wr_req_i[writer] && rd_addr_i[reader] == wr_addr_i[writer]));
+          // a read and a write of one word are never granted together
+          assert (!(rd_gnt[reader] && wr_gnt[writer] && rd_addr_i[reader] == wr_addr_i[writer]));
+          // a read overtakes a waiting write of its word only once it has aged
+          assert (!(rd_gnt[reader] && wr_req_i[writer] && rd_addr_i[reader] == wr_addr_i[writer] &&
+                    wait_q[reader] < 7'(AgeCycles)));
+          // no write of the word of an aged read goes before it
+          assert (!(wr_gnt[writer] && rd_req_i[reader] && rd_addr_i[reader] == wr_addr_i[writer] &&
+                    wait_q[reader] >= 7'(AgeCycles)));
         end
+        assert (wait_q[reader] < 7'(AgeCycles + NumClients));
         assert (wait_q[reader] < 7'(RefReadWaitMax));
         assert (wait_q[reader][5:0] == u_arbiter.wait_q[reader] && !wait_q[reader][6]);
       end
@@ -147,6 +183,11 @@ module pcs_ref_arbiter_formal
       cover (rd_req_i[ClientReadout] && wr_req_i[ClientApb] &&
           rd_addr_i[ClientReadout] == wr_addr_i[ClientApb] && wait_q[ClientReadout] == 7'd4);
       cover (wr_drop);
+      cover (wr_gnt[ClientScrub] && wr_cond_i[ClientScrub] && !wr_drop);
+      cover (rd_gnt[ClientScrub] && wait_q[ClientScrub] >= 7'(AgeCycles) && other_write_waiting);
+      cover (rd_gnt[ClientReadout] && wr_req_i[ClientApb] && wr_req_i[ClientTte] &&
+          rd_addr_i[ClientReadout] == wr_addr_i[ClientApb] &&
+          rd_addr_i[ClientReadout] == wr_addr_i[ClientTte]);
     end
   end
 

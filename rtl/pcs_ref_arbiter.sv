@@ -29,6 +29,8 @@ module pcs_ref_arbiter
   localparam int unsigned AgeBit = 5;
 
   logic      [NumClients-1:0] blocked;
+  logic      [NumClients-1:0] held;
+  logic      [NumClients-1:0] wr_open;
   logic      [NumClients-1:0] eligible;
   logic      [NumClients-1:0] aged;
   logic      [NumClients-1:0] aged_pick;
@@ -43,7 +45,13 @@ module pcs_ref_arbiter
   ref_addr_t                  watch_addr_q;
   logic                       dirty_q;
 
-  // same-word hazard: a read waits while any write to its word is requested
+  always_comb begin
+    for (int unsigned client = 0; client < NumClients; client++) begin
+      aged[client] = wait_q[client][AgeBit];
+    end
+  end
+
+  // same-word hazard: a read waits while any write to its word is requested, until it has aged
   always_comb begin
     for (int unsigned reader = 0; reader < NumClients; reader++) begin
       blocked[reader] = 1'b0;
@@ -53,14 +61,23 @@ module pcs_ref_arbiter
               (wr_req_i[writer] && (wr_addr_i[writer] == rd_addr_i[reader]));
         end
       end
+      blocked[reader] = blocked[reader] && !aged[reader];
     end
   end
 
+  // an aged read holds every write to its word until it is granted, because a word written
+  // in every cycle would otherwise keep the read out for ever
   always_comb begin
-    for (int unsigned client = 0; client < NumClients; client++) begin
-      aged[client] = wait_q[client][AgeBit];
+    for (int unsigned writer = 0; writer < NumClients; writer++) begin
+      held[writer] = 1'b0;
+      for (int unsigned reader = 0; reader < NumClients; reader++) begin
+        held[writer] = held[writer] ||
+            (rd_req_i[reader] && aged[reader] && (wr_addr_i[writer] == rd_addr_i[reader]));
+      end
     end
   end
+
+  assign wr_open  = wr_req_i & ~held;
 
   assign eligible = open_i ? (rd_req_i & ~blocked) : '0;
 
@@ -137,18 +154,20 @@ module pcs_ref_arbiter
   always_comb begin
     wr_gnt_o   = '0;
     init_gnt_o = 1'b0;
-    if (open_i && wr_req_i[ClientApb]) begin
+    if (open_i && wr_open[ClientApb]) begin
       wr_gnt_o[ClientApb] = 1'b1;
-    end else if (open_i && wr_req_i[ClientTte]) begin
+    end else if (open_i && wr_open[ClientTte]) begin
       wr_gnt_o[ClientTte] = 1'b1;
-    end else if (open_i && wr_req_i[ClientScrub]) begin
+    end else if (open_i && wr_open[ClientScrub]) begin
       wr_gnt_o[ClientScrub] = 1'b1;
     end else if (init_req_i) begin
       init_gnt_o = 1'b1;
     end
   end
 
-  // scrub write-back watch: any write to the word read last makes it dirty
+  // scrub write-back watch: any write to the word read last makes it dirty. a write that an aged
+  // scrub read overtook stays requested and goes ahead of the write-back by priority, so it
+  // still marks the word
   always_comb begin
     for (int unsigned client = 0; client < NumClients; client++) begin
       watch_hit[client] = wr_gnt_o[client] && (wr_addr_i[client] == watch_addr_q);

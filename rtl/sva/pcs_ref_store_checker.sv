@@ -35,6 +35,7 @@ module pcs_ref_store_checker
 
   localparam int unsigned ClientScrub = 2;
   localparam int unsigned ClientTte = 3;
+  localparam int unsigned AgeCycles = RefReadWaitMax / 2;
   logic [SegmentWords-1:0] tte_dirty;
 
   function automatic logic locked_word(logic [SegmentIdWidth-1:0] addr_segment, logic lock,
@@ -86,17 +87,41 @@ module pcs_ref_store_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni) !init_done |-> rd_gnt == '0)
   else $error("read granted during initialization");
 
-  // no read ever meets a write on one word
+  // one word: a read and a write are never granted together, a read overtakes a waiting write
+  // only once it has aged, and then no write of its word goes before it
   for (genvar reader = 0; reader < NumClients; reader++) begin : g_reader
     for (genvar writer = 1; writer < NumClients; writer++) begin : g_writer
       assert property (@(posedge clk_i) disable iff (!rst_ni)
-          !(rd_gnt[reader] && wr_req[writer] && rd_addr[reader] == wr_addr[writer]))
+          !(rd_gnt[reader] && wr_gnt[writer] && rd_addr[reader] == wr_addr[writer]))
       else
         $error(
-            "read of client %0d granted while client %0d writes word %0d",
+            "read of client %0d and write of client %0d granted together on word %0d",
             reader,
             writer,
             rd_addr[reader]
+        );
+
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          rd_gnt[reader] && wr_req[writer] && rd_addr[reader] == wr_addr[writer]
+          |-> wait_count[reader] >= AgeCycles)
+      else
+        $error(
+            "read of client %0d granted after %0d cycles while client %0d writes word %0d",
+            reader,
+            wait_count[reader],
+            writer,
+            rd_addr[reader]
+        );
+
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          wr_gnt[writer] && rd_req[reader] && rd_addr[reader] == wr_addr[writer]
+          |-> wait_count[reader] < AgeCycles)
+      else
+        $error(
+            "write of client %0d granted on word %0d past the aged read of client %0d",
+            writer,
+            wr_addr[writer],
+            reader
         );
     end
   end
@@ -145,9 +170,53 @@ module pcs_ref_store_checker
 
     assert property (@(posedge clk_i) disable iff (!rst_ni) wait_count[client] < RefReadWaitMax)
     else $error("client %0d read waiting %0d cycles", client, wait_count[client]);
+
+    // aged reads go in client order, so a read is granted within one cycle per client of aging
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        wait_count[client] < AgeCycles + NumClients)
+    else
+      $error("client %0d read waiting %0d cycles, past the aged order", client, wait_count[client]);
   end
 
-  // conditional writes
+  // conditional writes: a write-back goes to memory only if no other write to its word was
+  // waiting at the scrub read or granted after it
+  logic scrub_read;
+  ref_addr_t scrub_addr;
+  logic scrub_raced;
+  logic other_waiting;
+  logic other_granted;
+
+  always_comb begin
+    other_waiting = 1'b0;
+    other_granted = 1'b0;
+    for (int unsigned client = 0; client < NumClients; client++) begin
+      if (client != ClientScrub) begin
+        other_waiting = other_waiting || (wr_req[client] && wr_addr[client] == rd_addr[ClientScrub]);
+        other_granted = other_granted || (wr_gnt[client] && wr_addr[client] == scrub_addr);
+      end
+    end
+  end
+
+  always @(posedge clk_i) begin
+    if (!rst_ni) begin
+      scrub_read  <= 1'b0;
+      scrub_addr  <= '0;
+      scrub_raced <= 1'b0;
+    end else if (rd_gnt[ClientScrub]) begin
+      scrub_read  <= 1'b1;
+      scrub_addr  <= rd_addr[ClientScrub];
+      scrub_raced <= other_waiting;
+    end else if (other_granted) begin
+      scrub_raced <= 1'b1;
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      wr_gnt[ClientScrub] && wr_cond[ClientScrub] && !wr_drop
+      |-> scrub_read && !scrub_raced && wr_addr[ClientScrub] == scrub_addr)
+  else
+    $error("scrub write-back of word %0d not dropped after a racing write", wr_addr[ClientScrub]);
+
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       wr_drop |-> wr_gnt[ClientScrub] && wr_cond[ClientScrub])
   else $error("write dropped that was not a conditional scrub write");
