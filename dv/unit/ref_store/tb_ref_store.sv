@@ -12,6 +12,9 @@ module tb_ref_store;
   localparam int unsigned HotWords = 6;
   localparam int unsigned RandomCycles = 30_000;
   localparam int unsigned StressCycles = 6_000;
+  localparam int unsigned StormWrites = 300;
+  localparam int unsigned StormReads = 9;
+  localparam int unsigned StormReadGap = 97;
 
   logic clk;
   logic rst_n;
@@ -421,6 +424,23 @@ module tb_ref_store;
     end
   end
 
+  // reads granted while a write to their word was waiting
+  int unsigned overtakes;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int unsigned reader = 0; reader < NumClients; reader++) begin
+        for (int unsigned writer = 0; writer < NumClients; writer++) begin
+          if (rd_req[reader] && rd_gnt[reader] && wr_req[writer] &&
+              wr_addr[writer] == rd_addr[reader]) begin
+            overtakes++;
+            break;
+          end
+        end
+      end
+    end
+  end
+
   // sequence helpers, driven on the falling edge
   task automatic wait_cycles(int unsigned count);
     repeat (count) @(negedge clk);
@@ -457,6 +477,25 @@ module tb_ref_store;
       return hot_addr($urandom_range(0, HotWords - 1));
     end
     return ref_addr_t'($urandom_range(0, Words - 1));
+  endfunction
+
+  function automatic void queue_on(int unsigned client, bit write, ref_addr_t addr, word_t word,
+                                   int unsigned start);
+    case (client)
+      ClientReadout: u_readout.queue(write, 1'b0, addr, word, start);
+      ClientApb: u_apb.queue(write, 1'b0, addr, word, start);
+      ClientScrub: u_scrub.queue(write, 1'b0, addr, word, start);
+      default: u_tte.queue(write, 1'b0, addr, word, start);
+    endcase
+  endfunction
+
+  function automatic int unsigned longest_wait_of(int unsigned client);
+    case (client)
+      ClientReadout: return u_readout.longest_wait;
+      ClientApb: return u_apb.longest_wait;
+      ClientScrub: return u_scrub.longest_wait;
+      default: return u_tte.longest_wait;
+    endcase
   endfunction
 
   task automatic reset_and_init(output int unsigned init_cycles);
@@ -569,6 +608,68 @@ module tb_ref_store;
       if (last_response[ClientReadout] != apb_word) begin
         fail($sformatf("offset %0d: apb write lost to the scrub write-back", offset));
       end
+    end
+
+    // one word written in every cycle by each other write client while one client reads it
+    set_modes(1'b0, 1'b0);
+    begin
+      ref_addr_t   addr;
+      int unsigned start;
+      int unsigned storm_wait;
+      int unsigned storm_overtakes;
+      int unsigned storm_responses;
+      storm_wait = 0;
+      addr = hot_addr(5);
+      for (int unsigned reader = 0; reader < NumClients; reader++) begin
+        u_readout.longest_wait = 0;
+        u_apb.longest_wait = 0;
+        u_scrub.longest_wait = 0;
+        u_tte.longest_wait = 0;
+        storm_overtakes = overtakes;
+        storm_responses = responses_checked;
+        start = cycles + 8;
+        for (int unsigned index = 0; index < StormWrites; index++) begin
+          for (int unsigned writer = ClientApb; writer < NumClients; writer++) begin
+            if (writer != reader) begin
+              queue_on(writer, 1'b1, addr, encode(random_data(), addr), start);
+            end
+          end
+        end
+        for (int unsigned read = 0; read < StormReads; read++) begin
+          queue_on(reader, 1'b0, addr, '0, start + 2 + read * StormReadGap);
+        end
+        wait_quiet();
+        $display(
+            "ref_store: word written every cycle, client %0d read it %0d times, %0d past a waiting write, longest wait %0d cycles",
+            reader, responses_checked - storm_responses, overtakes - storm_overtakes,
+            longest_wait_of(reader));
+        if (responses_checked - storm_responses != StormReads) begin
+          fail($sformatf(
+               "client %0d: %0d of %0d reads answered under the write storm",
+               reader,
+               responses_checked - storm_responses,
+               StormReads
+               ));
+        end
+        if (overtakes == storm_overtakes) begin
+          fail($sformatf("client %0d: no read was granted past a waiting write", reader));
+        end
+        if (longest_wait_of(reader) >= RefReadWaitMax) begin
+          fail($sformatf(
+               "client %0d: read waited %0d cycles under the write storm",
+               reader,
+               longest_wait_of(
+                   reader
+               )
+               ));
+        end
+        if (longest_wait_of(reader) > storm_wait) begin
+          storm_wait = longest_wait_of(reader);
+        end
+      end
+      u_readout.queue(1'b0, 1'b0, addr, '0, 0);
+      wait_quiet();
+      $display("ref_store: longest read wait under the write storm %0d cycles", storm_wait);
     end
 
     // injection: one read, then two writes, each arm fires once
