@@ -141,7 +141,9 @@ module pcs_bank_map_jobs
   assign load = pick_ready && (!job_valid_q || job_ready_i);
   assign take = load ? pick : '0;
   assign group_rest = group_q & ~take;
-  assign order_pop = (group_rest == '0) && !order_empty;
+  // the next group is loaded in the cycle after the last take, which keeps the pick and the
+  // drain lookup off the order fifo's pointers and storage
+  assign order_pop = (group_q == '0) && !order_empty;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
