@@ -423,6 +423,11 @@ module pcs_ref_store
     end
   end
 
+  // write injection at the grant, so the stored word goes from its register straight to every
+  // macro's data pins
+  assign write_inject = write_grant && inject.ref_wr_arm && !write_hold_q &&
+      (write_addr == inject.ref_addr);
+
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       store_valid_q <= 1'b0;
@@ -434,17 +439,14 @@ module pcs_ref_store
       store_valid_q <= write_grant;
       if (write_grant) begin
         store_addr_q <= write_addr;
-        store_word_q <= write_word;
+        store_word_q <= write_inject ? (write_word ^ inject.ref_mask) : write_word;
       end
       write_hold_q  <= inject.ref_wr_arm && (write_hold_q || write_inject);
       write_fired_q <= write_inject;
     end
   end
 
-  // write injection on the stored word
-  assign write_inject = store_valid_q && inject.ref_wr_arm && !write_hold_q &&
-      (store_addr_q == inject.ref_addr);
-  assign store_data = write_inject ? (store_word_q ^ inject.ref_mask) : store_word_q;
+  assign store_data = store_word_q;
 
   assign inject.ref_wr_fired = write_fired_q;
 
