@@ -19,7 +19,11 @@ SYNTH_DONT_USE = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 
 SYNTH_ENV = SYNTH_LIBS="$(call synth_corner_libs,SS)" SYNTH_FAST_LIBS="$(call synth_corner_libs,FF)" \
   SYNTH_LEFS="$(SYNTH_LEFS)" SYNTH_SDC=syn/constraints.sdc SYNTH_DONT_USE="$(SYNTH_DONT_USE)" \
-  SYNTH_BLACKBOX=fakeregfile_128x64 SYNTH_THREADS=$(JOBS)
+  SYNTH_BLACKBOX=fakeregfile_128x64 SYNTH_THREADS=$(JOBS) SYNTH_CHECK_IDEAL=$(SYNTH_CHECK_IDEAL)
+
+# the full size must also meet the clock with ideal clocks before buffering
+SYNTH_CHECK_IDEAL = 0
+synth-pcs_mbist.16: SYNTH_CHECK_IDEAL = 1
 
 .PHONY: synth synth-units clean-synth
 

@@ -2,7 +2,7 @@
 # synthesis and timing of one build: synth.sh OUT_DIR TOP [NAME=VALUE...] -- FILE_LIST...
 # fails on an error, negative setup slack, an unmapped cell, a latch or a combinational loop
 # the setup verdict is the layout estimate's; the slack with ideal clocks is before any buffering or sizing,
-# so it is reported only
+# so it fails the run only where SYNTH_CHECK_IDEAL is 1 (the full size)
 set -euo pipefail
 out=$1
 top=$2
@@ -68,6 +68,9 @@ done
 negative() { awk -v value="$1" 'BEGIN { exit !(value < 0) }'; }
 if [[ "$estimate" =~ ^-?[0-9] ]] && negative "$estimate"; then
   failures+=("setup missed by the layout estimate")
+fi
+if [ "${SYNTH_CHECK_IDEAL:-0}" = 1 ] && [[ "$ideal" =~ ^-?[0-9] ]] && negative "$ideal"; then
+  failures+=("setup missed with ideal clocks")
 fi
 
 # every instance must be a library cell, and none a latch

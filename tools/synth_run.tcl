@@ -23,8 +23,11 @@ foreach box $env(SYNTH_BLACKBOX) {
 read_rtl {*}$read_options $env(SYNTH_FILES)
 read_sdc $env(SYNTH_SDC)
 
-# paths between registers get 5% on top as room for what layout loses; no margin goes to layout
-set_layout_estimate -figures {derate 0.05}
+# paths between registers get 5% on top as room for what layout loses; no margin goes to layout.
+# gatesyn aims at 95% of the period, because report_results times with ideal clocks and leaves
+# the fan-out that the estimate counts as buffered unbuffered, and the full size must meet the
+# clock there too
+set_layout_estimate -figures {derate 0.05 aim 0.95}
 
 synthesize -removed $out/removed.txt
 
