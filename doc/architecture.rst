@@ -307,29 +307,60 @@ Budgets
 Timing
 ------
 
-``make synth`` synthesizes the full size on the ASAP7 slow corner at
-2.353 ns and times it with the synthesis tool's layout estimate. The last run
-gave 183,475 cells, 400 macros and +50 ps of setup slack by the estimate
-(+16 ps with ideal clocks before buffering). Synthesis optimizes for area, so
-the thinnest paths are long but not deep in logic. They are:
+``make synth`` synthesizes the full size for the ASAP7 slow corner at
+2.353 ns and times it twice: with the synthesis tool's estimate of the layout
+(wires, clock tree and buffers at the ports), and with ideal clocks before any
+buffering or sizing, where every high-fanout net is still driven by one cell.
+Synthesis aims at 95% of the period, because the timing with ideal clocks
+sees the unbuffered fanout that the estimate counts as buffered. The full
+size must meet the clock by both, and ``make synth`` fails otherwise. Hold is
+timed at the fast corner with ideal clocks. The last run gave:
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - full size (16 channels)
+   * - cells
+     - 277,115, of them 50,172 registers
+   * - macros
+     - 400
+   * - worst setup slack, ideal clocks, slow corner
+     - +76 ps
+   * - worst setup slack, layout estimate, slow corner
+     - +133 ps
+   * - worst hold slack, ideal clocks, fast corner
+     - +2.1 ps, before any hold repair
+
+Synthesis trades spare time for area, so the thinnest paths are long but not
+deep in logic. With ideal clocks they are:
 
 .. list-table::
    :header-rows: 1
 
    * - path
      - cause
-   * - bank map, current enable to the precomputed next-slot bank valid
-     - the next context of every channel looks up its readout bank's state
-       in the role table
-   * - bank map, job heads to the boundary-order FIFO
-     - pick of the lowest channel of the oldest boundary and the FIFO's pop
-       and push
+   * - transparent test element index to the segment buffer and its valid
+       bits
+     - the test engine's read address, decoded from its program, can hold an
+       APB write at the arbiter, and the APB write grant selects the buffer
+       word
    * - initialization flag to the accumulate engines' 32-bit counters
      - the reject priority feeds a 32-bit increment in the same cycle
 
-These paths were shortened once already: the register read path decodes its
+Longer paths were shortened already: the register read path decodes its
 region in parallel behind a registered address, the reference word is
 registered before its syndrome, the drain state of every job head is looked
 up in parallel, the threshold crossing and the initialization flag are
-registered. Hold at the fast corner with ideal clocks is +2.1 ps before any
-hold repair.
+registered. The repair CAM registers the write hit and data of every bank
+port and updates its entry one cycle later, and its data output forwards the
+pending write, so a read in the next cycle sees it as before. The job order
+loads the next boundary's group in the cycle after the last job of a group is
+taken, which keeps the pick off the order FIFO. The reference store applies
+write injection at the grant, so the stored word drives the data pins of
+every macro from a register.
+
+The layout size (``make synth-pcs_mbist.4``) is checked by the estimate only.
+It meets it with +128 ps, and misses by 522 ps with ideal clocks, where the
+reference store's read address drives the address pins of its 32 macros and
+the segment buffer's word select from one register.
