@@ -26,6 +26,7 @@ module pcs_ref_store
   localparam logic [MemAddrWidth:0] InitCount = (MemAddrWidth + 1)'(Words);
 
   typedef logic [ClientWidth-1:0] client_t;
+  typedef logic [MemAddrWidth-1:0] mem_addr_t;
 
   // flattened client ports
   logic        [NumClients-1:0] rd_req;
@@ -94,7 +95,7 @@ module pcs_ref_store
   ref_addr_t                    write_addr;
   word_t                        write_word;
   logic                         store_valid_q;
-  ref_addr_t                    store_addr_q;
+  mem_addr_t                    store_addr_q;
   word_t                        store_word_q;
   logic                         write_inject;
   logic                         write_hold_q;
@@ -266,12 +267,11 @@ module pcs_ref_store
       .rd_addr_i(access_addr_q[MemAddrWidth-1:0]),
       .rd_data_o(memory_word),
       .wr_en_i  (store_valid_q),
-      .wr_addr_i(store_addr_q[MemAddrWidth-1:0]),
+      .wr_addr_i(store_addr_q),
       .wr_data_i(store_data)
   );
 
-  // the memory word is registered before the syndrome, because the macro output and the
-  // row select across the store leave no room for the fold in the same cycle
+  // the macro output and row select leave no room for the syndrome, so the word is registered first
   logic    raw_valid_q;
   client_t raw_client_q;
   ref_addr_t raw_addr_q;
@@ -438,7 +438,7 @@ module pcs_ref_store
     end else begin
       store_valid_q <= write_grant;
       if (write_grant) begin
-        store_addr_q <= write_addr;
+        store_addr_q <= write_addr[MemAddrWidth-1:0];
         store_word_q <= write_inject ? (write_word ^ inject.ref_mask) : write_word;
       end
       write_hold_q  <= inject.ref_wr_arm && (write_hold_q || write_inject);
