@@ -878,8 +878,11 @@ the word has an error. The access holds ``pready_o`` low until the store has
 taken it, at most 64 cycles for a read plus ten cycles.
 
 Order on one reference word: every read returns the value of the last write
-to that word that was granted before the read was granted, and a read is
-never granted while a write to that word is waiting or in flight. An APB
+to that word that was granted before the read was granted. A read that has
+waited fewer than 32 cycles is never granted while a write to that word is
+waiting or in flight. Once a read has waited 32 cycles, no further write to
+its word is granted until the read is granted, so the read can be granted
+while such writes wait, and it returns the value from before them. An APB
 write and any other write to the same word in the same cycle are ordered APB
 first. A scrub write-back is dropped if any other write to its word was
 waiting or in flight when the scrubber read the word, or was granted after
