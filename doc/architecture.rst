@@ -138,9 +138,10 @@ dropped.
 The arbiter grants at most one read and one write per cycle. Readout and APB
 reads share the top priority in round-robin, and the scrubber and transparent
 test engine use the remaining cycles. A read that has waited 32 cycles is
-granted next, so no read waits more than 64 cycles. A read is not granted
-while a write to its word is waiting or has been granted less than the write
-latency before. Writes are ordered APB, transparent test, scrubber, then the
+granted next, ahead of every write to its word, which waits until the read
+is granted, so no read waits more than 35 cycles. Until then a read is not
+granted while a write to its word is waiting or has been granted less than
+the write latency before. Writes are ordered APB, transparent test, scrubber, then the
 initialization clear. The store reports ``ref_ce`` and ``ref_ue`` for the reads
 it serves to the readout, APB and scrubber clients. The transparent test
 engine logs its own reads.
