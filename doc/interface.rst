@@ -526,8 +526,8 @@ of their range is unmapped.
    * - 0x020
      - ``TTE_CTRL``
      - SH
-     - 0x4
-     - [3:0] index of the last element
+     - 0x306
+     - [3:0] index of the last element, [14:8] background mask
    * - 0x024
      - ``ACTIVE_TEST_CTRL``
      - RO
@@ -812,9 +812,15 @@ too. With an empty background mask the test consists of the clear alone and
 passes. At the end of a passing test the bank is cleared in increasing word
 order.
 
-In a transparent program the background is the word's own content: a write
-of the inverse writes the complement of the word as it was before the test,
-and a write of the background restores it.
+In a transparent program the background of a word is its content before the
+test (the corrected word of the copy, all 55 bits) XOR the data background.
+A write of the background writes that value, a write of the inverse writes
+its complement, and a read compares with one or the other. With background 0
+the background is the content itself, so a write of the background restores
+the word. The transparent program runs elements 0 to ``TTE_CTRL`` last once
+for each background enabled in the ``TTE_CTRL`` mask, in increasing
+background number, and the first-background bit applies as in the march
+program.
 
 The default march program (the reset value) is March C- over all seven
 backgrounds, with a retention pause of 42,500 cycles (100 us at 425 MHz)
@@ -856,9 +862,42 @@ ones, for at least 42,500 cycles without access before it is read.
      - 0
      - unused
 
-The default transparent program (``TTE_ELEM`` 0 to 4, ``TTE_CTRL`` 4) is
-March C- without its initializing write and without pauses: 0x00000620,
-0x00000320, 0x00000621, 0x00000321 and 0x00000010.
+The default transparent program (``TTE_CTRL`` 0x306) is March C- over
+backgrounds 0 and 1, with one retention pause of 42,500 cycles in the first
+background while every word of the segment holds its complement. Background 1
+makes neighbouring bits of a word take different transitions, which a test of
+the content and its complement alone never does.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``TTE_ELEM``
+     - value
+     - meaning
+   * - 0
+     - 0x00000090
+     - up, write background
+   * - 1
+     - 0x00000620
+     - up, read background, write inverse
+   * - 2
+     - 0x0053020C
+     - pause of 42,500 cycles, first background only
+   * - 3
+     - 0x00000320
+     - up, read inverse, write background
+   * - 4
+     - 0x00000621
+     - down, read background, write inverse
+   * - 5
+     - 0x00000321
+     - down, read inverse, write background
+   * - 6
+     - 0x00000010
+     - up, read background
+   * - 7 to 15
+     - 0
+     - unused
 
 A march test finds a retention fault only if the cell leaks within the hold
 that the program gives it. The default program holds each data state for
@@ -901,12 +940,17 @@ the transparent program between segments. For each segment it:
    error it finds, and keeps the corrected word (an uncorrectable word as
    read) in a 64-word buffer;
 3. runs the transparent program over the segment twice, first with writes
-   suppressed to compress the expected reads into a predicted signature, then
-   on the raw words to compress the actual reads into a MISR;
+   and pauses suppressed to compress the expected reads into a predicted
+   signature, then on the raw words to compress the actual reads into a MISR;
 4. compares the two signatures after the last test read, and logs a
    ``signature`` report (memory 63, address of the segment's first word) on a
    mismatch, which raises the alarm;
 5. writes every word back from the buffer and unlocks the segment.
+
+A word whose copy read was uncorrectable is left out of steps 3 and 4: the
+engine neither writes it nor compresses its reads, because through a decoder
+fault its writes could reach a word of another segment, which is not locked,
+and show test data to a reader there. It is written back as it was read.
 
 While a segment is locked, a read by any other client returns the buffered
 word once the engine has read that word, and the memory word before, so no
