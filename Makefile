@@ -139,3 +139,4 @@ clean:
 include tools/synth.mk
 include dv/coverage/coverage.mk
 include formal/formal.mk
+include dv/campaign/tte.mk

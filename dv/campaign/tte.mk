@@ -1,0 +1,19 @@
+# fault campaign of the transparent test, included by the Makefile
+
+TTE_CAMPAIGN_DIR := $(BUILD)/campaign/tte
+TTE_FAULTS := $(TTE_CAMPAIGN_DIR)/faults.txt
+TTE_CAMPAIGN = python3 dv/campaign/tte/run.py --faults $(TTE_FAULTS) --sim "$(SIM_CMD)"
+
+.PHONY: campaign-tte campaign-tte-ci
+
+$(TTE_FAULTS): dv/campaign/tte/draw.py
+	@mkdir -p $(@D)
+	python3 dv/campaign/tte/draw.py --out $@
+
+# all 2,000 faults, JOBS processes at once
+campaign-tte: $(TTE_FAULTS)
+	$(TTE_CAMPAIGN) --build $(TTE_CAMPAIGN_DIR)/full --jobs $(JOBS)
+
+# every 49th fault, 40 in all, which cycles through the six classes
+campaign-tte-ci: $(TTE_FAULTS)
+	$(TTE_CAMPAIGN) --build $(TTE_CAMPAIGN_DIR)/ci --jobs $(JOBS) --step 49 --count 40
