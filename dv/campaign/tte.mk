@@ -2,7 +2,8 @@
 
 TTE_CAMPAIGN_DIR := $(BUILD)/campaign/tte
 TTE_FAULTS := $(TTE_CAMPAIGN_DIR)/faults.txt
-TTE_CAMPAIGN = python3 dv/campaign/tte/run.py --faults $(TTE_FAULTS) --sim "$(SIM_CMD)"
+TTE_OPTIONS ?=
+TTE_CAMPAIGN = python3 dv/campaign/tte/run.py --faults $(TTE_FAULTS) --sim "$(SIM_CMD)" $(TTE_OPTIONS)
 
 .PHONY: campaign-tte campaign-tte-ci
 

@@ -27,8 +27,8 @@ TARGET = 95.0
 
 RESULT = re.compile(
     r"^RESULT (\d+) (\S+) (detected|missed) signature (\d+) engine_ecc (\d+) store_ecc (\d+) "
-    r"reads (\d+) flagged (\d+) reads_explained (\d+) changed (\d+) cycles (\d+) harness (ok|failed) "
-    r"stored (\d)(\d) fault (.*)$")
+    r"reads (\d+) flagged (\d+) reads_explained (\d+) usable (\d+) changed (\d+) cycles (\d+) "
+    r"harness (ok|failed) stored (\d)(\d) fault (.*)$")
 FAIL_PATTERN = re.compile(
     r"\bFAIL\b|\bError\b|\bERROR\b|%Error|\bFatal\b|\bFATAL\b|%Fatal|[Aa]ssertion failed|assertion\s+\S*\s*failed"
 )
@@ -59,7 +59,8 @@ def run_chunk(chunk, args, faults_path, file_list):
     build_dir.mkdir(parents=True, exist_ok=True)
     command = shlex.split(args.sim) + [
         str(build_dir), TOP, str(file_list), str(args.seed),
-        f"+faults={faults_path}", f"+first={first}", f"+count={count}", f"+step={step}"]
+        f"+faults={faults_path}", f"+first={first}", f"+count={count}", f"+step={step}"
+    ] + shlex.split(args.plusargs)
     log_path = build_dir / "sim.log"
     start = time.monotonic()
     with open(log_path, "w") as log:
@@ -78,15 +79,17 @@ def main():
     parser.add_argument("--build", required=True)
     parser.add_argument("--jobs", type=int, default=4)
     parser.add_argument("--chunks", type=int, default=0, help="processes, default one a job")
+    parser.add_argument("--first", type=int, default=0, help="first fault of the selection")
     parser.add_argument("--step", type=int, default=1, help="run every step-th fault")
     parser.add_argument("--count", type=int, default=0, help="faults to run, default all")
     parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--plusargs", default="", help="more plusargs of the testbench")
     parser.add_argument("--timeout", type=int, default=7200)
     args = parser.parse_args()
 
     faults_path = Path(args.faults).resolve()
     faults = read_faults(faults_path)
-    selected = list(faults)[::args.step]
+    selected = list(faults)[args.first::args.step]
     if args.count:
         selected = selected[:args.count]
     if not selected:
@@ -125,7 +128,7 @@ def main():
                         harness.append(f"fault {index}: two results")
                     results[index] = match
                     done += 1
-                    if match.group(12) != "ok":
+                    if match.group(13) != "ok":
                         harness.append(f"fault {index}: harness failure, see {log_path}")
                 elif FAIL_PATTERN.search(line):
                     harness.append(f"chunk {number}: {line.strip()}")
@@ -147,6 +150,8 @@ def main():
     cycles = 0
     reads = 0
     explained = []
+    explained_reads = 0
+    explained_usable = 0
     print("misses:")
     for index in selected:
         match = results.get(index)
@@ -154,15 +159,17 @@ def main():
             continue
         name = match.group(2)
         per_class[name][1] += 1
-        cycles += int(match.group(11))
+        cycles += int(match.group(12))
         reads += int(match.group(7))
         if int(match.group(9)):
-            explained.append(f"{index} ({match.group(9)} reads)")
+            explained.append(f"{index} {match.group(9)} reads, {match.group(10)} clean or corrected")
+            explained_reads += int(match.group(9))
+            explained_usable += int(match.group(10))
         if match.group(3) == "detected":
             per_class[name][0] += 1
         else:
-            print(f"  miss {index} {name}: {match.group(15)}, stored cell {match.group(13)}, "
-                  f"victim cell {match.group(14)}")
+            print(f"  miss {index} {name}: {match.group(16)}, stored cell {match.group(14)}, "
+                  f"victim cell {match.group(15)}")
 
     print("detection by class:")
     detected = 0
@@ -180,8 +187,9 @@ def main():
               f"{wall:.0f} s wall time")
     if explained:
         Path(build, "decoder_reads.txt").write_text("\n".join(explained) + "\n")
-        print(f"reads of test data through a decoder fault (counted, not failed) in "
-              f"{len(explained)} faults, listed in {Path(build, 'decoder_reads.txt')}")
+        print(f"reads through a decoder fault while its other word was under test (counted, "
+              f"not failed): {explained_reads} in {len(explained)} faults, {explained_usable} "
+              f"delivered clean or corrected, listed in {Path(build, 'decoder_reads.txt')}")
     if rate < TARGET:
         print(f"MISSED TARGET: detection {rate:.2f}% below {TARGET:.0f}%")
     else:

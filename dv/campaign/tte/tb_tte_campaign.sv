@@ -17,6 +17,9 @@ module tb_tte_campaign;
   localparam int unsigned Segments = Words / SegmentWords;
   localparam int unsigned InitLimit = 2 * Words;
   localparam int unsigned SweepLimit = 2_000_000;
+  localparam int unsigned PausedSweepLimit = 60_000_000;
+  localparam element_t PauseElement =
+      element_t'(RetentionPause << ElemPauseLsb) | element_t'(1 << ElemPauseBit);
   localparam int unsigned DrainLimit = 20_000;
   localparam longint unsigned FillSeed = 64'h0074_7465_6361_6d70;
 
@@ -49,10 +52,32 @@ module tb_tte_campaign;
   assign cfg_bus.march_last = '0;
   assign cfg_bus.march_backgrounds = '0;
   assign cfg_bus.scrub_interval = '0;
-  assign cfg_bus.tte_last = DefaultTteLast;
   assign cfg_bus.tte_enable = tte_enable;
+
+  // +tte_pauses adds a retention pause after each of the first two elements,
+  // for the analysis of retention misses; the campaign figure uses the default
+  bit tte_pauses = 1'b0;
+  element_t elements[MaxElements];
+  logic [ElementIndexWidth-1:0] elements_last = DefaultTteLast;
+
+  initial begin
+    tte_pauses = $test$plusargs("tte_pauses");
+    for (int unsigned e = 0; e < MaxElements; e++) elements[e] = default_tte_element(e);
+    if (tte_pauses) begin
+      elements[0]   = default_tte_element(0);
+      elements[1]   = PauseElement;
+      elements[2]   = default_tte_element(1);
+      elements[3]   = PauseElement;
+      elements[4]   = default_tte_element(2);
+      elements[5]   = default_tte_element(3);
+      elements[6]   = default_tte_element(4);
+      elements_last = DefaultTteLast + 2;
+    end
+  end
+
+  assign cfg_bus.tte_last = elements_last;
   for (genvar e = 0; e < MaxElements; e++) begin : g_program
-    assign cfg_bus.tte_program[e] = default_tte_element(e);
+    assign cfg_bus.tte_program[e] = elements[e];
   end
 
   // idle clients
@@ -168,6 +193,7 @@ module tb_tte_campaign;
   int unsigned reads_checked = 0;
   int unsigned reads_flagged = 0;
   int unsigned reads_explained = 0;
+  int unsigned reads_explained_usable = 0;
   int unsigned flagged_at[int unsigned];
 
   assign readout_bus.rd_req  = rd_req_q;
@@ -226,6 +252,7 @@ module tb_tte_campaign;
     end
     if (through_other_segment(addr, locked)) begin
       reads_explained++;
+      if (state inside {WsClean, WsCorrected}) reads_explained_usable++;
       if (reads_explained <= 4) begin
         $display("fault %0d: reader got %h state %s%s at word %0d while word %0d was under test",
                  fault_index, data, state.name(), inverted ? " (inverted)" : "", addr,
@@ -462,6 +489,7 @@ module tb_tte_campaign;
     reads_checked = 0;
     reads_flagged = 0;
     reads_explained = 0;
+    reads_explained_usable = 0;
     segments_locked = 0;
     segment_order_ok = 1'b1;
     random_state = FillSeed ^ 64'(index + 7);
@@ -476,7 +504,7 @@ module tb_tte_campaign;
     while (status[31:16] == 0) begin
       @(posedge clk);
       waited++;
-      if (waited > SweepLimit) begin
+      if (waited > (tte_pauses ? PausedSweepLimit : SweepLimit)) begin
         timed_out = 1'b1;
         break;
       end
@@ -484,7 +512,7 @@ module tb_tte_campaign;
     sweep_cycles = cycle - sweep_start;
     counting = 1'b0;
     tte_enable = 1'b0;
-    if (timed_out) harness_failure($sformatf("no sweep within %0d cycles", SweepLimit));
+    if (timed_out) harness_failure($sformatf("no sweep within %0d cycles", waited - 1));
     if (!segment_order_ok || segments_locked < Segments || segments_locked > Segments + 1) begin
       harness_failure(
           $sformatf(
@@ -517,12 +545,12 @@ module tb_tte_campaign;
     detected = signature_reports != 0 || tte_ecc_reports != 0 || engine_ecc != 0;
 
     $display(
-        "RESULT %0d %s %s signature %0d engine_ecc %0d store_ecc %0d reads %0d flagged %0d reads_explained %0d changed %0d cycles %0d harness %s stored %0d%0d fault %s",
+        "RESULT %0d %s %s signature %0d engine_ecc %0d store_ecc %0d reads %0d flagged %0d reads_explained %0d usable %0d changed %0d cycles %0d harness %s stored %0d%0d fault %s",
         index, fault_class, detected ? "detected" : "missed", signature_reports,
         tte_ecc_reports + engine_ecc, store_ecc_reports, reads_checked, reads_flagged,
-        reads_explained, changed, sweep_cycles, failures == start_failures ? "ok" : "failed",
-        original[fault.addr][fault.bit_index], original[victim_addr][victim_bit], sram_describe(
-        fault));
+        reads_explained, reads_explained_usable, changed, sweep_cycles,
+        failures == start_failures ? "ok" : "failed", original[fault.addr][fault.bit_index],
+        original[victim_addr][victim_bit], sram_describe(fault));
   endtask
 
   initial begin
