@@ -270,6 +270,140 @@ signature mismatch or an ECC report from its own reads. Every run also checks
 that the store is bit-identical afterwards apart from corrected words, and
 that no reader saw inverted data.
 
+Transparent-test campaign
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``dv/campaign/tte/tb_tte_campaign.sv`` instantiates ``pcs_ref_store`` at 16
+channels, with its arbiter, segment buffer and the behavioral memory model of
+16,384 words, and ``pcs_tte`` with the default transparent program. The APB
+and scrubber ports are idle. ``dv/campaign/tte/draw.py`` writes the population
+from seed 20261220 into ``build/campaign/tte/faults.txt``. Fault ``i`` belongs
+to class ``i mod 6``, so stuck-at and transition faults have 334 faults and the
+other classes 333. Within a class the address, bit, trigger, value and kind
+(no cell, other cell or two cells for the decoder, inversion, idempotent or
+state for coupling) are drawn uniformly, with a decoder partner one address
+bit away and a coupling partner in the next bit or the next word of the same
+128-word tile.
+
+For each fault the testbench resets both units and waits for the clear, fills
+the store with random data encoded at its own address by the C reference code,
+adds the fault and enables the test until ``TTE_STATUS`` counts one sweep. The
+sweep must lock all 256 segments in order. The fill is the last write before
+the sweep, so the engine reads a word about 1,350 cycles per segment before it
+after the fill. The fault counts as detected when
+the engine logs a signature report, or when a word has more ECC reports on
+the store's report port than the reader saw flagged responses from it, which
+leaves the engine's own copy read. A reader on the readout port issues a read
+every eight cycles on average (half in the locked segment, a quarter at the
+fault's words, the rest anywhere), and the following is checked:
+
+.. list-table::
+   :header-rows: 1
+
+   * - item
+     - passes when
+   * - read of a word the fault does not touch
+     - the written data, state clean
+   * - read of the word of a cell, coupling victim or aggressor
+     - the written data
+   * - read of either word of a decoder fault
+     - within one bit of the written data of either word, of the value the
+       fault makes of both, or of the fault's constant, or flagged
+       uncorrectable
+   * - store word the fault does not touch, after the sweep
+     - bit-identical to the written word
+   * - faulty word after the sweep
+     - differs in the faulty cell alone and decodes to the written data
+   * - decoder fault words after the sweep
+     - either written word, or the value the fault makes of both
+   * - report of the engine or the store
+     - in a segment that holds a word of the fault
+
+A decoder fault with its two words in different segments carries the engine's
+test writes past the segment lock, so a read of one word while the other
+word's segment is under test can return test data. Such reads are counted and
+listed, not failed. Note that the complement of a codeword decodes as
+corrected (syndrome 0x7c, the column of data bit 47), so such reads often
+return wrong data marked clean or corrected. The last run counted 1,048 of
+them in 138 of the 333 decoder faults, 649 of them clean or corrected.
+
+A harness failure, a simulator that exits with an error, or a fault without
+a result fails the target. A detection rate below 95% is printed as a missed
+target, and every miss is printed with its class, cells and parameters.
+
+.. list-table::
+   :header-rows: 1
+
+   * - target
+     - faults
+     - time
+   * - ``make campaign-tte``
+     - all 2,000, in ``JOBS`` simulator processes, each compiled once
+     - 195 s to 380 s with ``JOBS=4`` on a loaded machine
+   * - ``make campaign-tte-ci``
+     - every 49th fault, 40 in all, about seven a class, full sweeps
+     - 6 s to 27 s with ``JOBS=2``
+
+A sweep takes 346,000 cycles, and three runs gave identical results.
+``TTE_OPTIONS`` passes options to the runner
+(``--first``, ``--step``, ``--count``, ``--plusargs``), and the plusarg
+``+tte_pauses`` inserts a pause of 42,500 cycles after each of the first two
+elements of the program for the analysis of retention misses.
+
+Results of the last ``make campaign-tte`` with the default transparent
+program:
+
+.. list-table::
+   :header-rows: 1
+
+   * - class
+     - detected
+     - rate
+   * - stuck-at
+     - 334 of 334
+     - 100%
+   * - transition
+     - 334 of 334
+     - 100%
+   * - address decoder
+     - 333 of 333
+     - 100%
+   * - intra-word coupling
+     - 231 of 333
+     - 69.4%
+   * - inter-word coupling
+     - 332 of 333
+     - 99.7%
+   * - retention
+     - 169 of 333
+     - 50.8%
+   * - all
+     - 1,733 of 2,000
+     - 86.7%
+
+The 95% target is missed. The program writes each word and its complement
+only, so the two bits of an intra-word coupling fault always change together
+and keep their relation from the stored data. An idempotent or state coupling
+fault is therefore never sensitized when the stored aggressor and victim bits
+satisfy ``aggressor XOR victim = trigger XOR value``, and all 102 misses of
+the class are of this kind, while every inversion coupling fault is found. No
+transparent program of the element format can change this, because its only
+backgrounds are the word's content and its complement. A retention fault is
+found only by the copy read of the sweep, when the stored bit is the value the
+cell loses and the word has gone unwritten for longer than the fault's
+``cycles``. The program holds the complement for a few hundred cycles, below
+the shortest retention time of 425 cycles, so 159 of the 164 misses hold the
+other value, and the remaining five lie in segments read before their cell
+leaked. The one inter-word miss is an idempotent fault at word 14,656 whose
+victim, word 14,655, lies in the previous segment and was already tested. The
+address fold has no part in the misses, since every decoder fault is found.
+
+With ``+tte_pauses`` (``TTE_OPTIONS="--first 5 --step 6 --plusargs
++tte_pauses"``, the retention class alone) all 333 retention faults were
+found, at 22.1 million cycles a sweep (52 ms at 425 MHz). The pauses do not
+act on the other classes, so the campaign would then find 1,897 of 2,000
+faults (94.85%), still short of the target by the masked intra-word faults.
+
 Mutants
 -------
 
