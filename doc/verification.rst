@@ -391,18 +391,19 @@ transparent program of the element format can change this, because its only
 backgrounds are the word's content and its complement. A retention fault is
 found only by the copy read of the sweep, when the stored bit is the value the
 cell loses and the word has gone unwritten for longer than the fault's
-``cycles``. The program holds the complement for a few hundred cycles, below
-the shortest retention time of 425 cycles, so 159 of the 164 misses hold the
-other value, and the remaining five lie in segments read before their cell
-leaked. The one inter-word miss is an idempotent fault at word 14,656 whose
+``cycles``. No fault whose cell holds the other value is found, so the program
+holds the complement for less than the shortest retention time of 425
+cycles. These are 159 of the 164 misses, and the remaining five lie in
+segments read before their cell leaked. The one inter-word miss is an idempotent fault at word 14,656 whose
 victim, word 14,655, lies in the previous segment and was already tested. The
 address fold has no part in the misses, since every decoder fault is found.
 
 With ``+tte_pauses`` (``TTE_OPTIONS="--first 5 --step 6 --plusargs
 +tte_pauses"``, the retention class alone) all 333 retention faults were
-found, at 22.1 million cycles a sweep (52 ms at 425 MHz). The pauses do not
-act on the other classes, so the campaign would then find 1,897 of 2,000
-faults (94.85%), still short of the target by the masked intra-word faults.
+found, at 22.1 million cycles a sweep (52 ms at 425 MHz). The other classes
+were not run with the pauses. If they keep their figures, the campaign would
+find 1,897 of 2,000 faults (94.85%), still short of the target by the masked
+intra-word faults.
 
 Mutants
 -------
