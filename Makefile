@@ -141,3 +141,4 @@ include dv/coverage/coverage.mk
 include formal/formal.mk
 include dv/campaign/march.mk
 include dv/unit/rotation/rotation.mk
+include dv/campaign/tte.mk
