@@ -3,7 +3,9 @@ Design review
 
 The architecture plan was reviewed against the requirements alone before
 any RTL was written. A second reading of the plan against the requirements
-added three cases (SR-1 to SR-3). Each row gives the failing case,
+added three cases (SR-1 to SR-3). The change to two bank tests in flight with
+retention pauses was reviewed the same way before its RTL was merged, and
+added TR-1 to TR-6. The transparent-test campaign added TR-7. Each row gives the failing case,
 its severity, the fix, and the test or run that covers it. A covering test
 marked "not in the suite" is planned and does not exist yet.
 
@@ -47,8 +49,11 @@ marked "not in the suite" is planned and does not exist yet.
        stale data, and a scrub write-back can then overwrite an APB write.
      - serious
      - The arbiter holds a read while a write to its word is waiting or in
-       flight, and drops a scrub write-back that raced a write.
-     - ``dr4_ref_race`` (top level), ``tb_ref_store``
+       flight, and drops a scrub write-back that raced a write. Once a read
+       has waited 32 cycles, further writes to its word wait for it, so
+       writes in every cycle cannot starve it.
+     - ``dr4_ref_race`` (top level), ``ref_store`` (one word written in every
+       cycle), arbiter proof
    * - DR-5
      - A forwarded word loses its poisoned state, so a double-bit error under
        a burst is written back as a valid codeword with a wrong bin.
@@ -85,8 +90,8 @@ marked "not in the suite" is planned and does not exist yet.
      - serious
      - The word address is folded into the reference check bits, so a word
        read through a wrong address decodes as uncorrectable.
-     - ``tb_secded`` address folding, ``tte`` stuck-at fault; the transparent
-       fault campaign is not in the suite
+     - ``tb_secded`` address folding, ``tte`` stuck-at fault,
+       ``make campaign-tte`` (every decoder fault found)
    * - DR-10
      - With one spare, waiting for a boundary after arming makes one test take
        up to two slots, so rotation exceeds 40 slots.
@@ -108,10 +113,13 @@ marked "not in the suite" is planned and does not exist yet.
        state, while live words hold data for a slot of up to 1 ms, so a cell
        that leaks in 50 us passes every test.
      - serious
-     - Pause elements can run once, outside the background loop (element
-       bit 3). The retention times of the memory model are to be set from live
-       hold times, independent of the program.
-     - not built: default program and fault campaign not in the suite
+     - The default program holds each solid data state for 42,500 cycles
+       (100 us) in pause elements that run in the first background only, and
+       two march engines test both spares at once so that the pauses fit the
+       rotation budget. Retention times of the campaigns are drawn from 1 us
+       to 100 us, and slower leaks are a stated limit of the specification.
+     - ``make campaign-march``, ``tb_march`` pause checks, ``two_tests``,
+       ``make rotation-period``
    * - SR-3
      - Fourteen even-weight 7-bit address columns span only six dimensions,
        so each reference address aliases with 255 others and a decoder fault
@@ -122,3 +130,60 @@ marked "not in the suite" is planned and does not exist yet.
        aliasing. A check of aliasing addresses in other segments by the
        transparent test engine is not built.
      - ``tb_secded`` alias checks
+   * - TR-1
+     - Both spares start at reset and pass together, so exchanges come in
+       pairs 1.86 slots apart, close to the two-slot period of a channel's
+       role swap. Only readout banks could be armed, so an oldest bank that is
+       the accumulate bank at several pairs in a row waits past 40 slots
+       (44.5 slots measured at 85,000-cycle slots).
+     - serious
+     - The oldest bank in service is armed whatever its role, stays armed
+       across its channel's boundaries, and is exchanged once it is an idle
+       readout bank.
+     - ``make rotation-period``, ``tb_bank_map``, ``tb_bank_map_repair``
+   * - TR-2
+     - With one spare left after a retirement, tests run one at a time, so
+       33 banks take about 62 slots of 200 us.
+     - serious
+     - None in this design: the period with one spare is a listed miss of
+       the 40-slot target. Shorter pauses would lose retention detection.
+     - listed in the known issues of the README
+   * - TR-3
+     - Two banks pass in one cycle. The first is exchanged in, and an arming
+       based on ages four cycles old names it as the oldest bank and pulls it
+       straight back into testing.
+     - serious
+     - A bank that has entered service in the last four cycles is never
+       armed.
+     - ``tb_bank_map`` directed case, bank map checker
+   * - TR-4
+     - A retirement report waits behind up to 15 repair reports of the
+       previous allocation on one report port, so the alarm comes later than
+       16 cycles after the decision.
+     - minor
+     - Checked against the report ports of the allocator and the bank map.
+     - ``tb_repair``, ``two_tests_repair``
+   * - TR-5
+     - A commit for one channel applies global shadow values that software
+       is still editing, and a retest latches whatever program is in force.
+     - accepted
+     - The commit rules already say that a boundary applies the shadow
+       values as they stand, and a test latches the program in force at its
+       start. Software writes the program before the commit.
+     - ``two_tests_repair`` (program kept across a commit)
+   * - TR-6
+     - Verdicts in completion order can retire a bank whose words would have
+       fitted once another bank's retest fails and frees its entries.
+     - accepted
+     - Two faulty banks in flight are rare, and the freed entries serve later
+       banks.
+     - ``two_tests_repair``
+   * - TR-7
+     - Through an address-decoder fault, the transparent test's inverse
+       writes to a word of the locked segment land in a word of another
+       segment, which a reader then sees in its inverted test state.
+     - serious
+     - A word whose copy read was uncorrectable, as a word read through the
+       wrong address is, is left out of the test and written back as read.
+     - ``make campaign-tte`` (a reader seeing test data fails the run),
+       ``tb_tte``
