@@ -176,6 +176,63 @@ module pcs_bank_map_formal
     end
   end
 
+  // banks in service, how long each has been in service (saturating, and long at reset), and
+  // the arming and rotation state of the cycle before
+  localparam int unsigned EntryWindow = 4;
+  localparam int unsigned RunWidth = 3;
+
+  logic [NumBanks-1:0] in_service;
+  logic [NumBanks-1:0] exchangeable;
+  logic [NumBanks-1:0] bank_idle;
+  logic [NumBanks-1:0] bank_boundary;
+  logic [NumBanks-1:0][RunWidth-1:0] service_run_q;
+  logic armed_prev_q;
+  logic rotation_prev_q;
+  logic retire_prev_q;
+  bank_id_t retire_bank_prev_q;
+  logic search_in_service;
+  logic search_settled;
+
+  always_comb begin
+    for (int unsigned bank = 0; bank < NumBanks; bank++) begin
+      in_service[bank] = u_map.role_q[bank] == RoleAccum || u_map.role_q[bank] == RoleReadout;
+      exchangeable[bank] = u_map.role_q[bank] == RoleReadout
+          || (u_map.role_q[bank] == RoleAccum && !u_map.enable_q[u_map.owner_q[bank]]);
+      bank_idle[bank] = !u_map.draining_q[bank] && u_map.cleared_q[bank] && !u_map.queued_q[bank];
+      bank_boundary[bank] = boundary[u_map.owner_q[bank]];
+    end
+    search_in_service = 1'b0;
+    search_settled = 1'b0;
+    for (int unsigned bank = 0; bank < NumBanks; bank++) begin
+      if (u_map.search_bank == bank_id_t'(bank)) begin
+        search_in_service = in_service[bank];
+        search_settled = service_run_q[bank] >= RunWidth'(EntryWindow);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      service_run_q <= '1;
+      armed_prev_q <= 1'b0;
+      rotation_prev_q <= 1'b0;
+      retire_prev_q <= 1'b0;
+      retire_bank_prev_q <= '0;
+    end else begin
+      for (int unsigned bank = 0; bank < NumBanks; bank++) begin
+        if (!in_service[bank]) begin
+          service_run_q[bank] <= '0;
+        end else if (service_run_q[bank] != '1) begin
+          service_run_q[bank] <= service_run_q[bank] + 1'b1;
+        end
+      end
+      armed_prev_q <= u_map.armed_valid_q;
+      rotation_prev_q <= rotation_enable_i;
+      retire_prev_q <= u_map.retire;
+      retire_bank_prev_q <= u_map.retire_bank;
+    end
+  end
+
   // derived views of the role table
   logic [NumChannels-1:0][2:0] accum_count;
   logic [2:0] spare_count;
@@ -347,14 +404,53 @@ module pcs_bank_map_formal
       end
       assert (32'(u_map.test_count) <= 32'(SpareBanks));
 
-      // exchange of an eligible idle bank with a ready one, never at its channel's boundary
+      // exchange of the armed bank with a ready one, exactly in the first cycle in which it is
+      // exchangeable, idle and its channel has no boundary
       if (u_map.exchange) begin
-        assert ((u_map.armed_set_q & u_map.eligible) != '0);
-        assert ((u_map.armed_set_q & u_map.idle) != '0);
-        assert ((u_map.armed_set_q & u_map.owner_boundary) == '0);
+        assert (u_map.armed_valid_q && rotation_enable_i);
+        assert ((u_map.armed_set_q & exchangeable) != '0);
+        assert ((u_map.armed_set_q & bank_idle) != '0);
+        assert ((u_map.armed_set_q & bank_boundary) == '0);
         assert (u_map.is_ready != '0);
       end
+      if (u_map.armed_valid_q && rotation_enable_i && u_map.is_ready != '0 &&
+          (u_map.armed_set_q & exchangeable & bank_idle & ~bank_boundary) != '0) begin
+        assert (u_map.exchange);
+      end
       assert ((u_map.armed_set_q & (u_map.armed_set_q - 1'b1)) == '0);
+
+      // only a bank in service is armed, never one that entered service in the last four
+      // cycles
+      if (u_map.armed_valid_q) begin
+        assert ((u_map.armed_set_q & in_service) != '0);
+      end
+      if (u_map.arm) begin
+        assert (search_in_service && search_settled);
+      end
+      if (u_map.armed_valid_q && !armed_prev_q) begin
+        assert ((u_map.armed_set_q & in_service) != '0);
+        for (int unsigned bank = 0; bank < NumBanks; bank++) begin
+          if (u_map.armed_set_q[bank]) begin
+            assert (service_run_q[bank] > RunWidth'(EntryWindow));
+          end
+        end
+      end
+      for (int unsigned bank = 0; bank < NumBanks; bank++) begin
+        if (in_service[bank] && service_run_q[bank] < RunWidth'(EntryWindow)) begin
+          assert (u_map.entered_q[service_run_q[bank]][bank]);
+        end
+      end
+
+      // a retirement is reported in the next cycle
+      if (retire_prev_q) begin
+        assert (err.valid && err.err_class == ErrRetire && err.mem == mem_id_t'(retire_bank_prev_q));
+      end
+
+      // rotation off: nothing armed and no test started
+      if (!rotation_prev_q) begin
+        assert (!u_map.armed_valid_q);
+        assert (test_start == '0);
+      end
     end
   end
 
@@ -363,6 +459,9 @@ module pcs_bank_map_formal
     if (rst_ni) begin
       cover (u_map.exchange && u_map.exchange_role == RoleReadout);
       cover (u_map.exchange && u_map.exchange_role == RoleAccum);
+      cover (u_map.exchange && u_map.exchange_role == RoleReadout && u_map.enable_q != '0);
+      cover (u_map.armed_valid_q && (u_map.armed_set_q & ~exchangeable) != '0);
+      cover (u_map.armed_valid_q && (u_map.armed_set_q & bank_boundary) != '0);
       cover (u_map.engine_pass == 2'b11);
       cover (u_map.held == 2'b11);
       cover (u_map.fail_count == 2'd2);

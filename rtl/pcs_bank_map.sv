@@ -23,6 +23,7 @@ module pcs_bank_map
   localparam int unsigned EngineIdWidth = (NumEngines > 1) ? $clog2(NumEngines) : 1;
   localparam int unsigned PassCountWidth = $clog2(NumEngines + 1);
   localparam int unsigned OverrunWidth = 32;
+  localparam int unsigned EntryWindow = 4;
 
   typedef logic [NumBanks-1:0] bank_set_t;
   typedef logic [OverrunWidth-1:0] overrun_count_t;
@@ -107,6 +108,8 @@ module pcs_bank_map
   logic armed_valid_q;
   bank_id_t armed_bank_q;
   bank_set_t armed_set_q;
+  bank_set_t [EntryWindow-1:0] entered_q;
+  bank_set_t entered_recently;
   test_seq_t tests_done_q;
   logic no_spare_q;
   logic init_seen_q;
@@ -149,7 +152,8 @@ module pcs_bank_map
   bank_set_t is_testing;
   bank_set_t is_ready;
   bank_set_t idle;
-  bank_set_t eligible;
+  bank_set_t in_service;
+  bank_set_t exchangeable;
   bank_set_t owner_boundary;
   bank_set_t owner_enable;
   bank_set_t idle_d;
@@ -212,7 +216,8 @@ module pcs_bank_map
       idle[bank] = !draining_q[bank] && cleared_q[bank] && !queued_q[bank];
       owner_enable[bank] = channel_bit(enable_q, owner_q[bank]);
       owner_boundary[bank] = channel_bit(boundary, owner_q[bank]);
-      eligible[bank] = is_readout[bank] || (is_accum[bank] && !owner_enable[bank]);
+      in_service[bank] = is_accum[bank] || is_readout[bank];
+      exchangeable[bank] = is_readout[bank] || (is_accum[bank] && !owner_enable[bank]);
     end
   end
 
@@ -265,7 +270,7 @@ module pcs_bank_map
 
   assign spare_any = |is_ready;
   assign exchange = armed_valid_q && cfg.rotation_enable && spare_any
-      && (|(armed_set_q & eligible & idle & ~owner_boundary));
+      && (|(armed_set_q & exchangeable & idle & ~owner_boundary));
 
   always_comb begin
     logic [$bits(bank_role_e)-1:0] role_bits;
@@ -282,7 +287,8 @@ module pcs_bank_map
   assign exchange_in_set  = exchange ? spare_set : '0;
 
   // arming: the age counts modulo the test counter, so the oldest test still wins after
-  // tests_done wraps; the search result is a few cycles old and is checked again here
+  // tests_done wraps. The search sees roles and ages four cycles late, so its bank is checked
+  // against the current roles, and a bank exchanged in during the last four cycles is skipped.
   always_comb begin
     for (int unsigned bank = 0; bank < NumBanks; bank++) begin
       test_age[bank] = tests_done_q - test_seq_q[bank];
@@ -294,7 +300,7 @@ module pcs_bank_map
   ) u_search (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
-      .valid_i (eligible),
+      .valid_i (in_service),
       .urgent_i(suspect_q),
       .age_i   (test_age),
       .found_o (search_found),
@@ -302,10 +308,24 @@ module pcs_bank_map
   );
 
   assign search_set = bank_bit(search_bank);
-  assign disarm = armed_valid_q && (exchange || !cfg.rotation_enable
-      || (|(armed_set_q & (owner_boundary | ~eligible))));
+  always_comb begin
+    entered_recently = '0;
+    for (int unsigned stage = 0; stage < EntryWindow; stage++) begin
+      entered_recently |= entered_q[stage];
+    end
+  end
+
+  assign disarm = armed_valid_q && (exchange || !cfg.rotation_enable);
   assign arm = !armed_valid_q && cfg.rotation_enable && spare_any && search_found
-      && (|(search_set & eligible & ~owner_boundary));
+      && (|(search_set & in_service & ~entered_recently));
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      entered_q <= '0;
+    end else begin
+      entered_q <= {entered_q[EntryWindow-2:0], exchange_in_set};
+    end
+  end
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin

@@ -32,8 +32,12 @@ module pcs_bank_map_checker
     input logic                                                 exchange,
     input logic                                                 armed_valid_q,
     input logic        [       NumBanks-1:0]                    armed_set_q,
-    input logic        [       NumBanks-1:0]                    eligible,
-    input logic        [       NumBanks-1:0]                    idle,
+    input logic                                                 rotation_enable,
+    input logic                                                 retire,
+    input bank_id_t                                             retire_bank,
+    input logic                                                 err_valid,
+    input err_class_e                                           err_class,
+    input mem_id_t                                              err_mem,
     input logic        [       NumBanks-1:0]                    owner_boundary,
     input logic        [       NumBanks-1:0]                    is_ready,
     input logic        [     NumEngines-1:0]                    held,
@@ -128,6 +132,39 @@ module pcs_bank_map_checker
     $error("%s", message);
   endfunction
 
+  // banks in service, and how many cycles each has been in service, saturating
+  localparam int unsigned EntryWindow = 4;
+  localparam int unsigned RunWidth = 3;
+
+  logic [NumBanks-1:0] in_service;
+  logic [NumBanks-1:0] exchangeable;
+  logic [NumBanks-1:0] bank_idle;
+  logic [NumBanks-1:0] settled;
+  logic [NumBanks-1:0][RunWidth-1:0] service_run_q;
+
+  always_comb begin
+    for (int unsigned bank = 0; bank < NumBanks; bank++) begin
+      in_service[bank] = role_q[bank] == RoleAccum || role_q[bank] == RoleReadout;
+      exchangeable[bank] = role_q[bank] == RoleReadout
+          || (role_q[bank] == RoleAccum && !enable_q[owner_q[bank]]);
+      bank_idle[bank] = !draining_q[bank] && cleared_q[bank] && !queued_q[bank];
+      settled[bank] = service_run_q[bank] > RunWidth'(EntryWindow);
+    end
+  end
+
+  // banks in service at reset count as long in service
+  always_ff @(posedge clk_i) begin
+    for (int unsigned bank = 0; bank < NumBanks; bank++) begin
+      if (!rst_ni) begin
+        service_run_q[bank] <= '1;
+      end else if (!in_service[bank]) begin
+        service_run_q[bank] <= '0;
+      end else if (service_run_q[bank] != '1) begin
+        service_run_q[bank] <= service_run_q[bank] + 1'b1;
+      end
+    end
+  end
+
   // channel views agree with the role table
   for (genvar channel = 0; channel < NumChannels; channel++) begin : g_channel
     localparam channel_id_t Channel = channel_id_t'(channel);
@@ -193,7 +230,7 @@ module pcs_bank_map_checker
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         next_valid_q[channel] == ((accum_valid_q[channel] && !enable_q[channel])
                                   || bank_bit(
-        idle, oldest_q[channel]
+        bank_idle, oldest_q[channel]
     )))
     else flag($sformatf("channel %0d next-slot bank valid out of step", channel));
 
@@ -271,18 +308,48 @@ module pcs_bank_map_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni) spare_count == SpareBanks)
   else flag($sformatf("%0d banks outside the channels, expected %0d", spare_count, SpareBanks));
 
-  // exchange of an eligible idle bank, never at its channel's boundary
+  // exchange of an armed, exchangeable and idle bank, never at its channel's boundary, and in
+  // the first cycle in which it can take place
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      exchange |-> armed_valid_q && (|(armed_set_q & eligible)))
-  else flag($sformatf("exchange of a bank that is not eligible"));
+      exchange |-> armed_valid_q && rotation_enable && (|(armed_set_q & exchangeable)))
+  else flag($sformatf("exchange of a bank that is not exchangeable"));
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      exchange |-> (|(armed_set_q & idle)) && (|is_ready))
+      exchange |-> (|(armed_set_q & bank_idle)) && (|is_ready))
   else flag($sformatf("exchange of a bank that is not idle, or without a ready bank"));
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       exchange |-> !(|(armed_set_q & owner_boundary)))
   else flag($sformatf("exchange in a boundary cycle of the bank's channel"));
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      armed_valid_q && rotation_enable && (|is_ready)
+      && (|(armed_set_q & exchangeable & bank_idle & ~owner_boundary)) |-> exchange)
+  else flag($sformatf("armed bank exchangeable and idle but not exchanged"));
+
+  // only a bank in service is armed, never one that entered service in the last four cycles
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      armed_valid_q |-> (|(armed_set_q & in_service)))
+  else flag($sformatf("armed bank not in service"));
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      armed_valid_q && !$past(armed_valid_q) |-> (|(armed_set_q & settled)))
+  else flag($sformatf("armed a bank that entered service in the last %0d cycles", EntryWindow));
+
+  // a retirement is reported in the next cycle on the bank map's own port, ahead of no_spare and
+  // overruns, so that its alarm never waits behind other reports
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      retire |=> err_valid && err_class == ErrRetire && err_mem == mem_id_t'($past(retire_bank)))
+  else flag($sformatf("retirement of bank %0d not reported in the next cycle", $past(retire_bank)));
+
+  // rotation off: no arming, no test start
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !$past(rotation_enable) |-> !armed_valid_q)
+  else flag($sformatf("bank armed while rotation is off"));
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !$past(rotation_enable) |-> !(|test_start))
+  else flag($sformatf("test started while rotation is off"));
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(armed_set_q))
   else flag($sformatf("more than one bank armed"));
@@ -582,8 +649,12 @@ bind pcs_bank_map pcs_bank_map_checker #(
     .exchange            (exchange),
     .armed_valid_q       (armed_valid_q),
     .armed_set_q         (armed_set_q),
-    .eligible            (eligible),
-    .idle                (idle),
+    .rotation_enable     (cfg.rotation_enable),
+    .retire              (retire),
+    .retire_bank         (retire_bank),
+    .err_valid           (err.valid),
+    .err_class           (err.err_class),
+    .err_mem             (err.mem),
     .owner_boundary      (owner_boundary),
     .is_ready            (is_ready),
     .held                (held),
