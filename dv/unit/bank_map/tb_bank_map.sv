@@ -11,6 +11,7 @@ module tb_bank_map #(
   // the arming may rest on the role table of this many cycles back
   localparam int unsigned ArmHistory = 8;
   localparam int unsigned ArmWaitLimit = 40;
+  localparam int unsigned EntryWindow = 4;
   localparam int unsigned StartWaitLimit = 4;
   localparam int unsigned JobWaitLimit = 3;
   localparam int unsigned RetireLatency = 2;
@@ -200,6 +201,11 @@ module tb_bank_map #(
   int m_expect_armed_bank;
   bit m_arm_allowed;
   bit m_arm_eligible[NumBanks];
+  longint m_entered[NumBanks];
+  bit m_armed_accum;
+  longint m_pair_pass_at;
+  longint m_pair_exchange_at;
+  int m_pair_entered;
 
   // liveness and measurements
   int unsigned arm_wait;
@@ -223,7 +229,10 @@ module tb_bank_map #(
   int unsigned cov_exchange_second;
   int unsigned cov_done_at_boundary;
   int unsigned cov_done_before_boundary;
-  int unsigned cov_disarm_boundary;
+  int unsigned cov_armed_boundary;
+  int unsigned cov_accum_exchanged;
+  int unsigned cov_pair_exchange;
+  int unsigned cov_pair_rearm;
   int unsigned cov_retire;
   int unsigned cov_retest;
   int unsigned cov_retest_pass;
@@ -256,8 +265,12 @@ module tb_bank_map #(
     return !m_draining[bank] && m_cleared[bank] && !m_queued[bank];
   endfunction
 
+  function automatic bit m_in_service(int bank);
+    return m_role[bank] == RoleAccum || m_role[bank] == RoleReadout;
+  endfunction
+
   // the readout bank of an enabled channel, and both banks of a disabled one
-  function automatic bit m_eligible(int bank);
+  function automatic bit m_exchangeable(int bank);
     if (m_role[bank] == RoleReadout) begin
       return 1'b1;
     end
@@ -272,7 +285,7 @@ module tb_bank_map #(
     int best;
     best = -1;
     for (int bank = 0; bank < NumBanks; bank++) begin
-      if (m_eligible(bank)) begin
+      if (m_in_service(bank)) begin
         if (best < 0) begin
           best = bank;
         end else if (m_suspect[bank] != m_suspect[best]) begin
@@ -322,6 +335,7 @@ module tb_bank_map #(
       m_cleared[bank] = 0;
       m_suspect[bank] = 0;
       m_test_seq[bank] = 0;
+      m_entered[bank] = -1000;
       last_pass[bank] = -1;
       tests_passed[bank] = 0;
     end
@@ -364,6 +378,10 @@ module tb_bank_map #(
     m_expect_armed_bank = -1;
     m_arm_allowed = 0;
     for (int bank = 0; bank < NumBanks; bank++) m_arm_eligible[bank] = 0;
+    m_armed_accum = 0;
+    m_pair_pass_at = -1000;
+    m_pair_exchange_at = -1000;
+    m_pair_entered = -1;
   endfunction
 
   // registered view against the model
@@ -539,7 +557,7 @@ module tb_bank_map #(
     bit next_cleared[NumBanks];
     bit next_suspect[NumBanks];
     int new_accum[NumChannels];
-    bit eligible_now[NumBanks];
+    bit exchangeable_now[NumBanks];
     bit any_ready;
     int seals;
     int boundaries;
@@ -585,12 +603,23 @@ module tb_bank_map #(
           fail($sformatf("bank %0d armed while arming was not allowed", role_bus.armed_bank));
         end else if (!listed) begin
           fail($sformatf(
-               "bank %0d armed, not the oldest eligible bank of the last %0d cycles",
+               "bank %0d armed, not the oldest bank in service of the last %0d cycles",
                role_bus.armed_bank,
                ArmHistory
                ));
         end
         if (m_suspect[role_bus.armed_bank]) cov_suspect_arm++;
+        m_armed_accum = m_role[role_bus.armed_bank] == RoleAccum
+            && m_enable[m_owner[role_bus.armed_bank]];
+
+        // the first arming after an exchange that followed two passes in one cycle
+        if (now - m_pair_exchange_at <= longint'(ArmHistory) + EntryWindow) begin
+          cov_pair_rearm++;
+          if (int'(role_bus.armed_bank) == m_pair_entered) begin
+            fail($sformatf("bank %0d armed right after it entered service", m_pair_entered));
+          end
+          m_pair_exchange_at = -1000;
+        end
       end else if (int'(role_bus.armed_bank) != m_expect_armed_bank) begin
         fail($sformatf(
              "armed bank changed from %0d to %0d", m_expect_armed_bank, role_bus.armed_bank));
@@ -611,9 +640,10 @@ module tb_bank_map #(
       arm_wait = 0;
     end
 
+    // a bank that entered service in the last four cycles is not armed
     for (int bank = 0; bank < NumBanks; bank++) begin
-      eligible_now[bank]   = m_eligible(bank);
-      m_arm_eligible[bank] = eligible_now[bank] && !boundary[m_owner[bank]];
+      exchangeable_now[bank] = m_exchangeable(bank);
+      m_arm_eligible[bank] = m_in_service(bank) && (now - m_entered[bank] > EntryWindow);
     end
 
     // drained handshakes
@@ -785,11 +815,12 @@ module tb_bank_map #(
     if (role_bus.armed_valid) begin
       int armed;
       int owner;
-      bit armed_eligible;
+      bit armed_exchangeable;
       armed = int'(role_bus.armed_bank);
       owner = m_owner[armed];
-      armed_eligible = eligible_now[armed];
-      if (rotation_enable && any_ready && armed_eligible && m_idle(armed) && !boundary[owner]) begin
+      armed_exchangeable = exchangeable_now[armed];
+      if (rotation_enable && any_ready && armed_exchangeable && m_idle(armed) && !boundary[owner])
+      begin
         int spare;
         spare = m_first_ready();
         next_role[spare] = m_role[armed];
@@ -802,13 +833,19 @@ module tb_bank_map #(
           if (m_readout[owner][index] == armed) m_readout[owner][index] = spare;
         end
         m_test_queue.push_back(armed);
+        m_entered[spare] = now;
         exchanged_now = 1;
         cov_exchange++;
+        if (m_armed_accum) cov_accum_exchanged++;
+        if (now - m_pair_pass_at <= longint'(EntryWindow) + 2) begin
+          cov_pair_exchange++;
+          m_pair_exchange_at = now;
+          m_pair_entered = spare;
+        end
         if (!m_enable[owner]) cov_exchange_disabled++;
         if (m_readout[owner].size() == 2) cov_exchange_second++;
-      end else if (!rotation_enable || boundary[owner] || !armed_eligible) begin
-        if (boundary[owner]) cov_disarm_boundary++;
-      end else begin
+      end else if (rotation_enable) begin
+        if (boundary[owner]) cov_armed_boundary++;
         m_expect_armed = 1;
         m_expect_armed_bank = armed;
       end
@@ -907,6 +944,7 @@ module tb_bank_map #(
       if (ends > 1) cov_same_end++;
       if (passing.size() > 1) begin
         cov_same_pass++;
+        m_pair_pass_at = now;
         if (m_engine_bank[passing[0]] > m_engine_bank[passing[1]]) begin
           int first;
           first = passing[0];
@@ -1059,6 +1097,7 @@ module tb_bank_map #(
   bank_id_t verdict_take_bank;
   int unsigned fail_next_tests;
   bit fail_all_tests;
+  bit pair_ends;
   longint phase_until;
 
   function automatic int unsigned pick_period();
@@ -1226,7 +1265,7 @@ module tb_bank_map #(
             if (fail_next_tests > 0) fail_next_tests--;
           end
           if (phase != PhaseRotation && march_busy[other] && march_done_at[other] > upcoming + 20
-              && (!march_plan_pass[engine] && !march_plan_pass[other]
+              && (!march_plan_pass[engine] && !march_plan_pass[other] || pair_ends
                   || $urandom_range(
                   2, 0
               ) == 0)) begin
@@ -1292,6 +1331,7 @@ module tb_bank_map #(
     readout_busy = 0;
     fail_next_tests = 0;
     fail_all_tests = 0;
+    pair_ends = 0;
     aligned = 0;
     mode_until = 0;
     rotation_off_until = -1;
@@ -1341,7 +1381,14 @@ module tb_bank_map #(
     period_low = MinSpacing;
     period_high = 420;
     start_boundaries(now, 1);
-    repeat (StressCycles / 2) @(posedge clk);
+
+    // directed: every test that starts while the other engine is busy ends with it, so that two
+    // banks pass in one cycle, one of them is exchanged in at once and the next arming follows
+    // while it is new in service
+    pair_ends = 1;
+    repeat (StressCycles / 4) @(posedge clk);
+    pair_ends = 0;
+    repeat (StressCycles / 4) @(posedge clk);
     fail_next_tests = RepairEnable ? 2 : 1;
     repeat (StressCycles / 2) @(posedge clk);
 
@@ -1356,8 +1403,11 @@ module tb_bank_map #(
         "coverage: overruns %0d, drained at boundary %0d, aligned cycles %0d, multi-seal cycles %0d",
         cov_overrun, cov_drained_at_boundary, cov_aligned, cov_multi_seal);
     $display(
-        "coverage: exchanges %0d (disabled channel %0d, second readout bank %0d), disarm at boundary %0d",
-        cov_exchange, cov_exchange_disabled, cov_exchange_second, cov_disarm_boundary);
+        "coverage: exchanges %0d (disabled channel %0d, second readout bank %0d), armed at boundary %0d",
+        cov_exchange, cov_exchange_disabled, cov_exchange_second, cov_armed_boundary);
+    $display(
+        "coverage: armed accumulate banks exchanged %0d, exchanges after two passes %0d, arming after them %0d",
+        cov_accum_exchanged, cov_pair_exchange, cov_pair_rearm);
     $display(
         "coverage: armed bank done at boundary %0d, armed idle bank at boundary %0d, suspect armed %0d",
         cov_done_at_boundary, cov_done_before_boundary, cov_suspect_arm);
@@ -1388,7 +1438,8 @@ module tb_bank_map #(
 
     if (cov_overrun == 0 || cov_drained_at_boundary == 0 || cov_aligned == 0 || cov_multi_seal == 0
         || cov_exchange_disabled == 0 || cov_done_at_boundary == 0 || cov_done_before_boundary == 0
-        || cov_disarm_boundary == 0 || cov_retire != NumSpares || cov_no_spare != 1
+        || cov_armed_boundary == 0 || cov_accum_exchanged == 0 || cov_pair_exchange == 0
+        || cov_pair_rearm == 0 || cov_retire != NumSpares || cov_no_spare != 1
         || cov_length_change == 0 || cov_disable_commit == 0 || cov_enable_commit == 0
         || cov_disabled_stalled == 0) begin
       fail("a required case was not reached");
