@@ -89,6 +89,17 @@ module pcs_bank_map_checker
     return value;
   endfunction
 
+  function automatic logic channel_flag(logic [NumChannels-1:0] set, channel_id_t channel);
+    logic value;
+    value = 1'b0;
+    for (int unsigned index = 0; index < NumChannels; index++) begin
+      if (channel == channel_id_t'(index)) begin
+        value = set[index];
+      end
+    end
+    return value;
+  endfunction
+
   function automatic bank_role_e bank_role(bank_role_e [NumBanks-1:0] roles, bank_id_t bank);
     bank_role_e value;
     value = RoleRetired;
@@ -146,7 +157,7 @@ module pcs_bank_map_checker
     for (int unsigned bank = 0; bank < NumBanks; bank++) begin
       in_service[bank] = role_q[bank] == RoleAccum || role_q[bank] == RoleReadout;
       exchangeable[bank] = role_q[bank] == RoleReadout
-          || (role_q[bank] == RoleAccum && !enable_q[owner_q[bank]]);
+          || (role_q[bank] == RoleAccum && !channel_flag(enable_q, owner_q[bank]));
       bank_idle[bank] = !draining_q[bank] && cleared_q[bank] && !queued_q[bank];
       settled[bank] = service_run_q[bank] > RunWidth'(EntryWindow);
     end
