@@ -85,8 +85,14 @@ begin
   return exists b: bank_t do bk[b].role = READY endexists;
 end;
 
+-- accumulate or readout bank of any channel
+function in_service(bk: array [bank_t] of bank_entry; b: bank_t): boolean;
+begin
+  return bk[b].role = ACCUMULATE | bk[b].role = READOUT;
+end;
+
 -- readout bank of an enabled channel, or either bank of a disabled channel
-function eligible(bk: array [bank_t] of bank_entry; ch: array [channel_t] of channel_entry; b: bank_t): boolean;
+function exchangeable(bk: array [bank_t] of bank_entry; ch: array [channel_t] of channel_entry; b: bank_t): boolean;
 begin
   if bk[b].role = READOUT then
     return true;
@@ -168,7 +174,7 @@ end;
 -- arming input, chosen before the cycle that registers it
 ruleset b: bank_t do
 rule "arm"
-  arming() & isundefined(pick) & eligible(banks, channels, b)
+  arming() & isundefined(pick) & in_service(banks, b)
 ==>
 begin
   pick := b;
@@ -336,7 +342,7 @@ begin
     if NAIVE_EXCHANGE then
       can_exchange := boundary[old_banks[a].owner] = 0;
     else
-      can_exchange := boundary[old_banks[a].owner] = 0 & eligible(old_banks, old_channels, a);
+      can_exchange := boundary[old_banks[a].owner] = 0 & exchangeable(old_banks, old_channels, a);
     end;
     can_exchange := can_exchange & idle(old_banks, old_queue, old_jobs, a) & some_ready(old_banks);
     if can_exchange then
@@ -369,8 +375,6 @@ begin
       end;
       undefine armed;
       exchanged := true;
-    elsif !NAIVE_EXCHANGE & boundary[old_banks[a].owner] != 0 then
-      undefine armed;
     end;
   elsif !isundefined(pick) then
     armed := pick;
@@ -477,6 +481,9 @@ invariant "the readout engine never waits on nothing"
 
 invariant "armed bank has a ready spare"
   !isundefined(armed) -> some_ready(banks);
+
+invariant "armed bank is in service"
+  !isundefined(armed) -> in_service(banks, armed);
 
 liveness "every readout job is served"
   jobs = 0;
