@@ -277,6 +277,33 @@ that puts a bank into testing to its ``done``, when an engine is free: two
 retention pauses of 42,500 cycles, 71,680 operations, 1,024 clear writes, and
 the rest for the queue, start, drain and hand-over.
 
+Arming and exchange
+-------------------
+
+The banks in service are the accumulate and readout banks of all channels.
+While rotation is on and a bank is ready, the map arms one of them. A
+tournament over the 34 banks (``pcs_bank_map_search``) ranks them suspect
+first, then by the age ``tests_done - test_seq`` modulo 65,536, then by the
+lower bank number. Its key register and three registered levels make the
+result exactly four cycles old, with roles and ages from the same cycle. The
+map arms the result only if the bank is in service in the current table and
+was not exchanged in during the last four cycles, which a four-stage shift
+register of exchange bits records. A stale result therefore never pulls a
+bank that has just come into service straight back into testing.
+
+The armed bank stays armed across its channel's boundaries, so an oldest bank
+that is the accumulate bank waits for its channel's next boundary instead of
+being passed over. The exchange is decided on the registered table in the
+cycle itself: the armed bank must be exchangeable (a readout bank, or either
+bank of a disabled channel), idle (not draining, read out and cleared, no job
+waiting or running) and its channel must have no boundary in that cycle. An
+armed readout bank that finishes its clear in its channel's boundary cycle
+becomes the accumulate bank in that boundary, so it is not exchanged then and
+is not exchangeable afterwards until it is a readout bank again. The lowest
+ready bank takes its role and owner, the channel's pointers are renamed to
+it, and the armed bank joins the test queue. Turning rotation off drops the
+arming and holds new test starts, and a test in flight runs to its end.
+
 Repair CAM
 ----------
 
@@ -309,7 +336,10 @@ cycle at most. The logger has one port per source: one per accumulate
 engine, then readout, reference store, bank map, transparent test, scrubber,
 repair CAM and one per march engine. Each march engine reports
 ``march_fail`` once per test, at its first failing compare, so that the
-alarm meets its 16-cycle bound.
+alarm meets its 16-cycle bound. A retirement is reported by the bank map in the cycle after
+the allocator's verdict, ahead of ``no_spare`` and overruns on that port.
+The allocator's ``repair`` reports, up to 15 per allocation, go through the
+repair CAM's own port, so a retirement never waits behind them.
 
 Budgets
 -------
@@ -356,27 +386,24 @@ tests and two exchanges, is in the test list.
      - longest interval
      - target
    * - 85,000 cycles (200 us)
-     - 5,835,567
-     - 44.53 slots
-     - 40 slots, missed
+     - 5,837,190
+     - 34.82 slots
+     - 40 slots, met
    * - 170,000 cycles (400 us)
-     - 5,677,849
-     - 16.70 slots
+     - 6,460,417
+     - 19.26 slots
      - 40 slots, met
 
 Both spares start their tests at reset, pass in the same cycle and are
-exchanged within a few cycles of each other, and every later pair of tests
-stays together. Exchanges therefore come in pairs every 157,718 cycles, which
-at 85,000-cycle slots is 1.86 slots, close to the two-slot period in which a
-channel's banks swap roles. Only a channel's readout bank can be exchanged,
-so a bank that is the accumulate bank at one pair of exchanges tends to be
-the accumulate bank at the next few, while younger banks are taken ahead of
-it. Two changes outside the specified rules each met the target in the same
-bench at 85,000-cycle slots: holding engine 1's first start back by 79,000
-cycles gave 33.40 slots, and arming the oldest bank in service even while it
-is an accumulate bank, with the exchange after its channel's next boundary
-once it is read out and cleared, gave 34.82 slots. The miss is listed as a
-known issue.
+exchanged within a few cycles of each other, and later pairs of tests tend to
+stay together. Exchanges therefore come in pairs about every 157,718 cycles,
+which at 85,000-cycle slots is 1.86 slots, close to the two-slot period in
+which a channel's banks swap roles. An arming rule that took only readout
+banks passed over an oldest bank that was the accumulate bank at several
+pairs in a row and measured 44.53 slots. Arming the oldest bank in service and
+holding the arming until the bank is an idle readout bank removes that skip.
+The measured 34.82 slots are close to the 31.6 slots that 34 banks take
+through the two engines at one pair of tests per 1.86 slots.
 
 Timing
 ------
