@@ -175,6 +175,7 @@ end;
 ruleset b: bank_t do
 rule "arm"
   arming() & isundefined(pick) & in_service(banks, b)
+  & (NAIVE_EXCHANGE -> banks[b].role = READOUT)
 ==>
 begin
   pick := b;
