@@ -338,7 +338,7 @@ repair CAM and one per march engine. Each march engine reports
 ``march_fail`` once per test, at its first failing compare, so that the
 alarm meets its 16-cycle bound. A retirement is reported by the bank map in the cycle after
 the allocator's verdict, ahead of ``no_spare`` and overruns on that port.
-The allocator's ``repair`` reports, up to 15 per allocation, go through the
+The allocator's ``repair`` reports, one per entry written, go through the
 repair CAM's own port, so a retirement never waits behind them.
 
 Budgets
