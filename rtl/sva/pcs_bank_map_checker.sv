@@ -338,28 +338,48 @@ module pcs_bank_map_checker
       && (|(armed_set_q & exchangeable & bank_idle & ~owner_boundary)) |-> exchange)
   else flag($sformatf("armed bank exchangeable and idle but not exchanged"));
 
+  // state of the cycle before
+  logic armed_before_q;
+  logic rotation_before_q;
+  logic retire_before_q;
+  bank_id_t retire_bank_before_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      armed_before_q <= 1'b0;
+      rotation_before_q <= 1'b0;
+      retire_before_q <= 1'b0;
+      retire_bank_before_q <= '0;
+    end else begin
+      armed_before_q <= armed_valid_q;
+      rotation_before_q <= rotation_enable;
+      retire_before_q <= retire;
+      retire_bank_before_q <= retire_bank;
+    end
+  end
+
   // only a bank in service is armed, never one that entered service in the last four cycles
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       armed_valid_q |-> (|(armed_set_q & in_service)))
   else flag($sformatf("armed bank not in service"));
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      armed_valid_q && !$past(armed_valid_q) |-> (|(armed_set_q & settled)))
+      armed_valid_q && !armed_before_q |-> (|(armed_set_q & settled)))
   else flag($sformatf("armed a bank that entered service in the last %0d cycles", EntryWindow));
 
   // a retirement is reported in the next cycle on the bank map's own port, ahead of no_spare and
   // overruns, so that its alarm never waits behind other reports
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      retire |=> err_valid && err_class == ErrRetire && err_mem == mem_id_t'($past(retire_bank)))
-  else flag($sformatf("retirement of bank %0d not reported in the next cycle", $past(retire_bank)));
+      retire_before_q |-> err_valid && err_class == ErrRetire
+      && err_mem == mem_id_t'(retire_bank_before_q))
+  else
+    flag($sformatf("retirement of bank %0d not reported in the next cycle", retire_bank_before_q));
 
   // rotation off: no arming, no test start
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !$past(rotation_enable) |-> !armed_valid_q)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !rotation_before_q |-> !armed_valid_q)
   else flag($sformatf("bank armed while rotation is off"));
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !$past(rotation_enable) |-> !(|test_start))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !rotation_before_q |-> !(|test_start))
   else flag($sformatf("test started while rotation is off"));
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(armed_set_q))

@@ -643,7 +643,7 @@ module tb_bank_map #(
     // a bank that entered service in the last four cycles is not armed
     for (int bank = 0; bank < NumBanks; bank++) begin
       exchangeable_now[bank] = m_exchangeable(bank);
-      m_arm_eligible[bank] = m_in_service(bank) && (now - m_entered[bank] > EntryWindow);
+      m_arm_eligible[bank]   = m_in_service(bank) && (now - m_entered[bank] > EntryWindow);
     end
 
     // drained handshakes
@@ -816,11 +816,12 @@ module tb_bank_map #(
       int armed;
       int owner;
       bit armed_exchangeable;
+      bit armed_idle;
       armed = int'(role_bus.armed_bank);
       owner = m_owner[armed];
       armed_exchangeable = exchangeable_now[armed];
-      if (rotation_enable && any_ready && armed_exchangeable && m_idle(armed) && !boundary[owner])
-      begin
+      armed_idle = m_idle(armed);
+      if (rotation_enable && any_ready && armed_exchangeable && armed_idle && !boundary[owner]) begin
         int spare;
         spare = m_first_ready();
         next_role[spare] = m_role[armed];
