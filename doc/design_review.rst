@@ -153,16 +153,19 @@ marked "not in the suite" is planned and does not exist yet.
        based on ages four cycles old names it as the oldest bank and pulls it
        straight back into testing.
      - serious
-     - A bank that has entered service in the last four cycles is never
-       armed.
+     - A bank that enters service by an exchange is not armed for five
+       cycles, and the search sees roles and ages of one cycle.
      - ``tb_bank_map`` directed case, bank map checker
    * - TR-4
      - A retirement report waits behind up to 15 repair reports of the
        previous allocation on one report port, so the alarm comes later than
        16 cycles after the decision.
-     - minor
-     - Checked against the report ports of the allocator and the bank map.
-     - ``tb_repair``, ``two_tests_repair``
+     - not a fault
+     - The retirement goes out on the bank map's own report port in the
+       cycle after the verdict, and the repair reports on the allocator's.
+       The logger takes every port in every cycle.
+     - bank map checker and proof (retirement reported in the next cycle),
+       ``tb_bank_map``
    * - TR-5
      - A commit for one channel applies global shadow values that software
        is still editing, and a retest latches whatever program is in force.

@@ -372,8 +372,8 @@ whose last completed test is oldest (largest ``ROT_STATUS.tests_done -
 test_seq`` modulo 65,536, then lowest bank number), except that a bank that
 has had an uncorrectable error since its last test (``BANK_STATE.suspect``)
 goes first. The ages and roles are taken as they stood up to four cycles
-earlier, and a bank that has entered service in the last four cycles is never
-armed. The armed bank stays armed across the boundaries of its channel.
+earlier. A bank that enters service by an exchange in cycle t is not armed
+before cycle t+6, the first cycle in which ``ROT_STATUS`` can show it armed. The armed bank stays armed across the boundaries of its channel.
 Turning rotation off drops the arming.
 
 The armed bank is exchanged in the first cycle in which all of the following
