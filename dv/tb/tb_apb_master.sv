@@ -42,15 +42,50 @@ module tb_apb_master (
     return 1;
   endfunction
 
-  // setup phase at the next falling edge, access phase one cycle later;
-  // pready and the response are sampled at the rising edges
+  // one process drives every transfer, so that each call site stays small when the
+  // simulator inlines the tasks
+  bit request_write;
+  int unsigned request_addr;
+  int unsigned request_data;
+  bit [3:0] request_strobes;
+  int unsigned response_data;
+  bit response_slverr;
+  int response_waits;
+  int unsigned requested;
+  int unsigned completed;
+
   task automatic transfer(input bit write, input int unsigned addr, input int unsigned data,
                           input bit [3:0] strobes, output int unsigned rdata, output bit slverr,
                           output int waits);
+    int unsigned ticket;
     while (busy) begin
       @(negedge clk);
     end
     busy = 1'b1;
+    request_write = write;
+    request_addr = addr;
+    request_data = data;
+    request_strobes = strobes;
+    requested++;
+    ticket = requested;
+    wait (completed == ticket);
+    rdata  = response_data;
+    slverr = response_slverr;
+    waits  = response_waits;
+  endtask
+
+  // setup phase at the next falling edge, access phase one cycle later;
+  // pready and the response are sampled at the rising edges
+  initial begin
+    forever begin
+      wait (requested != completed);
+      drive(request_write, request_addr, request_data, request_strobes);
+    end
+  end
+
+  task automatic drive(input bit write, input int unsigned addr, input int unsigned data,
+                       input bit [3:0] strobes);
+    int waits;
     @(negedge clk);
     psel = 1'b1;
     penable = 1'b0;
@@ -80,8 +115,9 @@ module tb_apb_master (
         break;
       end
     end
-    rdata = prdata;
-    slverr = pslverr;
+    response_data = prdata;
+    response_slverr = pslverr;
+    response_waits = waits;
     last_done = tb_pkg::cycle;
     if (!last_aborted) begin
       transfers++;
@@ -102,6 +138,7 @@ module tb_apb_master (
     psel = 1'b0;
     penable = 1'b0;
     busy = 1'b0;
+    completed++;
   endtask
 
   task automatic write(input int unsigned addr, input int unsigned data, output bit slverr);

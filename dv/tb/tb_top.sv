@@ -184,25 +184,33 @@ module tb_top #(
     end
     $display("test %s: %0d channels, %0d spares, %0d banks", test_name, NumChannels, NumSpares,
              NumBanks);
-    case (test_name)
-      "smoke": test_smoke();
-      "full_rate": test_full_rate();
-      "rotation": test_rotation();
-      "backpressure": test_backpressure();
-      "commit": test_commit();
-      "dr1_drain": test_dr1_drain();
-      "dr2_disable": test_dr2_disable();
-      "dr4_ref_race": test_dr4_ref_race();
-      "dr5_poison": test_dr5_poison();
-      "ecc_errors": test_ecc_errors();
-      "reset_traffic": test_reset_traffic();
-      "random_init": test_random_init();
-      "dr8_ref_wait": test_dr8_ref_wait();
-      "tte": test_tte();
-      "scrub": test_scrub();
-      "repair": test_repair();
-      default: tb_error($sformatf("unknown test %s", test_name));
-    endcase
+    // each test runs as a process of its own, so that Verilator emits one function per test,
+    // because gcc takes over 25 minutes on one function with every test inlined
+    if (!(test_name inside {
+        "smoke", "full_rate", "rotation", "backpressure", "commit", "dr1_drain", "dr2_disable",
+        "dr4_ref_race", "dr5_poison", "ecc_errors", "reset_traffic", "random_init",
+        "dr8_ref_wait", "tte", "scrub", "repair"
+    })) begin
+      tb_error($sformatf("unknown test %s", test_name));
+    end
+    fork
+      if (test_name == "smoke") test_smoke();
+      if (test_name == "full_rate") test_full_rate();
+      if (test_name == "rotation") test_rotation();
+      if (test_name == "backpressure") test_backpressure();
+      if (test_name == "commit") test_commit();
+      if (test_name == "dr1_drain") test_dr1_drain();
+      if (test_name == "dr2_disable") test_dr2_disable();
+      if (test_name == "dr4_ref_race") test_dr4_ref_race();
+      if (test_name == "dr5_poison") test_dr5_poison();
+      if (test_name == "ecc_errors") test_ecc_errors();
+      if (test_name == "reset_traffic") test_reset_traffic();
+      if (test_name == "random_init") test_random_init();
+      if (test_name == "dr8_ref_wait") test_dr8_ref_wait();
+      if (test_name == "tte") test_tte();
+      if (test_name == "scrub") test_scrub();
+      if (test_name == "repair") test_repair();
+    join
     end_test();
   end
 
