@@ -37,6 +37,19 @@ COMPILE_OPTIONS = [
     "unique",
     "--x-initial",
     "unique",
+    # V3Gate alone takes minutes on the top-level testbench and the model runs as fast without it
+    "-fno-gate",
+    "--output-split",
+    "20000",
+    "--output-split-cfuncs",
+    "5000",
+    # -O1 compiles the testbench's large processes faster than the default -Os and runs as fast
+    "-MAKEFLAGS",
+    "OPT_FAST=-O1",
+    "-MAKEFLAGS",
+    "OPT_SLOW=-O0",
+    "-MAKEFLAGS",
+    "OPT_GLOBAL=-O1",
 ]
 
 # counts printed by the tests for the cover points of the test plan
@@ -182,11 +195,8 @@ class Runner:
             + [str(self.config), "--top-module", top, "-f", str(build_dir / "files.f")]
             + ["-Mdir", "obj", "-o", "sim", "-j", str(threads)]
         )
-        # the top's testbench becomes one C++ file of over 20 MB with coverage, which
-        # takes gcc over 25 minutes at the default -Os, so the model is built unoptimized
-        environment = dict(os.environ, OPT_FAST="-O0", OPT_SLOW="-O0")
         start = time.monotonic()
-        status = run_logged(command, build_dir, build_dir / "build.log", self.args.compile_timeout, environment)
+        status = run_logged(command, build_dir, build_dir / "build.log", self.args.compile_timeout)
         elapsed = time.monotonic() - start
         if status is None:
             return False, f"compile timeout after {self.args.compile_timeout} s", elapsed
