@@ -44,7 +44,8 @@ help:
 	@echo "  mutants         every row of dv/mutants/table.tsv against its test"
 	@echo "  mutants-enabled the rows of the units in dv/mutants/enabled.list"
 	@echo "  formal          the SymbiYosys proofs of formal/"
-	@echo "  ci              lint, test, elab, mutants-enabled and formal"
+	@echo "  coverage        line and branch coverage of the RTL under Verilator over every test"
+	@echo "  ci              lint, test, elab, coverage, mutants-enabled and formal"
 	@echo "  versions        versions of the tools"
 	@echo "  clean           remove what these targets built"
 	@echo "builds: $(BUILDS)"
@@ -112,16 +113,19 @@ mutants-enabled:
 # continuous integration
 
 # every step runs, and the target fails if any of them failed
-# the test summary is repeated last, because it is the line that reports the run
+# the test and coverage summaries are repeated last, because they are the lines that report the run
 ci: tools-check
 	@status=0; mkdir -p $(BUILD); \
 	$(MAKE) -k -j$(JOBS) lint || status=1; \
 	{ $(MAKE) test 2>&1 | tee $(BUILD)/ci-test.log; } || status=1; \
 	$(MAKE) -k -j$(JOBS) elab || status=1; \
+	{ $(MAKE) coverage 2>&1 | tee $(BUILD)/ci-coverage.log; } || status=1; \
 	$(MAKE) mutants-enabled || status=1; \
 	$(MAKE) formal || status=1; \
-	echo "ci: lint, test, elab, mutants and formal $$([ $$status -eq 0 ] && echo passed || echo failed)"; \
+	echo "ci: lint, test, elab, coverage, mutants and formal $$([ $$status -eq 0 ] && echo passed || echo failed)"; \
 	grep -E '^[0-9]+ passed, [0-9]+ failed' $(BUILD)/ci-test.log | tail -1 || status=1; \
+	grep -E '^line coverage .*, branch coverage' $(BUILD)/ci-coverage.log | tail -1 || status=1; \
+	grep -E '^coverage: (PASS|FAIL)' $(BUILD)/ci-coverage.log | tail -1 || status=1; \
 	exit $$status
 
 tools-check:
@@ -134,7 +138,7 @@ versions:
 	@$(TOOL_VERSIONS)
 
 clean:
-	rm -rf $(BUILD)/lint $(BUILD)/elab $(BUILD)/test $(BUILD)/test-verilator $(BUILD)/mutants
+	rm -rf $(BUILD)/lint $(BUILD)/elab $(BUILD)/test $(BUILD)/test-verilator $(BUILD)/cov $(BUILD)/mutants
 
 include tools/synth.mk
 include dv/coverage/coverage.mk
