@@ -23,10 +23,11 @@ from collections import defaultdict
 from pathlib import Path
 
 sys.path.insert(0, str(Path(__file__).resolve().parent.parent))
-from run_tests import FAIL_PATTERN, read_list, resolve_file_list  # noqa: E402
+from run_tests import FAIL_PATTERN, expand_file_list, read_list, resolve_file_list  # noqa: E402
 
-COMPILE_OPTIONS = [
-    "--binary",
+VERILATE_OPTIONS = [
+    "--main",
+    "--exe",
     "--timing",
     "--assert",
     "--coverage-line",
@@ -43,14 +44,10 @@ COMPILE_OPTIONS = [
     "20000",
     "--output-split-cfuncs",
     "5000",
-    # -O1 compiles the testbench's large processes faster than the default -Os and runs as fast
-    "-MAKEFLAGS",
-    "OPT_FAST=-O1",
-    "-MAKEFLAGS",
-    "OPT_SLOW=-O0",
-    "-MAKEFLAGS",
-    "OPT_GLOBAL=-O1",
 ]
+
+# -O1 compiles the testbench's large processes faster than the default -Os and runs as fast
+MAKE_VARIABLES = ["OPT_FAST=-O1", "OPT_SLOW=-O0", "OPT_GLOBAL=-O1"]
 
 # counts printed by the tests for the cover points of the test plan
 COVER_COUNTS = [
@@ -179,7 +176,7 @@ class Runner:
         self.build_status = {}
         self.lock = threading.Lock()
 
-    def compile(self, key, top, file_list, threads):
+    def compile(self, key, top, file_list, threads, seed=None):
         build_dir = Path(self.args.build, "builds", key).resolve()
         build_dir.mkdir(parents=True, exist_ok=True)
         source = Path(self.args.root, file_list)
@@ -189,20 +186,33 @@ class Runner:
         resolved = build_dir / "files.f.new"
         resolve_file_list(source, self.args.root, resolved)
         replace_if_changed(resolved, build_dir / "files.f")
-        command = (
+        verilate = (
             ["verilator"]
-            + COMPILE_OPTIONS
+            + VERILATE_OPTIONS
             + [str(self.config), "--top-module", top, "-f", str(build_dir / "files.f")]
-            + ["-Mdir", "obj", "-o", "sim", "-j", str(threads)]
+            + ["-Mdir", "obj", "-o", "sim"]
         )
         start = time.monotonic()
-        status = run_logged(command, build_dir, build_dir / "build.log", self.args.compile_timeout)
+        status = run_logged(verilate, build_dir, build_dir / "build.log", self.args.compile_timeout)
+        if status == 0:
+            if seed:
+                self.copy_runtime(seed, build_dir / "obj")
+            remaining = max(1, self.args.compile_timeout - int(time.monotonic() - start))
+            make = ["make", "-C", "obj", "-f", f"V{top}.mk", "-j", str(threads)] + MAKE_VARIABLES
+            status = run_logged(make, build_dir, build_dir / "make.log", remaining)
         elapsed = time.monotonic() - start
         if status is None:
             return False, f"compile timeout after {self.args.compile_timeout} s", elapsed
         if status != 0 or not (build_dir / "obj" / "sim").is_file():
             return False, f"compile exit status {status}", elapsed
         return True, "", elapsed
+
+    def copy_runtime(self, seed, destination):
+        """The Verilator runtime objects of a finished build, copied with new dates so that make keeps them."""
+        if not self.build_status.get(seed, (False,))[0]:
+            return
+        for path in sorted(Path(self.args.build, "builds", seed, "obj").glob("verilated*.[od]")):
+            shutil.copyfile(path, destination / path.name)
 
     def run_test(self, key, test):
         name, _, _, seed, plusargs = test
@@ -225,8 +235,8 @@ class Runner:
         return judge(name, status, log_path, data, elapsed, self.args.timeout)
 
 
-    def build_and_run(self, key, top, file_list, members, threads, pool):
-        ok, reason, elapsed = self.compile(key, top, file_list, threads)
+    def build_and_run(self, key, top, file_list, members, threads, pool, seed=None):
+        ok, reason, elapsed = self.compile(key, top, file_list, threads, seed)
         self.build_status[key] = (ok, reason, elapsed)
         log(f"build {key}: {'ok' if ok else 'FAILED ' + reason} ({elapsed:.0f} s)")
         futures = []
@@ -434,16 +444,34 @@ def main():
 
     runner = Runner(args, tests, config)
     if not args.report_only:
-        # the top-level builds take longest, so they start first; their front end runs on one
-        # core, so every build starts at once and the small ones finish while those run
-        order = sorted(groups.items(), key=lambda item: ("tb_top" not in item[0] and "tb_regs" not in item[0], item[0]))
-        threads = max(2, args.jobs // 2)
+        # the top-level builds take longest, so they start at once; the unit builds wait for
+        # the unit build of the shortest file list and copy its Verilator runtime objects,
+        # because compiling the runtime takes a minute of CPU in every build and is the same in each
+        def list_length(item):
+            source = Path(args.root, item[1][1])
+            return (len(expand_file_list(source, args.root)) if source.is_file() else 0, item[0])
+
+        heavy = [item for item in groups.items() if "tb_top" in item[0] or "tb_regs" in item[0]]
+        light = sorted((item for item in groups.items() if item not in heavy), key=list_length)
+        # the 16-channel top-level build is the longest path of the run, so the top-level builds
+        # may take every core and the unit builds two each
+        heavy_threads = max(2, args.jobs)
+        threads = 2
         with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as test_pool:
-            with concurrent.futures.ThreadPoolExecutor(max_workers=len(order)) as build_pool:
+            with concurrent.futures.ThreadPoolExecutor(max_workers=len(groups)) as build_pool:
                 futures = [
-                    build_pool.submit(runner.build_and_run, key, top, file_list, members, threads, test_pool)
-                    for key, (top, file_list, members) in order
+                    build_pool.submit(runner.build_and_run, key, top, file_list, members, heavy_threads, test_pool)
+                    for key, (top, file_list, members) in sorted(heavy)
                 ]
+                if light:
+                    seed, (top, file_list, members) = light[0]
+                    runner.build_and_run(seed, top, file_list, members, threads, test_pool)
+                    for key, (top, file_list, members) in light[1:]:
+                        futures.append(
+                            build_pool.submit(
+                                runner.build_and_run, key, top, file_list, members, threads, test_pool, seed
+                            )
+                        )
                 for future in futures:
                     future.result()
     else:
