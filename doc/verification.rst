@@ -258,9 +258,9 @@ The points left are the APB reference write and read waiting for a busy
 store, the default arm of the APB state machine, two TTE shadow register
 write conditions, the saturation of the lost report counter, the march
 engine's clamp of an operation count the registers cannot commit, and the
-transparent test's pause element and its default state. The run took 13
-minutes with four jobs on a loaded 8-core machine (38 CPU minutes), of which
-12 minutes were the 16-channel top-level build. It failed because the
+transparent test's pause element and its default state. The run took 7.5
+minutes with four jobs on a shared 8-core machine (30 CPU minutes), of which
+6.5 minutes were the 16-channel top-level build. It failed because the
 ``backpressure`` test fails, so its count of bank tests passed during a stall
 is zero (see Not verified).
 
