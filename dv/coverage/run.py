@@ -522,9 +522,19 @@ def main():
         log(f"build {key:<40} {'ok' if ok else 'FAILED'} {seconds:6.0f} s {reason}")
 
     log("")
+    # listed rows name lines by number, so each shows its first line to reveal a shifted row
     log("exclusions:")
+    exclusions_valid = True
     for file_name, span, reason in exclusions:
         log(f"  {file_name}:{span}  {reason}")
+        path = Path(args.root, file_name)
+        first, _, last = span.partition("-")
+        lines = path.read_text().splitlines() if path.is_file() else []
+        if int(last or first) > len(lines):
+            log(f"    the file has no line {last or first}")
+            exclusions_valid = False
+        else:
+            log(f"    {int(first)}: {lines[int(first) - 1].strip()}")
     if not exclusions:
         log("  none")
 
@@ -549,7 +559,7 @@ def main():
     log(f"line coverage {100.0 * totals['line'][0] / max(1, totals['line'][1]):.1f}%, "
         f"branch coverage {100.0 * totals['branch'][0] / max(1, totals['branch'][1]):.1f}%, target {args.target:.0f}% each")
     log(f"{failed} tests failed outside the known issues; run time {time.monotonic() - started:.0f} s")
-    verdict = met and points_hit and failed == 0
+    verdict = met and points_hit and exclusions_valid and failed == 0
     log(f"coverage: {'PASS' if verdict else 'FAIL'}")
     return 0 if verdict else 1
 
