@@ -593,6 +593,9 @@ module pcs_bank_map_checker
   logic [NumBanks-1:0][31:0] sealed_at_q;
   bank_id_t [JobTrack-1:0] taken_q;
   int unsigned taken_count_q;
+  logic [$clog2(NumBanks)-1:0] job_index;
+
+  assign job_index = job_bank[$clog2(NumBanks)-1:0];
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -601,20 +604,23 @@ module pcs_bank_map_checker
       taken_count_q <= 0;
     end else begin
       cycle_q <= cycle_q + 1;
-      for (int unsigned bank = 0; bank < NumBanks; bank++) begin
-        if (job_valid && job_ready && job_bank == bank_id_t'(bank)) begin
-          for (int unsigned other = 0; other < NumBanks; other++) begin
-            if (waiting_q[other] && other != bank) begin
-              logic younger;
-              younger = sealed_at_q[other] > sealed_at_q[bank];
-              younger |= sealed_at_q[other] == sealed_at_q[bank] && owner_q[other] > owner_q[bank];
-              assert (younger)
-              else
-                flag($sformatf("readout job bank %0d taken ahead of older bank %0d", bank, other));
-            end
+      // one loop over the other banks, because a loop over every pair unrolls
+      // into one function too large for the C++ compiler at 16 channels
+      if (job_valid && job_ready && 32'(job_bank) < NumBanks) begin
+        for (int unsigned other = 0; other < NumBanks; other++) begin
+          if (waiting_q[other] && bank_id_t'(other) != job_bank) begin
+            logic younger;
+            younger = sealed_at_q[other] > sealed_at_q[job_index];
+            younger |= sealed_at_q[other] == sealed_at_q[job_index]
+                && owner_q[other] > owner_q[job_index];
+            assert (younger)
+            else
+              flag($sformatf("readout job bank %0d taken ahead of older bank %0d", job_bank, other));
           end
-          waiting_q[bank] <= 1'b0;
         end
+        waiting_q[job_index] <= 1'b0;
+      end
+      for (int unsigned bank = 0; bank < NumBanks; bank++) begin
         for (int unsigned channel = 0; channel < NumChannels; channel++) begin
           if (seal[channel] && accum_bank_q[channel] == bank_id_t'(bank)) begin
             waiting_q[bank]   <= 1'b1;
