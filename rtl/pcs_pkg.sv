@@ -56,10 +56,10 @@ package pcs_pkg;
 
   // bank roles
   typedef enum logic [2:0] {
-    RoleAccum = 3'd0,
+    RoleAccum   = 3'd0,
     RoleReadout = 3'd1,
     RoleTesting = 3'd2,
-    RoleReady = 3'd3,
+    RoleReady   = 3'd3,
     RoleRetired = 3'd4
   } bank_role_e;
 
@@ -150,7 +150,7 @@ package pcs_pkg;
 
   function automatic march_op_t element_op(element_t element, int unsigned index);
     march_op_t op;
-    op.write = element[ElemOpsLsb+2*index];
+    op.write  = element[ElemOpsLsb+2*index];
     op.invert = element[ElemOpsLsb+2*index+1];
     return op;
   endfunction
@@ -173,7 +173,8 @@ package pcs_pkg;
   localparam int unsigned RetentionPause = 42500;
   localparam logic [ElementIndexWidth-1:0] DefaultMarchLast = 4'd7;
   localparam logic [NumBackgrounds-1:0] DefaultMarchBackgrounds = 7'h7f;
-  localparam logic [ElementIndexWidth-1:0] DefaultTteLast = 4'd4;
+  localparam logic [ElementIndexWidth-1:0] DefaultTteLast = 4'd6;
+  localparam logic [NumBackgrounds-1:0] DefaultTteBackgrounds = 7'h03;
 
   localparam element_t RetentionElement = element_t'(RetentionPause << ElemPauseLsb)
       | element_t'(1 << ElemPauseBit) | element_t'(1 << ElemFirstBgBit);
@@ -192,13 +193,17 @@ package pcs_pkg;
     endcase
   endfunction
 
+  // default transparent program, march c- with one retention pause in the
+  // complement state
   function automatic element_t default_tte_element(int unsigned index);
     case (index)
-      0: return 32'h0000_0620;
-      1: return 32'h0000_0320;
-      2: return 32'h0000_0621;
-      3: return 32'h0000_0321;
-      4: return 32'h0000_0010;
+      0: return 32'h0000_0090;
+      1: return 32'h0000_0620;
+      2: return RetentionElement;
+      3: return 32'h0000_0320;
+      4: return 32'h0000_0621;
+      5: return 32'h0000_0321;
+      6: return 32'h0000_0010;
       default: return 32'h0;
     endcase
   endfunction
@@ -216,6 +221,7 @@ package pcs_pkg;
     logic [NumBackgrounds-1:0] march_backgrounds;
     element_t [MaxElements-1:0] tte_program;
     logic [ElementIndexWidth-1:0] tte_last;
+    logic [NumBackgrounds-1:0] tte_backgrounds;
     logic [ScrubIntervalWidth-1:0] scrub_interval;
   } global_cfg_t;
   localparam int unsigned SlotSeqWidth = 16;

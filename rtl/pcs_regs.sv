@@ -302,7 +302,7 @@ module pcs_regs
         global_read_only = 1'b0;
       end
       4'(AddrTteCtrl): begin
-        global_value = {28'b0, shadow_q.tte_last};
+        global_value = {17'b0, shadow_q.tte_backgrounds, 4'b0, shadow_q.tte_last};
         global_read_only = 1'b0;
       end
       4'(AddrActiveTestCtrl): begin
@@ -713,6 +713,7 @@ module pcs_regs
         end
         if (word_index == WordIndexWidth'(AddrTteCtrl)) begin
           shadow_q.tte_last <= merged_q[ElementIndexWidth-1:0];
+          shadow_q.tte_backgrounds <= merged_q[8+:NumBackgrounds];
         end
         if (word_index >= WordIndexWidth'(AddrChCfg)
             && word_index < WordIndexWidth'(AddrChCfg + NumChannels)) begin
@@ -794,6 +795,7 @@ module pcs_regs
     value.march_last = DefaultMarchLast;
     value.march_backgrounds = DefaultMarchBackgrounds;
     value.tte_last = DefaultTteLast;
+    value.tte_backgrounds = DefaultTteBackgrounds;
     value.scrub_interval = ScrubIntervalWidth'(1024);
     return value;
   endfunction

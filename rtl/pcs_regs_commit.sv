@@ -132,6 +132,7 @@ module pcs_regs_commit
     value.march_last = DefaultMarchLast;
     value.march_backgrounds = DefaultMarchBackgrounds;
     value.tte_last = DefaultTteLast;
+    value.tte_backgrounds = DefaultTteBackgrounds;
     value.scrub_interval = ScrubIntervalWidth'(1024);
     return value;
   endfunction
@@ -150,6 +151,7 @@ module pcs_regs_commit
   assign cfg.march_backgrounds = global_active_q.march_backgrounds;
   assign cfg.tte_program = global_active_q.tte_program;
   assign cfg.tte_last = global_active_q.tte_last;
+  assign cfg.tte_backgrounds = global_active_q.tte_backgrounds;
   assign cfg.scrub_interval = global_active_q.scrub_interval;
 
 endmodule

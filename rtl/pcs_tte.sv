@@ -18,6 +18,7 @@ module pcs_tte
   localparam int unsigned OpIndexWidth = 3;
   localparam int unsigned ReadCountWidth = 12;
   localparam int unsigned OpCountWidth = 3;
+  localparam int unsigned BgIndexWidth = $clog2(NumBackgrounds);
 
   // misr polynomial x^55 + x^24 + 1, primitive, in galois form
   localparam word_t MisrTaps = word_t'((1 << 24) | 1);
@@ -35,35 +36,81 @@ module pcs_tte
   typedef logic [SegmentAddrWidth-1:0] offset_t;
   typedef logic [SegmentAddrWidth:0] count_t;
   typedef logic [SegmentIdWidth-1:0] segment_t;
+  typedef logic [BgIndexWidth-1:0] bg_index_t;
+  typedef word_t [2**BgIndexWidth-1:0] bg_table_t;
+
+  function automatic bg_table_t bg_table_init();
+    bg_table_t table_value;
+    table_value = '0;
+    for (int unsigned index = 0; index < NumBackgrounds; index++) begin
+      table_value[index] = background(index);
+    end
+    return table_value;
+  endfunction
+
+  localparam bg_table_t BgTable = bg_table_init();
+
+  function automatic bg_index_t lowest_bg(logic [NumBackgrounds-1:0] mask);
+    bg_index_t index;
+    index = '0;
+    for (int unsigned bit_index = NumBackgrounds; bit_index > 0; bit_index--) begin
+      if (mask[bit_index-1]) begin
+        index = bg_index_t'(bit_index - 1);
+      end
+    end
+    return index;
+  endfunction
+
+  function automatic word_t misr_step(word_t signature, word_t data);
+    return ({signature[WordWidth-2:0], 1'b0} ^ (signature[WordWidth-1] ? MisrTaps : '0)) ^ data;
+  endfunction
 
   state_e                             state_q;
   segment_t                           segment_q;
   logic       [       SweepWidth-1:0] sweeps_q;
   element_t   [      MaxElements-1:0] program_q;
   logic       [ElementIndexWidth-1:0] last_q;
+  logic       [   NumBackgrounds-1:0] bg_mask_q;
 
   // copy pass
   count_t                             issued_q;
   count_t                             copied_q;
+  offset_t                            copy_offset;
+  word_t                              copy_encoded;
+  logic                               copy_bad;
   word_t                              original_q      [SegmentWords];
+  logic       [     SegmentWords-1:0] skip_q;
 
-  // program walk
+  // walk pointer
+  logic                               walk_start;
+  element_t                           element_q;
   logic       [ElementIndexWidth-1:0] element_index_q;
+  bg_index_t                          bg_q;
+  word_t                              background_q;
+  logic                               first_bg_q;
   offset_t                            step_q;
   logic       [     OpIndexWidth-1:0] op_index_q;
   logic       [       PauseWidth-1:0] pause_q;
   logic                               walk_done_q;
-  element_t                           element;
+
+  // current operation
+  logic                               element_runs;
   logic                               element_pause;
+  logic                               element_skip;
   logic       [     OpCountWidth-1:0] op_count;
   march_op_t                          op;
   offset_t                            ordered;
   offset_t                            offset;
+  logic                               word_skip;
   word_t                              expected;
+  logic                               walk_active;
+  logic                               pause_active;
+  logic                               access;
   logic                               op_fire;
   logic                               op_last;
-  logic                               pause_done;
-  logic                               walk_active;
+  logic                               element_last;
+  logic       [   NumBackgrounds-1:0] bg_above;
+  bg_index_t                          next_bg;
 
   // signatures
   word_t                              predicted_q;
@@ -77,53 +124,62 @@ module pcs_tte
   ref_addr_t                          err_addr_q;
   check_t                             err_syndrome_q;
 
-  function automatic word_t misr_step(word_t signature, word_t data);
-    return ({signature[WordWidth-2:0], 1'b0} ^ (signature[WordWidth-1] ? MisrTaps : '0)) ^ data;
-  endfunction
+  // element decode
+  assign element_runs  = !element_q[ElemFirstBgBit] || first_bg_q;
+  assign element_pause = element_q[ElemPauseBit];
+  assign element_skip  = !element_runs || element_pause;
 
-  // current element and operation
-  assign element = program_q[element_index_q];
-  assign element_pause = element[ElemPauseBit];
   always_comb begin
-    op_count = element[ElemOpCountLsb+:OpCountWidth];
+    op_count = element_q[ElemOpCountLsb+:OpCountWidth];
     if (op_count == '0) begin
       op_count = OpCountWidth'(1);
     end else if (op_count > OpCountWidth'(MaxOps)) begin
       op_count = OpCountWidth'(MaxOps);
     end
   end
-  assign op = element_op(element, 32'(op_index_q));
+  assign op = element_op(element_q, 32'(op_index_q));
 
   // fast row visits 0, 32, 1, 33 and so on in the segment
-  assign ordered = element[ElemDownBit] ? ~step_q : step_q;
-  assign offset = element[ElemFastRowBit] ? {ordered[0], ordered[SegmentAddrWidth-1:1]} : ordered;
-  assign expected = original_q[offset] ^ (op.invert ? '1 : '0);
+  assign ordered = element_q[ElemDownBit] ? ~step_q : step_q;
+  assign offset = element_q[ElemFastRowBit] ? {ordered[0], ordered[SegmentAddrWidth-1:1]} : ordered;
+  assign word_skip = skip_q[offset];
+  assign expected = original_q[offset] ^ background_q ^ (op.invert ? '1 : '0);
 
+  // pauses take time in the test pass alone, a word with a bad copy is passed over
   assign walk_active = (state_q == StPredict || state_q == StTest) && !walk_done_q;
-  assign pause_done = (pause_q == element[ElemPauseLsb+:PauseWidth]);
+  assign pause_active = state_q == StTest && walk_active && element_runs && element_pause;
+  assign access = state_q == StTest && walk_active && !element_skip && !word_skip;
 
   always_comb begin
     op_fire = 1'b0;
     if (walk_active) begin
-      if (element_pause) begin
-        op_fire = (state_q == StPredict) || pause_done;
-      end else if (state_q == StPredict) begin
-        op_fire = 1'b1;
-      end else begin
+      if (pause_active) begin
+        op_fire = (pause_q == element_q[ElemPauseLsb+:PauseWidth]);
+      end else if (access) begin
         op_fire = op.write ? ref_port.wr_gnt : ref_port.rd_gnt;
+      end else begin
+        op_fire = 1'b1;
       end
     end
   end
 
-  assign op_last = element_pause || (op_index_q == op_count - 1'b1);
+  assign op_last = element_skip || word_skip || (op_index_q == op_count - 1'b1);
+  assign element_last = element_skip || (step_q == offset_t'(SegmentWords - 1));
+
+  always_comb begin
+    for (int unsigned index = 0; index < NumBackgrounds; index++) begin
+      bg_above[index] = bg_mask_q[index] && (bg_index_t'(index) > bg_q);
+    end
+  end
+  assign next_bg = lowest_bg(bg_above);
 
   // reference requests
   assign ref_port.rd_req = (state_q == StCopy && !issued_q[SegmentAddrWidth]) ||
-      (state_q == StTest && walk_active && !element_pause && !op.write);
+      (access && !op.write);
   assign ref_port.rd_addr = {
     segment_q, (state_q == StCopy) ? issued_q[SegmentAddrWidth-1:0] : offset
   };
-  assign ref_port.wr_req = state_q == StTest && walk_active && !element_pause && op.write;
+  assign ref_port.wr_req = access && op.write;
   assign ref_port.wr_addr = {segment_q, offset};
   assign ref_port.wr_word = expected;
   assign ref_port.wr_cond = 1'b0;
@@ -140,6 +196,7 @@ module pcs_tte
       segment_q <= '0;
       sweeps_q  <= '0;
       last_q    <= '0;
+      bg_mask_q <= '0;
       issued_q  <= '0;
       copied_q  <= '0;
     end else begin
@@ -148,8 +205,9 @@ module pcs_tte
           issued_q <= '0;
           copied_q <= '0;
           if (cfg.tte_enable && init_done_i) begin
-            last_q  <= cfg.tte_last;
-            state_q <= StCopy;
+            last_q    <= cfg.tte_last;
+            bg_mask_q <= cfg.tte_backgrounds;
+            state_q   <= StCopy;
           end
         end
         StCopy: begin
@@ -202,29 +260,57 @@ module pcs_tte
     end
   end
 
-  // copy of the raw words, the background of every operation
+  // copy pass: corrected word re-encoded, an uncorrectable word kept as read and passed over
+  assign copy_offset = copied_q[SegmentAddrWidth-1:0];
+  assign copy_bad = !(ref_port.rsp_state == WsClean || ref_port.rsp_state == WsCorrected);
+
+  pcs_secded_enc u_copy_enc (
+      .data_i  (ref_port.rsp_data),
+      .addr_i  ({segment_q, copy_offset}),
+      .poison_i(1'b0),
+      .word_o  (copy_encoded)
+  );
+
   always_ff @(posedge clk_i) begin
     if (state_q == StCopy && ref_port.rsp_valid) begin
-      original_q[copied_q[SegmentAddrWidth-1:0]] <= ref_port.rsp_word;
+      original_q[copy_offset] <= copy_bad ? ref_port.rsp_word : copy_encoded;
     end
   end
 
-  // program walk, run once per pass
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
+      skip_q <= '0;
+    end else if (state_q == StCopy && ref_port.rsp_valid) begin
+      skip_q[copy_offset] <= copy_bad;
+    end
+  end
+
+  // program walk, run once per pass over every enabled background
+  assign walk_start = state_q == StCopy || (state_q == StPredict && walk_done_q);
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      element_q <= '0;
       element_index_q <= '0;
+      bg_q <= '0;
+      background_q <= '0;
+      first_bg_q <= 1'b0;
       step_q <= '0;
       op_index_q <= '0;
       pause_q <= '0;
       walk_done_q <= 1'b0;
-    end else if (state_q == StCopy || (state_q == StPredict && walk_done_q)) begin
+    end else if (walk_start) begin
+      element_q <= program_q[0];
       element_index_q <= '0;
+      bg_q <= lowest_bg(bg_mask_q);
+      background_q <= BgTable[lowest_bg(bg_mask_q)];
+      first_bg_q <= 1'b1;
       step_q <= '0;
       op_index_q <= '0;
       pause_q <= '0;
-      walk_done_q <= 1'b0;
+      walk_done_q <= (bg_mask_q == '0);
     end else if (walk_active) begin
-      if (element_pause && !op_fire) begin
+      if (pause_active && !op_fire) begin
         pause_q <= pause_q + 1'b1;
       end
       if (op_fire) begin
@@ -233,15 +319,22 @@ module pcs_tte
           op_index_q <= op_index_q + 1'b1;
         end else begin
           op_index_q <= '0;
-          if (element_pause || step_q == offset_t'(SegmentWords - 1)) begin
+          if (!element_last) begin
+            step_q <= step_q + 1'b1;
+          end else begin
             step_q <= '0;
-            if (element_index_q == last_q) begin
+            if (element_index_q != last_q) begin
+              element_index_q <= element_index_q + 1'b1;
+              element_q <= program_q[element_index_q+1'b1];
+            end else if (bg_above == '0) begin
               walk_done_q <= 1'b1;
             end else begin
-              element_index_q <= element_index_q + 1'b1;
+              element_index_q <= '0;
+              element_q <= program_q[0];
+              bg_q <= next_bg;
+              background_q <= BgTable[next_bg];
+              first_bg_q <= 1'b0;
             end
-          end else begin
-            step_q <= step_q + 1'b1;
           end
         end
       end
@@ -261,7 +354,7 @@ module pcs_tte
       reads_issued_q <= '0;
       reads_back_q <= '0;
     end else begin
-      if (state_q == StPredict && op_fire && !element_pause && !op.write) begin
+      if (state_q == StPredict && walk_active && !element_skip && !word_skip && !op.write) begin
         predicted_q <= misr_step(predicted_q, expected);
       end
       if (state_q == StTest && ref_port.rd_gnt) begin
@@ -286,7 +379,7 @@ module pcs_tte
       if (state_q == StCopy && ref_port.rsp_valid && ref_port.rsp_state != WsClean) begin
         err_valid_q <= 1'b1;
         err_class_q <= (ref_port.rsp_state == WsCorrected) ? ErrRefCe : ErrRefUe;
-        err_addr_q <= {segment_q, copied_q[SegmentAddrWidth-1:0]};
+        err_addr_q <= {segment_q, copy_offset};
         err_syndrome_q <= ref_port.rsp_syndrome;
       end else if (state_q == StCompare && misr_q != predicted_q) begin
         err_valid_q <= 1'b1;

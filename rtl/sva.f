@@ -8,3 +8,4 @@ rtl/sva/pcs_ref_store_checker.sv
 rtl/sva/pcs_err_log_checker.sv
 rtl/sva/pcs_repair_checker.sv
 rtl/sva/pcs_ref_segment_checker.sv
+rtl/sva/pcs_tte_checker.sv

@@ -4,22 +4,23 @@ interface pcs_cfg_if #(
   import pcs_pkg::*;
 
   // per-channel configuration that the next boundary applies, registered
-  logic [NumChannels-1:0]                     next_enable;
-  hist_len_e [NumChannels-1:0]                next_length;
+  logic      [       NumChannels-1:0] next_enable;
+  hist_len_e [       NumChannels-1:0] next_length;
 
   // boundaries seen by the bank map
-  logic [NumChannels-1:0]                     boundary;
+  logic      [       NumChannels-1:0] boundary;
 
   // global configuration in force
-  logic                                       rotation_enable;
-  logic                                       tte_enable;
-  logic                                       scrub_enable;
-  element_t [MaxElements-1:0]                 march_program;
-  logic [ElementIndexWidth-1:0]               march_last;
-  logic [NumBackgrounds-1:0]                  march_backgrounds;
-  element_t [MaxElements-1:0]                 tte_program;
-  logic [ElementIndexWidth-1:0]               tte_last;
-  logic [ScrubIntervalWidth-1:0]              scrub_interval;
+  logic                               rotation_enable;
+  logic                               tte_enable;
+  logic                               scrub_enable;
+  element_t  [       MaxElements-1:0] march_program;
+  logic      [ ElementIndexWidth-1:0] march_last;
+  logic      [    NumBackgrounds-1:0] march_backgrounds;
+  element_t  [       MaxElements-1:0] tte_program;
+  logic      [ ElementIndexWidth-1:0] tte_last;
+  logic      [    NumBackgrounds-1:0] tte_backgrounds;
+  logic      [ScrubIntervalWidth-1:0] scrub_interval;
 
   modport regs(
       output next_enable,
@@ -33,15 +34,11 @@ interface pcs_cfg_if #(
       output march_backgrounds,
       output tte_program,
       output tte_last,
+      output tte_backgrounds,
       output scrub_interval
   );
 
-  modport map(
-      input next_enable,
-      input next_length,
-      output boundary,
-      input rotation_enable
-  );
+  modport map(input next_enable, input next_length, output boundary, input rotation_enable);
 
   modport engine(
       input rotation_enable,
@@ -52,6 +49,7 @@ interface pcs_cfg_if #(
       input march_backgrounds,
       input tte_program,
       input tte_last,
+      input tte_backgrounds,
       input scrub_interval
   );
 endinterface

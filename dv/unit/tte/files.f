@@ -17,4 +17,5 @@ rtl/pcs_ref_store.sv
 rtl/pcs_tte.sv
 rtl/sva/pcs_ref_store_checker.sv
 rtl/sva/pcs_ref_segment_checker.sv
+rtl/sva/pcs_tte_checker.sv
 dv/unit/tte/tb_tte.sv

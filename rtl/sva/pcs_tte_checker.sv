@@ -1,0 +1,108 @@
+module pcs_tte_checker
+  import pcs_pkg::*;
+(
+    input logic                             clk_i,
+    input logic                             rst_ni,
+    input logic                             lock,
+    input logic        [SegmentIdWidth-1:0] segment,
+    input logic                             copy,
+    input logic                             predict_pass,
+    input logic                             test_pass,
+    input logic                             pause_active,
+    input logic                             pause_end,
+    input logic        [    PauseWidth-1:0] pause_length,
+    input logic                             rd_req,
+    input ref_addr_t                        rd_addr,
+    input logic                             rd_gnt,
+    input logic                             wr_req,
+    input ref_addr_t                        wr_addr,
+    input logic                             wr_gnt,
+    input logic                             rsp_valid,
+    input word_state_e                      rsp_state
+);
+
+  localparam int unsigned QuietWidth = PauseWidth + 1;
+
+  logic [SegmentAddrWidth:0] copied_q;
+  logic [  SegmentWords-1:0] bad_q;
+  logic [    QuietWidth-1:0] quiet_q;
+
+  // words whose copy read was not correctable, counted from the responses
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || !lock) begin
+      copied_q <= '0;
+      bad_q    <= '0;
+    end else if (copy && rsp_valid) begin
+      copied_q <= copied_q + 1'b1;
+      bad_q[copied_q[SegmentAddrWidth-1:0]] <= !(rsp_state == WsClean || rsp_state == WsCorrected);
+    end
+  end
+
+  // cycles since the last access of the engine
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || rd_gnt || wr_gnt) begin
+      quiet_q <= '0;
+    end else if (quiet_q != '1) begin
+      quiet_q <= quiet_q + 1'b1;
+    end
+  end
+
+  // accesses stay in the locked segment
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      wr_gnt |-> lock && wr_addr[RefAddrWidth-1:SegmentAddrWidth] == segment)
+  else $error("test write to %0d outside the locked segment", wr_addr);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rd_gnt |-> lock && rd_addr[RefAddrWidth-1:SegmentAddrWidth] == segment)
+  else $error("test read of %0d outside the locked segment", rd_addr);
+
+  // a word with a bad copy is neither written nor read by the test
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      wr_gnt |-> !bad_q[wr_addr[SegmentAddrWidth-1:0]])
+  else $error("test write to word %0d whose copy was uncorrectable", wr_addr);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rd_gnt && !copy |-> !bad_q[rd_addr[SegmentAddrWidth-1:0]])
+  else $error("test read of word %0d whose copy was uncorrectable", rd_addr);
+
+  // writes only in the test pass, nothing at all in the prediction pass
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wr_req |-> test_pass)
+  else $error("test write outside the test pass");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) predict_pass |-> !rd_req && !wr_req)
+  else $error("memory request in the prediction pass");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pause_active |-> test_pass)
+  else $error("pause outside the test pass");
+
+  // a pause issues nothing and lasts its length
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pause_active |-> !rd_req && !wr_req && !rd_gnt && !wr_gnt)
+  else $error("memory access during a pause");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pause_end |-> quiet_q >= QuietWidth'(pause_length))
+  else $error("pause of %0d cycles ended after %0d quiet cycles", pause_length, quiet_q);
+
+endmodule
+
+bind pcs_tte pcs_tte_checker u_pcs_tte_checker (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .lock        (seg.lock),
+    .segment     (seg.segment),
+    .copy        (seg.copy),
+    .predict_pass(state_q == StPredict),
+    .test_pass   (state_q == StTest),
+    .pause_active(pause_active),
+    .pause_end   (pause_active && op_fire),
+    .pause_length(element_q[ElemPauseLsb+:PauseWidth]),
+    .rd_req      (ref_port.rd_req),
+    .rd_addr     (ref_port.rd_addr),
+    .rd_gnt      (ref_port.rd_gnt),
+    .wr_req      (ref_port.wr_req),
+    .wr_addr     (ref_port.wr_addr),
+    .wr_gnt      (ref_port.wr_gnt),
+    .rsp_valid   (ref_port.rsp_valid),
+    .rsp_state   (ref_port.rsp_state)
+);
