@@ -313,6 +313,7 @@ module tb_regs #(
   function automatic logic [31:0] shadow_reset(int unsigned addr);
     if (addr == RegTestCtrl) return 32'h1;
     if (addr == RegMarchCtrl) return 32'h7f07;
+    if (addr == RegTteCtrl) return 32'h306;
     if (addr >= RegChCfg && addr < RegChCfg + 4 * NumChannels) return 32'h5;
     return 32'h0;
   endfunction
@@ -766,7 +767,7 @@ module tb_regs #(
     names.push_back("PCS_TTE_CTRL_OFFSET");
     values.push_back(RegTteCtrl);
     names.push_back("PCS_TTE_CTRL_RESET");
-    values.push_back(4);
+    values.push_back(32'h306);
     names.push_back("PCS_ACTIVE_TEST_CTRL_OFFSET");
     values.push_back(RegActiveTestCtrl);
     names.push_back("PCS_ACTIVE_TEST_CTRL_RESET");
@@ -911,7 +912,7 @@ module tb_regs #(
       names.push_back($sformatf("PCS_MARCH_ELEM_RESET_%0d", e));
       values.push_back(default_march(e));
     end
-    for (int e = 0; e < 5; e++) begin
+    for (int e = 0; e < 7; e++) begin
       names.push_back($sformatf("PCS_TTE_ELEM_RESET_%0d", e));
       values.push_back(default_tte(e));
     end

@@ -106,11 +106,13 @@ package tb_regs_pkg;
 
   function automatic logic [31:0] default_tte(int unsigned index);
     case (index)
-      0: return 32'h0000_0620;
-      1: return 32'h0000_0320;
-      2: return 32'h0000_0621;
-      3: return 32'h0000_0321;
-      4: return 32'h0000_0010;
+      0: return 32'h0000_0090;
+      1: return 32'h0000_0620;
+      2: return 32'h0053_020c;
+      3: return 32'h0000_0320;
+      4: return 32'h0000_0621;
+      5: return 32'h0000_0321;
+      6: return 32'h0000_0010;
       default: return 32'h0;
     endcase
   endfunction
@@ -148,7 +150,7 @@ package tb_regs_pkg;
     regs.push_back(make_reg("COMMIT_PENDING", RegCommitPending, AccessRo, 32'h0, '0));
     regs.push_back(make_reg("SCRUB_INTERVAL", RegScrubInterval, AccessSh, 32'h400, 32'h00ff_ffff));
     regs.push_back(make_reg("MARCH_CTRL", RegMarchCtrl, AccessSh, 32'h7f07, 32'h7f0f));
-    regs.push_back(make_reg("TTE_CTRL", RegTteCtrl, AccessSh, 32'h4, 32'hf));
+    regs.push_back(make_reg("TTE_CTRL", RegTteCtrl, AccessSh, 32'h306, 32'h7f0f));
     regs.push_back(make_reg("ACTIVE_TEST_CTRL", RegActiveTestCtrl, AccessRo, 32'h1, '0));
     regs.push_back(make_reg("ACTIVE_MARCH_CTRL", RegActiveMarchCtrl, AccessRo, 32'h7f07, '0));
     regs.push_back(make_reg("TTE_STATUS", RegTteStatus, AccessRo, 32'h0, '0));
