@@ -50,20 +50,20 @@ module pcs_tte_checker
   // accesses stay in the locked segment
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       wr_gnt |-> lock && wr_addr[RefAddrWidth-1:SegmentAddrWidth] == segment)
-  else $error("test write to %0d outside the locked segment", wr_addr);
+  else $error("test write to %0d outside the locked segment", $sampled(wr_addr));
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       rd_gnt |-> lock && rd_addr[RefAddrWidth-1:SegmentAddrWidth] == segment)
-  else $error("test read of %0d outside the locked segment", rd_addr);
+  else $error("test read of %0d outside the locked segment", $sampled(rd_addr));
 
   // a word with a bad copy is neither written nor read by the test
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       wr_gnt |-> !bad_q[wr_addr[SegmentAddrWidth-1:0]])
-  else $error("test write to word %0d whose copy was uncorrectable", wr_addr);
+  else $error("test write to word %0d whose copy was uncorrectable", $sampled(wr_addr));
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       rd_gnt && !copy |-> !bad_q[rd_addr[SegmentAddrWidth-1:0]])
-  else $error("test read of word %0d whose copy was uncorrectable", rd_addr);
+  else $error("test read of word %0d whose copy was uncorrectable", $sampled(rd_addr));
 
   // writes only in the test pass, nothing at all in the prediction pass
   assert property (@(posedge clk_i) disable iff (!rst_ni) wr_req |-> test_pass)
@@ -82,7 +82,16 @@ module pcs_tte_checker
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       pause_end |-> quiet_q >= QuietWidth'(pause_length))
-  else $error("pause of %0d cycles ended after %0d quiet cycles", pause_length, quiet_q);
+  else
+    $error(
+        "pause of %0d cycles ended after %0d quiet cycles",
+        $sampled(
+            pause_length
+        ),
+        $sampled(
+            quiet_q
+        )
+    );
 
 endmodule
 

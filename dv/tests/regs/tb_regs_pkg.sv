@@ -188,10 +188,11 @@ package tb_regs_pkg;
     for (int unsigned b = 0; b < banks; b++) begin
       logic [31:0] role;
       logic [31:0] volatile_bits;
-      // the cleared flag follows initialization, and a testing bank has no owner
+      // the cleared flag follows initialization, a testing bank has no owner, and the spares
+      // come under test on the two march engines right after reset
       if (b >= 2 * channels) begin
         role = 32'd2;
-        volatile_bits = 32'h4f0;
+        volatile_bits = 32'h64f0;
       end else begin
         role = {24'h0, 4'(b / 2), 1'b0, 3'(b % 2)};
         volatile_bits = 32'h400;

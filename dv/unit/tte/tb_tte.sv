@@ -5,7 +5,18 @@ module tb_tte;
   localparam int unsigned NumChannels = 1;
   localparam int unsigned Words = RefWordsPerChannel * NumChannels;
   localparam int unsigned Segments = Words / SegmentWords;
-  localparam int unsigned Watchdog = 2_000_000;
+  localparam int unsigned Watchdog = 4_000_000;
+  localparam int unsigned RetentionCycles = 5_000;
+  localparam logic [2:0] StatePredict = 3'd2;
+  localparam logic [2:0] StateTest = 3'd3;
+  localparam element_t ShortPause = RetentionElement & ~element_t'(((1 << PauseWidth) - 1) << ElemPauseLsb);
+
+  // segments of the directed faults
+  localparam int unsigned RetentionAddr = 7 * SegmentWords + 23;
+  localparam int unsigned CouplingAddr = 5 * SegmentWords + 41;
+  localparam int unsigned BadAddr = 4 * SegmentWords + 12;
+  localparam int unsigned DecoderAddr = 9 * SegmentWords + 10;
+  localparam int unsigned DecoderPartner = DecoderAddr ^ 128;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -25,17 +36,27 @@ module tb_tte;
   pcs_err_if err_tte ();
   pcs_seg_if seg_bus ();
 
+  // program under test, the default one unless a phase changes it
+  element_t program_elements[MaxElements];
+  logic [ElementIndexWidth-1:0] program_last = DefaultTteLast;
+  logic [NumBackgrounds-1:0] program_backgrounds = DefaultTteBackgrounds;
+  logic tte_enable = 1'b0;
+
+  initial begin
+    for (int unsigned e = 0; e < MaxElements; e++) program_elements[e] = default_tte_element(e);
+  end
+
   assign cfg_bus.rotation_enable = 1'b0;
   assign cfg_bus.scrub_enable = 1'b0;
   assign cfg_bus.march_program = '0;
   assign cfg_bus.march_last = '0;
   assign cfg_bus.march_backgrounds = '0;
   assign cfg_bus.scrub_interval = '0;
-  assign cfg_bus.tte_last = DefaultTteLast;
+  assign cfg_bus.tte_last = program_last;
+  assign cfg_bus.tte_backgrounds = program_backgrounds;
   for (genvar e = 0; e < MaxElements; e++) begin : g_program
-    assign cfg_bus.tte_program[e] = default_tte_element(e);
+    assign cfg_bus.tte_program[e] = program_elements[e];
   end
-  logic tte_enable = 1'b0;
   assign cfg_bus.tte_enable = tte_enable;
 
   assign readout_bus.rd_req = 1'b0;
@@ -91,6 +112,16 @@ module tb_tte;
     return {pcs_secded_pkg::data_check(data) ^ pcs_secded_pkg::addr_fold(addr), data};
   endfunction
 
+  // words the client leaves alone: faulty words, and the decoder partner, which it only reads
+  int unsigned avoided[$];
+  bit partner_writes_off = 1'b0;
+
+  function automatic bit client_may(ref_addr_t addr, bit write);
+    if (addr inside {avoided}) return 1'b0;
+    if (write && partner_writes_off && addr == DecoderPartner) return 1'b0;
+    return 1'b1;
+  endfunction
+
   // apb-like client: one access at a time, reads checked against the model
   bit client_on = 1'b0;
   logic rd_req_q = 1'b0;
@@ -102,6 +133,7 @@ module tb_tte;
   ref_addr_t read_addr_q[$];
   int unsigned ops_by_state[8];
   int unsigned reads_checked = 0;
+  int unsigned partner_reads = 0;
   int unsigned failures = 0;
 
   assign apb_bus.rd_req  = rd_req_q;
@@ -127,6 +159,7 @@ module tb_tte;
       expected  = expected_q.pop_front();
       read_addr = read_addr_q.pop_front();
       reads_checked++;
+      if (read_addr == DecoderPartner && seg_bus.lock) partner_reads++;
       if (apb_bus.rsp_data !== expected || apb_bus.rsp_state != WsClean) begin
         failures++;
         $error("read of word %0d returned %h state %0d, expected %h", read_addr, apb_bus.rsp_data,
@@ -137,14 +170,22 @@ module tb_tte;
             3
         ) == 0) begin
       ref_addr_t addr;
-      if (seg_bus.lock && $urandom_range(3) != 0) begin
-        addr = {seg_bus.segment, SegmentAddrWidth'($urandom_range(SegmentWords - 1))};
-      end else begin
-        addr = ref_addr_t'($urandom_range(Words - 1));
-      end
+      bit write;
+      write = $urandom_range(1);
+      do begin
+        if (partner_writes_off && $urandom_range(3) == 0) begin
+          addr = DecoderPartner;
+        end else if (seg_bus.lock && $urandom_range(3) != 0) begin
+          addr = {seg_bus.segment, SegmentAddrWidth'($urandom_range(SegmentWords - 1))};
+        end else begin
+          addr = ref_addr_t'($urandom_range(Words - 1));
+        end
+      end while (!client_may(
+          addr, write
+      ));
       addr_q <= addr;
       ops_by_state[u_tte.state_q]++;
-      if ($urandom_range(1)) begin
+      if (write) begin
         data_t data;
         data = {$urandom, $urandom};
         data_q   <= data;
@@ -156,15 +197,23 @@ module tb_tte;
     end
   end
 
-  // measurements and reports
-  int unsigned tte_reports = 0;
-  int unsigned report_segment[$];
+  // reports and phase times
+  typedef struct {
+    err_class_e  err_class;
+    int unsigned addr;
+  } report_t;
+
+  report_t reports[$];
   int unsigned lock_start = 0;
-  int unsigned restore_start = 0;
-  int unsigned segment_cycles_max = 0;
-  int unsigned restore_cycles_max = 0;
+  int unsigned predict_start = 0;
+  int unsigned test_start = 0;
+  int unsigned segment_cycles[Segments];
+  int unsigned predict_cycles[Segments];
+  int unsigned test_cycles[Segments];
   int unsigned apb_wait = 0;
   int unsigned apb_wait_max = 0;
+  int unsigned partner_changes = 0;
+  word_t partner_word;
 
   always @(posedge clk) begin
     cycle++;
@@ -173,19 +222,36 @@ module tb_tte;
     end
     // reports are defined only once reset has reached the engine
     if (err_tte.valid && rst_n) begin
-      tte_reports++;
-      report_segment.push_back(err_tte.addr / SegmentWords);
+      reports.push_back('{err_tte.err_class, err_tte.addr});
       $display("tte report class %s addr %0d syndrome %h at cycle %0d", err_tte.err_class.name(),
                err_tte.addr, err_tte.syndrome, cycle);
     end
     if (seg_bus.lock && !$past(seg_bus.lock)) lock_start = cycle;
-    if (!seg_bus.lock && $past(seg_bus.lock) && cycle - lock_start > segment_cycles_max)
-      segment_cycles_max = cycle - lock_start;
-    if (seg_bus.restore) restore_start = cycle;
-    if (seg_bus.restore_done && cycle - restore_start > restore_cycles_max)
-      restore_cycles_max = cycle - restore_start;
+    if (!seg_bus.lock && $past(seg_bus.lock)) segment_cycles[seg_bus.segment] = cycle - lock_start;
+    if (u_tte.state_q == StatePredict && $past(u_tte.state_q) != StatePredict)
+      predict_start = cycle;
+    if (u_tte.state_q == StateTest && $past(u_tte.state_q) != StateTest) begin
+      predict_cycles[seg_bus.segment] = cycle - predict_start;
+      test_start = cycle;
+    end
+    if (u_tte.state_q != StateTest && $past(u_tte.state_q) == StateTest)
+      test_cycles[seg_bus.segment] = cycle - test_start;
     apb_wait = (rd_req_q && !apb_bus.rd_gnt) ? apb_wait + 1 : 0;
     if (apb_wait > apb_wait_max) apb_wait_max = apb_wait;
+  end
+
+  // the decoder partner is watched while the segment of its faulty alias is locked
+  always @(negedge clk) begin
+    if (partner_writes_off && seg_bus.lock && seg_bus.segment == DecoderAddr / SegmentWords) begin
+      word_t now;
+      now = word_t'(memory.peek(DecoderPartner));
+      if (now !== partner_word) begin
+        partner_changes++;
+        $error("word %0d changed to %h while segment %0d was under test", DecoderPartner, now,
+               DecoderAddr / SegmentWords);
+        partner_word = now;
+      end
+    end
   end
 
   task automatic wait_sweeps(int unsigned count);
@@ -202,10 +268,19 @@ module tb_tte;
     repeat (10) @(posedge clk);
   endtask
 
+  task automatic sweep(string name);
+    reports.delete();
+    tte_enable = 1'b1;
+    wait_sweeps(1);
+    stop_and_drain();
+    $display("%s: %0d reports", name, reports.size());
+  endtask
+
   function automatic int unsigned compare_store();
     int unsigned mismatches = 0;
     for (int unsigned addr = 0; addr < Words; addr++) begin
       word_t stored;
+      if (addr inside {avoided}) continue;
       stored = word_t'(memory.peek(addr));
       if (stored !== encode(model[addr], ref_addr_t'(addr))) begin
         mismatches++;
@@ -218,11 +293,69 @@ module tb_tte;
     return mismatches;
   endfunction
 
+  // every report must be expected, and every expected one seen
+  function automatic void check_reports(string name, report_t expected[$]);
+    foreach (reports[index]) begin
+      automatic bit found = 1'b0;
+      foreach (expected[e]) begin
+        if (reports[index].err_class == expected[e].err_class &&
+            reports[index].addr == expected[e].addr)
+          found = 1'b1;
+      end
+      if (!found)
+        $fatal(
+            1,
+            "FAIL tb_tte: %s: unexpected %s report at %0d",
+            name,
+            reports[index].err_class.name(),
+            reports[index].addr
+        );
+    end
+    foreach (expected[e]) begin
+      automatic bit found = 1'b0;
+      foreach (reports[index]) begin
+        if (reports[index].err_class == expected[e].err_class &&
+            reports[index].addr == expected[e].addr)
+          found = 1'b1;
+      end
+      if (!found)
+        $fatal(
+            1,
+            "FAIL tb_tte: %s: missing %s report at %0d",
+            name,
+            expected[e].err_class.name(),
+            expected[e].addr
+        );
+    end
+  endfunction
+
+  function automatic report_t signature_at(int unsigned addr);
+    return '{ErrSignature, addr / SegmentWords * SegmentWords};
+  endfunction
+
+  function automatic void use_short_pause();
+    for (int unsigned e = 0; e < MaxElements; e++) begin
+      program_elements[e] = default_tte_element(e);
+      if (program_elements[e] == RetentionElement) program_elements[e] = ShortPause;
+    end
+  endfunction
+
+  function automatic void add_fault(sram_fault_t fault);
+    if (!memory.add_fault(fault)) $fatal(1, "FAIL tb_tte: fault refused");
+    $display("fault %s", sram_describe(fault));
+  endfunction
+
   initial begin
     int unsigned mismatches;
+    int unsigned predict_bound;
     sram_fault_t fault;
+    report_t expected[$];
+    report_t none[$];
     int unsigned stuck_addr[2];
-    word_t stuck_word;
+    word_t stored;
+    word_t bad_word;
+    int unsigned coupling_bit;
+
     repeat (4) @(posedge clk);
     rst_n = 1'b1;
     while (!init_done) @(posedge clk);
@@ -234,58 +367,139 @@ module tb_tte;
       memory.poke(addr, sram_word_t'(encode(model[addr], ref_addr_t'(addr))));
     end
 
-    // clean store with traffic: no report, exact store afterwards
-    client_on  = 1'b1;
-    tte_enable = 1'b1;
-    wait_sweeps(1);
-    stop_and_drain();
+    // default program with client traffic and a retention fault of the complement state:
+    // only its segment reports, every other segment matches over both backgrounds
+    stored = word_t'(memory.peek(RetentionAddr));
+    fault  = '{FaultRetention, RetentionAddr, 30, 0, 0, 1'b0, !stored[30], RetentionCycles};
+    add_fault(fault);
+    avoided.push_back(RetentionAddr);
+    client_on = 1'b1;
+    sweep("default program");
     mismatches = compare_store();
     $display(
-        "clean sweep: %0d client reads checked, client ops before copy end %0d, in prediction %0d, in test %0d, in restore %0d",
+        "client reads checked %0d, client ops before copy end %0d, in prediction %0d, in test %0d, in restore %0d",
         reads_checked, ops_by_state[1], ops_by_state[2], ops_by_state[3], ops_by_state[5]);
-    $display("segment time at most %0d cycles, restore %0d cycles, longest client read wait %0d",
-             segment_cycles_max, restore_cycles_max, apb_wait_max);
-    if (mismatches != 0 || failures != 0 || tte_reports != 0) begin
-      $fatal(1,
-             "FAIL tb_tte: clean sweep with %0d store mismatches, %0d read failures, %0d reports",
-             mismatches, failures, tte_reports);
+    $display(
+        "default program, segment 0: %0d cycles locked, prediction pass %0d, test pass %0d; longest client read wait %0d",
+        segment_cycles[0], predict_cycles[0], test_cycles[0], apb_wait_max);
+    if (mismatches != 0 || failures != 0) begin
+      $fatal(1, "FAIL tb_tte: default program with %0d store mismatches, %0d read failures",
+             mismatches, failures);
     end
     if (ops_by_state[1] == 0 || ops_by_state[3] == 0 || ops_by_state[5] == 0) begin
       $fatal(1, "FAIL tb_tte: traffic missed a phase of the segment");
     end
+    expected = {signature_at(RetentionAddr)};
+    check_reports("default program", expected);
+
+    // the prediction pass runs one cycle per operation at most, so it takes none of the pause
+    predict_bound = 0;
+    for (int unsigned e = 0; e <= DefaultTteLast; e++) begin
+      element_t element = default_tte_element(e);
+      predict_bound += element[ElemPauseBit] ? 1 : SegmentWords * element[ElemOpCountLsb+:3];
+    end
+    predict_bound = 2 * predict_bound + 8;
+    for (int unsigned s = 0; s < Segments; s++) begin
+      if (predict_cycles[s] > predict_bound || test_cycles[s] < RetentionPause) begin
+        $fatal(1, "FAIL tb_tte: segment %0d prediction pass %0d cycles (bound %0d), test pass %0d",
+               s, predict_cycles[s], predict_bound, test_cycles[s]);
+      end
+    end
+
+    // without the pause the same retention fault is missed
+    use_short_pause();
+    sweep("pause of length 0");
+    check_reports("pause of length 0", none);
+    memory.faults.delete();
+    memory.poke(RetentionAddr, sram_word_t'(encode(model[RetentionAddr], ref_addr_t'(RetentionAddr)
+                )));
 
     // stuck-at faults: one against the stored bit (ecc), one equal to it (signature)
     stuck_addr[0] = 3 * SegmentWords + 17;
     stuck_addr[1] = 9 * SegmentWords + 40;
     for (int unsigned index = 0; index < 2; index++) begin
-      stuck_word = word_t'(memory.peek(stuck_addr[index]));
-      fault.kind = FaultStuckAt;
-      fault.addr = stuck_addr[index];
-      fault.bit_index = 5 + 20 * index;
-      fault.partner_addr = 0;
-      fault.partner_bit = 0;
-      fault.trigger = 1'b0;
-      fault.value = (index == 0) ? !stuck_word[fault.bit_index] : stuck_word[fault.bit_index];
-      fault.cycles = 0;
-      memory.faults.push_back(fault);
-      $display("fault %s", sram_describe(fault));
+      stored = word_t'(memory.peek(stuck_addr[index]));
+      fault = '{FaultStuckAt, stuck_addr[index], 5 + 20 * index, 0, 0, 1'b0, 1'b0, 0};
+      fault.value = (index == 0) ? !stored[fault.bit_index] : stored[fault.bit_index];
+      add_fault(fault);
     end
-    tte_reports = 0;
-    report_segment.delete();
-    tte_enable = 1'b1;
-    wait_sweeps(1);
-    stop_and_drain();
+    sweep("stuck-at");
     foreach (stuck_addr[index]) begin
-      if (!(stuck_addr[index] / SegmentWords inside {report_segment})) begin
+      automatic bit found = 1'b0;
+      foreach (reports[r])
+      if (reports[r].addr / SegmentWords == stuck_addr[index] / SegmentWords) found = 1'b1;
+      if (!found)
         $fatal(1, "FAIL tb_tte: stuck-at fault at word %0d not reported", stuck_addr[index]);
+    end
+    foreach (reports[r]) begin
+      if (reports[r].addr / SegmentWords != stuck_addr[0] / SegmentWords &&
+          reports[r].addr / SegmentWords != stuck_addr[1] / SegmentWords) begin
+        $fatal(1, "FAIL tb_tte: report for fault-free segment %0d", reports[r].addr / SegmentWords);
       end
     end
-    foreach (report_segment[index]) begin
-      if (report_segment[index] != stuck_addr[0] / SegmentWords &&
-          report_segment[index] != stuck_addr[1] / SegmentWords) begin
-        $fatal(1, "FAIL tb_tte: report for fault-free segment %0d", report_segment[index]);
-      end
+    memory.faults.delete();
+    foreach (stuck_addr[index]) begin
+      memory.poke(stuck_addr[index], sram_word_t'(encode(
+                  model[stuck_addr[index]], ref_addr_t'(stuck_addr[index]))));
     end
+
+    // intra-word idempotent coupling between neighbouring bits that the content holds at 0 and 1:
+    // with the content and its complement alone the victim is always written to the forced value
+    stored = word_t'(memory.peek(CouplingAddr));
+    coupling_bit = WordWidth;
+    for (int unsigned b = 0; b + 1 < WordWidth; b += 2) begin
+      if (coupling_bit == WordWidth && !stored[b] && stored[b+1]) coupling_bit = b;
+    end
+    if (coupling_bit == WordWidth)
+      $fatal(1, "FAIL tb_tte: no bit pair 0, 1 in word %0d", CouplingAddr);
+    fault = '{
+        FaultCouplingIdempotent,
+        CouplingAddr,
+        coupling_bit,
+        CouplingAddr,
+        coupling_bit + 1,
+        1'b1,
+        1'b0,
+        0
+    };
+    add_fault(fault);
+    program_backgrounds = 7'h01;
+    sweep("coupling, background 0");
+    check_reports("coupling, background 0", none);
+    program_backgrounds = 7'h03;
+    sweep("coupling, backgrounds 0 and 1");
+    expected = {signature_at(CouplingAddr)};
+    check_reports("coupling, backgrounds 0 and 1", expected);
+    memory.faults.delete();
+    if (compare_store() != 0) $fatal(1, "FAIL tb_tte: store changed by the coupling sweeps");
+
+    // an uncorrectable word, and a decoder fault that maps a word onto one of another segment:
+    // both are left out of the test, so the partner is never written and readers see it intact
+    bad_word = encode(model[BadAddr], ref_addr_t'(BadAddr)) ^ word_t'(55'h3 << 20);
+    memory.poke(BadAddr, sram_word_t'(bad_word));
+    avoided.push_back(BadAddr);
+    fault = '{FaultAddrOtherCell, DecoderAddr, 0, DecoderPartner, 0, 1'b0, 1'b0, 0};
+    add_fault(fault);
+    avoided.push_back(DecoderAddr);
+    partner_word = word_t'(memory.peek(DecoderPartner));
+    partner_writes_off = 1'b1;
+    client_on = 1'b1;
+    sweep("uncorrectable words");
+    partner_writes_off = 1'b0;
+    expected.delete();
+    expected.push_back('{ErrRefUe, BadAddr});
+    expected.push_back('{ErrRefUe, DecoderAddr});
+    check_reports("uncorrectable words", expected);
+    if (partner_changes != 0 || failures != 0 || partner_reads == 0) begin
+      $fatal(1, "FAIL tb_tte: partner word changed %0d times, %0d read failures, %0d partner reads",
+             partner_changes, failures, partner_reads);
+    end
+    if (word_t'(memory.peek(BadAddr)) !== bad_word) begin
+      $fatal(1, "FAIL tb_tte: uncorrectable word %0d not written back as read", BadAddr);
+    end
+    if (compare_store() != 0) $fatal(1, "FAIL tb_tte: store changed by the uncorrectable sweep");
+    $display("partner word read %0d times while locked, unchanged", partner_reads);
+
     $display("PASS tb_tte");
     $finish;
   end
