@@ -298,9 +298,23 @@ valid, reads of other clients take a valid buffer word at the memory-access
 stage, and an APB write to a locked word writes the buffer. The write-back
 runs in word order on the test engine's write slot, so APB writes keep
 their priority, and a word already written back is written directly. A
-scrub write-back to a locked segment is dropped. The test engine keeps its
-own copy of the raw segment for the prediction pass and compresses reads
-into a 55-bit MISR (x^55 + x^24 + 1).
+scrub write-back to a locked segment is dropped.
+
+The test engine keeps its own copy of the segment, each word re-encoded from
+its corrected data, with a skip bit per word that is set when the copy read
+was not correctable. Both passes walk the same pointer (background, element,
+word and operation) over every background of the latched mask. The current
+element and the background pattern are registered when the pointer moves, so
+an operation's address and data come from one register each and the 64-word
+copy. The prediction pass issues nothing and takes one cycle per operation,
+one per pause element and one per element that is skipped because it runs
+in the first background only. The test pass counts a pause element's length
+in cycles with no request. A word with its skip bit set is passed over in one
+cycle in either pass, so it is neither written nor read, and the write-back restores it as
+read. Reads are compressed into a 55-bit MISR (x^55 + x^24 + 1). With the
+default program a segment is locked for 45,297 cycles (copy, a 1,283-cycle
+prediction pass, a 43,882-cycle test pass with its 42,500-cycle pause, and
+the write-back), measured by the unit testbench with client traffic.
 
 Errors
 ------
