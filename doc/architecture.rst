@@ -310,8 +310,8 @@ copy. The prediction pass issues nothing and takes one cycle per operation,
 one per pause element and one per element that is skipped because it runs
 in the first background only. The test pass counts a pause element's length
 in cycles with no request. A word with its skip bit set is passed over in one
-cycle in either pass, so it is neither written nor read, and the write-back restores it as
-read. Reads are compressed into a 55-bit MISR (x^55 + x^24 + 1). With the
+cycle per element in either pass, so it is neither written nor read, and the
+write-back restores it as read. Reads are compressed into a 55-bit MISR (x^55 + x^24 + 1). With the
 default program a segment is locked for 45,297 cycles (copy, a 1,283-cycle
 prediction pass, a 43,882-cycle test pass with its 42,500-cycle pause, and
 the write-back), measured by the unit testbench with client traffic.
