@@ -395,7 +395,7 @@ module tb_tte;
     // the prediction pass runs one cycle per operation at most, so it takes none of the pause
     predict_bound = 0;
     for (int unsigned e = 0; e <= DefaultTteLast; e++) begin
-      element_t element = default_tte_element(e);
+      automatic element_t element = default_tte_element(e);
       predict_bound += element[ElemPauseBit] ? 1 : SegmentWords * element[ElemOpCountLsb+:3];
     end
     predict_bound = 2 * predict_bound + 8;
