@@ -400,7 +400,9 @@ module tb_tte;
     end
     predict_bound = 2 * predict_bound + 8;
     for (int unsigned s = 0; s < Segments; s++) begin
-      if (predict_cycles[s] > predict_bound || test_cycles[s] < RetentionPause) begin
+      // the pause runs in the first background only
+      if (predict_cycles[s] > predict_bound || test_cycles[s] < RetentionPause ||
+          test_cycles[s] >= 2 * RetentionPause) begin
         $fatal(1, "FAIL tb_tte: segment %0d prediction pass %0d cycles (bound %0d), test pass %0d",
                s, predict_cycles[s], predict_bound, test_cycles[s]);
       end
@@ -442,6 +444,18 @@ module tb_tte;
       memory.poke(stuck_addr[index], sram_word_t'(encode(
                   model[stuck_addr[index]], ref_addr_t'(stuck_addr[index]))));
     end
+
+    // an empty background mask runs no element: copy and write-back alone
+    program_backgrounds = '0;
+    sweep("no background");
+    check_reports("no background", none);
+    for (int unsigned s = 0; s < Segments; s++) begin
+      if (test_cycles[s] > 4 || predict_cycles[s] > 4) begin
+        $fatal(1, "FAIL tb_tte: segment %0d ran elements without a background", s);
+      end
+    end
+    if (compare_store() != 0) $fatal(1, "FAIL tb_tte: store changed without a background");
+    program_backgrounds = DefaultTteBackgrounds;
 
     // intra-word idempotent coupling between neighbouring bits that the content holds at 0 and 1:
     // with the content and its complement alone the victim is always written to the forced value
