@@ -1,0 +1,53 @@
+# layout at four channels on ASAP7, included by the Makefile, outside CI
+# pnr runs synthesis, place and route, the equivalence check and the report; gate-smoke and gate-reset
+# simulate the synthesized netlist
+
+PNR_BUILD = $(BUILD)/pnr
+PNR_CORES ?= 6
+PNR_CMD := tools/pnr.sh
+GATE_CMD := tools/gate.sh
+PNR_REPORT := python3 syn/layout/report.py
+
+PNR_PLATFORM = $(FLOW_HOME)/platforms/asap7
+PNR_LIB_DIR = $(PNR_PLATFORM)/lib/NLDM
+PNR_CELL_LIBS = AO_RVT_@_nldm_211120.lib.gz INVBUF_RVT_@_nldm_220122.lib.gz OA_RVT_@_nldm_211120.lib.gz \
+  SEQ_RVT_@_nldm_220123.lib SIMPLE_RVT_@_nldm_211120.lib.gz
+# the macro's library goes last, as the first sets the units
+pnr_corner_libs = $(addprefix $(PNR_LIB_DIR)/asap7sc7p5t_,$(subst @,$(1),$(PNR_CELL_LIBS))) \
+  $(PNR_LIB_DIR)/fakeregfile_128x64.lib
+
+PNR_ENV = PNR_TOP=pcs_mbist PNR_PARAMS="NumChannels=4 NumSpares=2" \
+  PNR_LISTS="$(DESIGN_LIST) $(CELL_LIST) $(MACRO_LIST)" \
+  PNR_SDC=syn/layout/constraints.sdc PNR_CONFIG=syn/layout/config.mk PNR_CORES=$(PNR_CORES) \
+  PNR_SLOW_LIBS="$(call pnr_corner_libs,SS)" PNR_FAST_LIBS="$(call pnr_corner_libs,FF)" \
+  PNR_LEFS="$(PNR_PLATFORM)/lef/asap7_tech_1x_201209.lef $(PNR_PLATFORM)/lef/asap7sc7p5t_28_R_1x_220121a.lef $(PNR_PLATFORM)/lef/fakeregfile_128x64.lef" \
+  PNR_DONT_USE="*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*" PNR_BLACKBOX=fakeregfile_128x64 \
+  PNR_PHYSICAL_CELLS="'TAPCELL*', 'FILLER*', 'DECAP*'" PNR_EQ_BUDGET_S=3000
+
+GATE_ENV = GATE_NETLIST=$(PNR_BUILD)/syn/netlist.v \
+  GATE_CELL_MODELS="$(wildcard $(PNR_PLATFORM)/verilog/stdcell/*RVT*.v) $(PNR_PLATFORM)/verilog/stdcell/empty.v"
+
+.PHONY: pnr pnr-synth pnr-flow pnr-eq pnr-report gate-smoke gate-reset clean-pnr
+
+# every step that can run does, and the target fails if any of them failed
+pnr:
+	@status=0; \
+	$(MAKE) --no-print-directory pnr-synth && \
+	$(MAKE) --no-print-directory pnr-flow || status=1; \
+	$(MAKE) --no-print-directory pnr-eq || status=1; \
+	$(MAKE) --no-print-directory pnr-report || status=1; \
+	exit $$status
+
+pnr-synth pnr-flow pnr-eq: pnr-%:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
+	@$(PNR_ENV) $(PNR_CMD) $* $(PNR_BUILD)
+
+pnr-report:
+	@$(PNR_REPORT) $(PNR_BUILD)
+
+gate-smoke gate-reset: gate-%:
+	@test -f $(PNR_BUILD)/syn/netlist.v || $(MAKE) --no-print-directory pnr-synth
+	@$(GATE_ENV) $(GATE_CMD) $* $(BUILD)/gate/$*
+
+clean-pnr:
+	rm -rf $(PNR_BUILD) $(BUILD)/gate
