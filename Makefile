@@ -137,5 +137,6 @@ clean:
 	rm -rf $(BUILD)/lint $(BUILD)/elab $(BUILD)/test $(BUILD)/test-verilator $(BUILD)/mutants
 
 include tools/synth.mk
+include tools/pnr.mk
 include dv/coverage/coverage.mk
 include formal/formal.mk

@@ -1,0 +1,41 @@
+# layout of pcs_mbist at four channels and two spares on ASAP7, from the synthesized netlist
+# (SYNTH_NETLIST_FILES is given on the command line with the netlist of that run)
+
+LAYOUT_DIR := $(patsubst %/,%,$(dir $(lastword $(MAKEFILE_LIST))))
+
+export PLATFORM = asap7
+export DESIGN_NAME = pcs_mbist
+export DESIGN_NICKNAME = pcs_mbist
+export SDC_FILE = $(LAYOUT_DIR)/constraints.sdc
+
+# the reset port is timed from the clock tree on, see the constraints
+export PRE_CTS_TCL = $(LAYOUT_DIR)/constraints.sdc
+
+# figures of the routed design for the report reader
+export POST_FINAL_REPORT_TCL = $(LAYOUT_DIR)/figures.tcl
+
+# corners: slow for setup, fast for hold, both for every report
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# banks and reference store on the register-file macro, which has one library for both corners
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
+export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
+export GDS_ALLOW_EMPTY = fakeregfile.*
+export MACRO_PLACE_HALO = 2 2
+
+# macros onto the grid on which the router reaches their pins, see the script
+export POST_MACRO_PLACE_TCL = $(LAYOUT_DIR)/macro_tracks.tcl
+
+# floorplan
+export CORE_UTILIZATION = 40
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY = 0.60
+
+# repair aims a little past zero, so that the routed design keeps non-negative slack
+export SETUP_SLACK_MARGIN = 20
+export HOLD_SLACK_MARGIN = 10
+export TNS_END_PERCENT = 100

@@ -1,0 +1,66 @@
+# figures of the routed design for the report reader, one name and value a line,
+# run after extraction in the final report step
+set figures_file $::env(REPORTS_DIR)/6_figures.txt
+set figures [open $figures_file w]
+
+# worst slack at each corner, in picoseconds
+foreach corner $::env(CORNERS) {
+  puts $figures "setup_slack_$corner [format %.1f [worst_slack -corner $corner -max]]"
+  puts $figures "hold_slack_$corner [format %.1f [worst_slack -corner $corner -min]]"
+}
+
+# area of the logic and of the macros, and the share of the core that they fill; fillers and taps count as neither
+set block [ord::get_db_block]
+set dbu [$block getDbUnitsPerMicron]
+set physical_only [find_physical_only_masters]
+set cell_area 0.0
+set macro_area 0.0
+set cells 0
+set macros 0
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  if {[lsearch -exact $physical_only $master] >= 0} {
+    continue
+  }
+  set area [expr {double([$master getWidth]) * [$master getHeight] / $dbu / $dbu}]
+  if {[$master isBlock]} {
+    set macro_area [expr {$macro_area + $area}]
+    incr macros
+  } else {
+    set cell_area [expr {$cell_area + $area}]
+    incr cells
+  }
+}
+set core [$block getCoreArea]
+set core_area [expr {double([$core dx]) * [$core dy] / $dbu / $dbu}]
+puts $figures "cells $cells"
+puts $figures "macros $macros"
+puts $figures "cell_area_um2 [format %.1f $cell_area]"
+puts $figures "macro_area_um2 [format %.1f $macro_area]"
+puts $figures "core_area_um2 [format %.1f $core_area]"
+puts $figures "utilization_percent [format %.1f [expr {100.0 * ($cell_area + $macro_area) / $core_area}]]"
+
+# signal nets with two or more pins and no wire
+set unrouted 0
+foreach net [$block getNets] {
+  if {[$net isSpecial] || [$net getSigType] in {POWER GROUND}} {
+    continue
+  }
+  if {[llength [$net getITerms]] + [llength [$net getBTerms]] < 2} {
+    continue
+  }
+  if {[$net getWire] eq "NULL"} {
+    incr unrouted
+  }
+}
+puts $figures "unrouted_nets $unrouted"
+
+# markers that the router left
+set markers 0
+foreach category [$block getMarkerCategories] {
+  incr markers [$category getMarkerCount]
+}
+puts $figures "router_markers $markers"
+
+close $figures
+puts "wrote $figures_file"

@@ -1,0 +1,76 @@
+// the synthesized netlist under the parameters of the RTL top, for the top-level testbench
+module pcs_mbist #(
+    parameter int unsigned NumChannels = 4,
+    parameter int unsigned NumSpares   = 2
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // tdc events
+    input logic [NumChannels-1:0]                        evt_valid_i,
+    input logic [NumChannels-1:0][pcs_pkg::BinWidth-1:0] evt_bin_i,
+    input logic [NumChannels-1:0]                        slot_start_i,
+
+    // readout stream
+    output logic         m_axis_tvalid,
+    input  logic         m_axis_tready,
+    output logic [127:0] m_axis_tdata,
+    output logic         m_axis_tlast,
+    output logic [  3:0] m_axis_tid,
+    output logic [ 16:0] m_axis_tuser,
+
+    // apb4
+    input  logic        psel_i,
+    input  logic        penable_i,
+    input  logic        pwrite_i,
+    input  logic [11:0] paddr_i,
+    input  logic [31:0] pwdata_i,
+    input  logic [ 3:0] pstrb_i,
+    input  logic [ 2:0] pprot_i,
+    output logic [31:0] prdata_o,
+    output logic        pready_o,
+    output logic        pslverr_o,
+
+    // safety
+    output logic [1:0] fault_o,
+    output logic       irq_o
+);
+
+  // the netlist is built for the layout size alone
+  localparam int unsigned NetlistChannels = 4;
+  localparam int unsigned NetlistSpares = 2;
+
+  initial begin
+    if (NumChannels != NetlistChannels || NumSpares != NetlistSpares) begin
+      $fatal(1, "the netlist has %0d channels and %0d spares, the testbench asks for %0d and %0d",
+             NetlistChannels, NetlistSpares, NumChannels, NumSpares);
+    end
+  end
+
+  pcs_mbist_netlist u_netlist (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .evt_valid_i  (evt_valid_i),
+      .evt_bin_i    (evt_bin_i),
+      .slot_start_i (slot_start_i),
+      .m_axis_tvalid(m_axis_tvalid),
+      .m_axis_tready(m_axis_tready),
+      .m_axis_tdata (m_axis_tdata),
+      .m_axis_tlast (m_axis_tlast),
+      .m_axis_tid   (m_axis_tid),
+      .m_axis_tuser (m_axis_tuser),
+      .psel_i       (psel_i),
+      .penable_i    (penable_i),
+      .pwrite_i     (pwrite_i),
+      .paddr_i      (paddr_i),
+      .pwdata_i     (pwdata_i),
+      .pstrb_i      (pstrb_i),
+      .pprot_i      (pprot_i),
+      .prdata_o     (prdata_o),
+      .pready_o     (pready_o),
+      .pslverr_o    (pslverr_o),
+      .fault_o      (fault_o),
+      .irq_o        (irq_o)
+  );
+
+endmodule

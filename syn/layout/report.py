@@ -1,0 +1,120 @@
+#!/usr/bin/env python3
+"""Print the figures of the layout build as a table and judge them.
+
+Usage: report.py BUILD_DIR
+
+Exits 1 on a missing report, a line it cannot parse, or a figure that misses its criterion.
+"""
+
+import json
+import re
+import sys
+from pathlib import Path
+
+PLATFORM = "asap7"
+DESIGN = "pcs_mbist"
+CORNERS = ("WC", "BC")
+LINE = re.compile(r"^([a-z_A-Z0-9]+) (-?[0-9]+(?:\.[0-9]+)?|[a-z_0-9]+)$")
+
+
+class ReportError(Exception):
+    pass
+
+
+def read_figures(path):
+    """Name and value of every line of a figures file."""
+    if not path.is_file():
+        raise ReportError(f"missing report {path}")
+    figures = {}
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        match = LINE.match(line.strip())
+        if not match:
+            raise ReportError(f"{path}:{number}: cannot parse '{line}'")
+        figures[match.group(1)] = match.group(2)
+    return figures
+
+
+def read_metric(path, key):
+    if not path.is_file():
+        raise ReportError(f"missing report {path}")
+    try:
+        metrics = json.loads(path.read_text())
+    except json.JSONDecodeError as error:
+        raise ReportError(f"{path}: cannot parse: {error}") from error
+    if key not in metrics:
+        raise ReportError(f"{path}: no {key}")
+    return metrics[key]
+
+
+def number(figures, name, source):
+    if name not in figures:
+        raise ReportError(f"{source}: no {name}")
+    try:
+        return float(figures[name])
+    except ValueError as error:
+        raise ReportError(f"{source}: {name} is not a number: {figures[name]}") from error
+
+
+def main():
+    if len(sys.argv) != 2:
+        print(__doc__.strip())
+        return 1
+    build = Path(sys.argv[1])
+    base = Path(PLATFORM, DESIGN, "base")
+    synth_path = build / "syn" / "summary.txt"
+    figures_path = build / "flow" / "reports" / base / "6_figures.txt"
+    route_path = build / "flow" / "logs" / base / "5_2_route.json"
+    verdict_path = build / "eq" / "verdict.txt"
+
+    # rows of figure, value, criterion and whether it is met (None where there is no criterion)
+    rows = []
+    try:
+        synth = read_figures(synth_path)
+        rows.append(("synthesis cells", f"{number(synth, 'cells', synth_path):.0f}", "", None))
+        rows.append(("synthesis area (um2)", f"{number(synth, 'area', synth_path):.1f}", "", None))
+
+        layout = read_figures(figures_path)
+        rows.append(("layout cells", f"{number(layout, 'cells', figures_path):.0f}", "", None))
+        rows.append(("macros", f"{number(layout, 'macros', figures_path):.0f}", "", None))
+        rows.append(("cell area (um2)", f"{number(layout, 'cell_area_um2', figures_path):.1f}", "", None))
+        rows.append(("macro area (um2)", f"{number(layout, 'macro_area_um2', figures_path):.1f}", "", None))
+        rows.append(("core area (um2)", f"{number(layout, 'core_area_um2', figures_path):.1f}", "", None))
+        rows.append(("utilization (%)", f"{number(layout, 'utilization_percent', figures_path):.1f}", "", None))
+        for corner in CORNERS:
+            for check in ("setup", "hold"):
+                slack = number(layout, f"{check}_slack_{corner}", figures_path)
+                rows.append((f"worst {check} slack {corner} (ps)", f"{slack:.1f}", ">= 0", slack >= 0))
+        unrouted = number(layout, "unrouted_nets", figures_path)
+        rows.append(("unrouted nets", f"{unrouted:.0f}", "0", unrouted == 0))
+
+        violations = read_metric(route_path, "detailedroute__route__drc_errors")
+        if not isinstance(violations, int):
+            raise ReportError(f"{route_path}: router violations are not a count: {violations}")
+        rows.append(("router DRC violations", str(violations), "0", violations == 0))
+
+        verdict = read_figures(verdict_path)
+        if "equivalence" not in verdict:
+            raise ReportError(f"{verdict_path}: no equivalence verdict")
+        rows.append(("equivalence, routed netlist to RTL", verdict["equivalence"], "proved",
+                     verdict["equivalence"] == "proved"))
+    except ReportError as error:
+        for row in rows:
+            print(f"{row[0]:36} {row[1]}")
+        print(f"report: {error}")
+        return 1
+
+    width = max(len(row[0]) for row in rows)
+    print(f"{'figure':{width}}  {'value':>12}  {'criterion':>9}  result")
+    for name, value, criterion, met in rows:
+        result = "" if met is None else ("met" if met else "MISSED")
+        print(f"{name:{width}}  {value:>12}  {criterion:>9}  {result}")
+    missed = [row[0] for row in rows if row[3] is False]
+    if missed:
+        print(f"layout: FAILED, missed: {', '.join(missed)}")
+        return 1
+    print("layout: passed")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
