@@ -19,10 +19,14 @@ pnr_corner_libs = $(addprefix $(PNR_LIB_DIR)/asap7sc7p5t_,$(subst @,$(1),$(PNR_C
 PNR_ENV = PNR_TOP=pcs_mbist PNR_PARAMS="NumChannels=4 NumSpares=2" \
   PNR_LISTS="$(DESIGN_LIST) $(CELL_LIST) $(MACRO_LIST)" \
   PNR_SDC=syn/layout/constraints.sdc PNR_CONFIG=syn/layout/config.mk PNR_CORES=$(PNR_CORES) \
-  PNR_SLOW_LIBS="$(call pnr_corner_libs,SS)" PNR_FAST_LIBS="$(call pnr_corner_libs,FF)" \
+  PNR_SLOW_LIBS="$(call pnr_corner_libs,SS)" \
   PNR_LEFS="$(PNR_PLATFORM)/lef/asap7_tech_1x_201209.lef $(PNR_PLATFORM)/lef/asap7sc7p5t_28_R_1x_220121a.lef $(PNR_PLATFORM)/lef/fakeregfile_128x64.lef" \
-  PNR_DONT_USE="*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*" PNR_BLACKBOX=fakeregfile_128x64 \
-  PNR_PHYSICAL_CELLS="'TAPCELL*', 'FILLER*', 'DECAP*'" PNR_EQ_BUDGET_S=3000
+  PNR_DONT_USE="*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*" PNR_BLACKBOX=fakeregfile_128x64 PNR_EQ_BUDGET_S=3000 \
+  PNR_ROUTE_ARGS="$(PNR_ROUTE_ARGS)"
+
+# the router's own options: wires may leave the tracks to reach the macros' pins, and a route that does not
+# close spends the time left on new starts
+PNR_ROUTE_ARGS = -droute_end_iter 64 -drc_report_iter_step 5 -verbose 1 -spread_off_track -droute_time_limit 1500
 
 GATE_ENV = GATE_NETLIST=$(PNR_BUILD)/syn/netlist.v \
   GATE_CELL_MODELS="$(wildcard $(PNR_PLATFORM)/verilog/stdcell/*RVT*.v) $(PNR_PLATFORM)/verilog/stdcell/empty.v"

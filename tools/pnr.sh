@@ -10,8 +10,8 @@ out=$(realpath -m "$2")
 root=$(pwd)
 
 : "${PNR_TOP:?}" "${PNR_PARAMS?}" "${PNR_LISTS:?}" "${PNR_SDC:?}" "${PNR_CONFIG:?}" "${PNR_CORES:?}"
-: "${PNR_SLOW_LIBS:?}" "${PNR_FAST_LIBS:?}" "${PNR_LEFS:?}" "${PNR_DONT_USE:?}" "${PNR_BLACKBOX:?}"
-: "${FLOW_HOME:?FLOW_HOME is not set}"
+: "${PNR_SLOW_LIBS:?}" "${PNR_LEFS:?}" "${PNR_DONT_USE:?}" "${PNR_BLACKBOX:?}"
+: "${PNR_ROUTE_ARGS:?}" "${FLOW_HOME:?FLOW_HOME is not set}"
 
 flow_dir=$out/flow
 results=$flow_dir/results/asap7/$PNR_TOP/base
@@ -79,7 +79,8 @@ run_flow() {
   (
     cd "$flow_dir"
     make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/$PNR_CONFIG" FLOW_HOME="$FLOW_HOME" \
-      OPENROAD_EXE="$(command -v laypnr)" NUM_CORES="$PNR_CORES" SYNTH_NETLIST_FILES="$netlist"
+      OPENROAD_EXE="$(command -v laypnr)" NUM_CORES="$PNR_CORES" SYNTH_NETLIST_FILES="$netlist" \
+      DETAILED_ROUTE_ARGS="$PNR_ROUTE_ARGS"
   ) >"$out/flow.log" 2>&1 || status=$?
   if [ "$status" -ne 0 ]; then
     tail -30 "$out/flow.log"
@@ -100,7 +101,8 @@ run_eq() {
   rm -rf "$dir"
   mkdir -p "$dir/in/lib"
 
-  # eqcheck refuses inputs in its working folder and paths through links, so every input is a copy one folder down
+  # eqcheck refuses inputs in its working folder and paths through links, so every input is a copy one folder
+  # down; the macros come from their library on both sides, as the synthesis stages need them there too
   gatesyn ref --top "$PNR_TOP" "${param_args[@]}" "${blackbox_args[@]}" -o "$dir/in/ref.v" \
     "${source_args[@]}" >"$dir/ref.log" 2>&1 || { tail -20 "$dir/ref.log"; echo "pnr eq: the reference was not written"; exit 1; }
   cp "$netlist" "$dir/in/net.v"
@@ -116,8 +118,8 @@ run_eq() {
   lib_list=$(IFS=,; echo "${libs[*]}")
   cat >"$dir/job.yaml" <<EOF
 input_paths:
-  - ['in/ref.v', 'in/ref.v.boxes']
-  - ['in/net.v', 'in/ref.v.boxes']
+  - ['in/ref.v']
+  - ['in/net.v']
 verilog_design1_top: '$PNR_TOP'
 verilog_design2_top: '$PNR_TOP'
 liberty_files: [${lib_list//,/, }]
@@ -125,7 +127,6 @@ mode: replace
 golden_x: free
 coarse_cells: true
 clock: ['clk_i']
-ignored_cells: [$PNR_PHYSICAL_CELLS]
 hints: ['in/stages']
 threads: $PNR_CORES
 budget_wall_s: $PNR_EQ_BUDGET_S
