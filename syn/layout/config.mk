@@ -24,7 +24,7 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
 export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
 export GDS_ALLOW_EMPTY = fakeregfile.*
-export MACRO_PLACE_HALO = 2 2
+export MACRO_PLACE_HALO = 4 4
 
 # macros onto the grid on which the router reaches their pins, see the script
 export POST_MACRO_PLACE_TCL = $(LAYOUT_DIR)/macro_tracks.tcl

@@ -12,14 +12,13 @@ foreach corner $::env(CORNERS) {
 # area of the logic and of the macros, and the share of the core that they fill; fillers and taps count as neither
 set block [ord::get_db_block]
 set dbu [$block getDbUnitsPerMicron]
-set physical_only [find_physical_only_masters]
 set cell_area 0.0
 set macro_area 0.0
 set cells 0
 set macros 0
 foreach inst [$block getInsts] {
   set master [$inst getMaster]
-  if {[lsearch -exact $physical_only $master] >= 0} {
+  if {[$master getType] in {CORE_SPACER CORE_WELLTAP ENDCAP ENDCAP_PRE ENDCAP_POST}} {
     continue
   }
   set area [expr {double([$master getWidth]) * [$master getHeight] / $dbu / $dbu}]

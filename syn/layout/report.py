@@ -68,49 +68,62 @@ def main():
 
     # rows of figure, value, criterion and whether it is met (None where there is no criterion)
     rows = []
-    try:
+    errors = []
+
+    def synthesis():
         synth = read_figures(synth_path)
         rows.append(("synthesis cells", f"{number(synth, 'cells', synth_path):.0f}", "", None))
         rows.append(("synthesis area (um2)", f"{number(synth, 'area', synth_path):.1f}", "", None))
 
-        layout = read_figures(figures_path)
-        rows.append(("layout cells", f"{number(layout, 'cells', figures_path):.0f}", "", None))
-        rows.append(("macros", f"{number(layout, 'macros', figures_path):.0f}", "", None))
-        rows.append(("cell area (um2)", f"{number(layout, 'cell_area_um2', figures_path):.1f}", "", None))
-        rows.append(("macro area (um2)", f"{number(layout, 'macro_area_um2', figures_path):.1f}", "", None))
-        rows.append(("core area (um2)", f"{number(layout, 'core_area_um2', figures_path):.1f}", "", None))
-        rows.append(("utilization (%)", f"{number(layout, 'utilization_percent', figures_path):.1f}", "", None))
+    def layout():
+        figures = read_figures(figures_path)
+        for name, key in (("layout cells", "cells"), ("macros", "macros")):
+            rows.append((name, f"{number(figures, key, figures_path):.0f}", "", None))
+        for name, key in (("cell area (um2)", "cell_area_um2"), ("macro area (um2)", "macro_area_um2"),
+                          ("core area (um2)", "core_area_um2"), ("utilization (%)", "utilization_percent")):
+            rows.append((name, f"{number(figures, key, figures_path):.1f}", "", None))
         for corner in CORNERS:
             for check in ("setup", "hold"):
-                slack = number(layout, f"{check}_slack_{corner}", figures_path)
+                slack = number(figures, f"{check}_slack_{corner}", figures_path)
                 rows.append((f"worst {check} slack {corner} (ps)", f"{slack:.1f}", ">= 0", slack >= 0))
-        unrouted = number(layout, "unrouted_nets", figures_path)
+        unrouted = number(figures, "unrouted_nets", figures_path)
         rows.append(("unrouted nets", f"{unrouted:.0f}", "0", unrouted == 0))
 
+    def route():
         violations = read_metric(route_path, "detailedroute__route__drc_errors")
         if not isinstance(violations, int):
             raise ReportError(f"{route_path}: router violations are not a count: {violations}")
         rows.append(("router DRC violations", str(violations), "0", violations == 0))
 
+    def equivalence():
         verdict = read_figures(verdict_path)
         if "equivalence" not in verdict:
             raise ReportError(f"{verdict_path}: no equivalence verdict")
         rows.append(("equivalence, routed netlist to RTL", verdict["equivalence"], "proved",
                      verdict["equivalence"] == "proved"))
-    except ReportError as error:
-        for row in rows:
-            print(f"{row[0]:36} {row[1]}")
-        print(f"report: {error}")
-        return 1
 
+    # every section is read, so that a missing report does not hide the others
+    for section in (synthesis, layout, route, equivalence):
+        try:
+            section()
+        except ReportError as error:
+            errors.append(str(error))
+
+    if not rows:
+        for error in errors:
+            print(f"report: {error}")
+        return 1
     width = max(len(row[0]) for row in rows)
     print(f"{'figure':{width}}  {'value':>12}  {'criterion':>9}  result")
     for name, value, criterion, met in rows:
         result = "" if met is None else ("met" if met else "MISSED")
         print(f"{name:{width}}  {value:>12}  {criterion:>9}  {result}")
+    for error in errors:
+        print(f"report: {error}")
     missed = [row[0] for row in rows if row[3] is False]
     if missed:
         print(f"layout: FAILED, missed: {', '.join(missed)}")
+    if missed or errors:
         return 1
     print("layout: passed")
     return 0
