@@ -11,7 +11,8 @@ export SDC_FILE = $(LAYOUT_DIR)/constraints.sdc
 # the reset port is timed from the clock tree on, see the constraints
 export PRE_CTS_TCL = $(LAYOUT_DIR)/constraints.sdc
 
-# figures of the routed design for the report reader
+# figures of the routed design for the report reader, on estimated and on extracted parasitics
+export PRE_FINAL_REPORT_TCL = $(LAYOUT_DIR)/figures.tcl
 export POST_FINAL_REPORT_TCL = $(LAYOUT_DIR)/figures.tcl
 
 # corners: slow for setup, fast for hold, both for every report

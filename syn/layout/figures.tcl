@@ -1,6 +1,15 @@
-# figures of the routed design for the report reader, one name and value a line,
-# run after extraction in the final report step
-set figures_file $::env(REPORTS_DIR)/6_figures.txt
+# figures of the routed design for the report reader, one name and value a line
+# The final report step runs this before and after its extraction. The first run times the design on
+# parasitics estimated from the placement, so that a layout whose extraction is refused (shorts) still
+# reports its figures; the second writes those of the extracted design.
+if {[info exists ::layout_figures_estimated]} {
+  set figures_file $::env(REPORTS_DIR)/6_figures.txt
+} else {
+  set ::layout_figures_estimated 1
+  set_propagated_clock [all_clocks]
+  estimate_parasitics -placement
+  set figures_file $::env(REPORTS_DIR)/6_figures_estimated.txt
+}
 set figures [open $figures_file w]
 
 # worst slack at each corner, in picoseconds
