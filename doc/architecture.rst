@@ -333,3 +333,34 @@ registered before its syndrome, the drain state of every job head is looked
 up in parallel, the threshold crossing and the initialization flag are
 registered. Hold at the fast corner with ideal clocks is +2.1 ps before any
 hold repair.
+
+Physical design
+---------------
+
+The memory cell behind ``pcs_ram_1r1w`` is built from ASAP7's 1R1W
+register-file macro (``fakeregfile_128x64``, 128 x 64 with a write mask),
+one macro per 128 words, with both clocks on ``clk_i`` and the mask held
+high. A bank takes eight macros and leaves nine bits of each word unused, and
+the reference store takes one macro per 128 words. Arrays of 4,096 bits or
+less, such as the segment buffer and the FIFOs, stay in flops.
+
+The layout is made at four channels and two spares, so 10 banks and a
+4,096-word reference store on 112 macros, from one configuration and one
+SDC (``syn/layout``) through the stock OpenROAD flow. It is timed at 2.353 ns
+at the slow (WC) and the fast (BC) corner. Every port
+has a maximum delay of a fifth of the period and a minimum delay of its own.
+The reset input is timed only from the clock tree on, because until
+placement it is one unbuffered net to every register. The core is 40 %
+utilized. The macros keep a 4 um halo and are moved onto the routing grid
+after macro placement, unflipped, with their pins on M4 tracks and their pin
+edge between two M5 tracks.
+
+Timing is met at both corners with a wide margin and the routed netlist is
+proved equivalent to the RTL, but the layout does not pass: the router
+leaves end-of-line and spacing violations at the macro pins. Of the 210
+signal pins of the macro, 78 lie level with one of the macro's own M4 supply
+rails, which begins 24 nm past the end of the pin and so inside the 25 nm
+end-of-line keep-out of M4. In the last run 82 % of the violations were at
+these pins and nearly all others at their neighbours. A macro abstract with
+its pins clear of the rails is needed for a clean route. The figures of the
+last run are in the tools README, section Layout build.
