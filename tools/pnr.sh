@@ -83,7 +83,7 @@ run_flow() {
       DETAILED_ROUTE_ARGS="$PNR_ROUTE_ARGS"
   ) >"$out/flow.log" 2>&1 || status=$?
   if [ "$status" -ne 0 ]; then
-    tail -30 "$out/flow.log"
+    grep -E '^\[ERROR|^Error|violations are left' "$out/flow.log" | tail -10 || tail -10 "$out/flow.log"
     echo "pnr flow: FAILED (exit $status), see $out/flow.log"
     exit 1
   fi
