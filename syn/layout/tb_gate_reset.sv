@@ -72,21 +72,25 @@ module tb_gate_reset;
     end
   end
 
+  logic read_ends;
+  assign read_ends = pready === 1'b1 && psel === 1'b1 && penable === 1'b1 && pwrite === 1'b0;
+
   // control outputs, checked from the last reset edge on
   always @(negedge clk) begin
     if (cycle >= ResetCycles) begin
       if ($isunknown({fault, irq, m_axis_tvalid, pready, pslverr})) begin
         errors++;
         if (errors <= 10) begin
-          $error("cycle %0d: unknown control output: fault_o %b irq_o %b m_axis_tvalid %b pready_o %b pslverr_o %b",
-                 cycle, fault, irq, m_axis_tvalid, pready, pslverr);
+          $error(
+              "cycle %0d: unknown control output: fault_o %b irq_o %b tvalid %b pready %b pslverr %b",
+              cycle, fault, irq, m_axis_tvalid, pready, pslverr);
         end
       end
       if (m_axis_tvalid === 1'b1 && $isunknown({m_axis_tlast, m_axis_tid})) begin
         errors++;
         $error("cycle %0d: stream beat with unknown tlast or tid", cycle);
       end
-      if (pready === 1'b1 && psel === 1'b1 && penable === 1'b1 && !pwrite && $isunknown(prdata)) begin
+      if (read_ends && $isunknown(prdata)) begin
         errors++;
         $error("cycle %0d: APB read data unknown", cycle);
       end
