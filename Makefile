@@ -141,6 +141,7 @@ clean:
 	rm -rf $(BUILD)/lint $(BUILD)/elab $(BUILD)/test $(BUILD)/test-verilator $(BUILD)/cov $(BUILD)/mutants
 
 include tools/synth.mk
+include tools/pnr.mk
 include dv/coverage/coverage.mk
 include formal/formal.mk
 include dv/campaign/march.mk
