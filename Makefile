@@ -45,7 +45,13 @@ help:
 	@echo "  mutants-enabled the rows of the units in dv/mutants/enabled.list"
 	@echo "  formal          the SymbiYosys proofs of formal/"
 	@echo "  coverage        line and branch coverage of the RTL under Verilator over every test"
-	@echo "  ci              lint, test, elab, coverage, mutants-enabled and formal"
+	@echo "  campaign-march  the 2,000-fault campaign of the default march program (campaign-march-ci: 40 faults)"
+	@echo "  campaign-tte    the 2,000-fault campaign of the transparent test (campaign-tte-ci: a fixed subset)"
+	@echo "  rotation-period the rotation period on the real engines at two slot lengths"
+	@echo "  synth           synthesis and timing of the full size at 425 MHz"
+	@echo "  pnr             synthesis, place and route, equivalence and report at four channels"
+	@echo "  gate-smoke      the smoke test on the synthesized netlist (gate-reset: reset from X)"
+	@echo "  ci              lint, test, elab, coverage, mutants-enabled, formal and the campaign subsets"
 	@echo "  versions        versions of the tools"
 	@echo "  clean           remove what these targets built"
 	@echo "builds: $(BUILDS)"
@@ -122,7 +128,9 @@ ci: tools-check
 	{ $(MAKE) coverage 2>&1 | tee $(BUILD)/ci-coverage.log; } || status=1; \
 	$(MAKE) mutants-enabled || status=1; \
 	$(MAKE) formal || status=1; \
-	echo "ci: lint, test, elab, coverage, mutants and formal $$([ $$status -eq 0 ] && echo passed || echo failed)"; \
+	$(MAKE) campaign-march-ci || status=1; \
+	$(MAKE) campaign-tte-ci || status=1; \
+	echo "ci: lint, test, elab, coverage, mutants, formal and campaign subsets $$([ $$status -eq 0 ] && echo passed || echo failed)"; \
 	grep -E '^[0-9]+ passed, [0-9]+ failed' $(BUILD)/ci-test.log | tail -1 || status=1; \
 	grep -E '^line coverage .*, branch coverage' $(BUILD)/ci-coverage.log | tail -1 || status=1; \
 	grep -E '^coverage: (PASS|FAIL)' $(BUILD)/ci-coverage.log | tail -1 || status=1; \
@@ -138,7 +146,7 @@ versions:
 	@$(TOOL_VERSIONS)
 
 clean:
-	rm -rf $(BUILD)/lint $(BUILD)/elab $(BUILD)/test $(BUILD)/test-verilator $(BUILD)/cov $(BUILD)/mutants
+	rm -rf $(BUILD)/lint $(BUILD)/elab $(BUILD)/test $(BUILD)/test-verilator $(BUILD)/cov $(BUILD)/mutants $(BUILD)/campaign $(BUILD)/rotation
 
 include tools/synth.mk
 include tools/pnr.mk
