@@ -148,6 +148,7 @@ typedef struct {
 static model_t model;
 static int init_finished(long long cycle);
 static void rotation_reset(void);
+static void rotation_enable(int enabled, long long cycle);
 static int error_count;
 static char first_error[512];
 
@@ -561,6 +562,7 @@ void pcs_model_boundary(int channel, long long cycle) {
   }
   if (model.global_pending && model.global_channel == channel && model.global_cycle < cycle) {
     model.active_test_ctrl = model.test_ctrl;
+    rotation_enable((int)((model.active_test_ctrl >> PCS_TEST_CTRL_ROTATION_SHIFT) & 1u), cycle);
     model.tte_seen |= (model.active_test_ctrl >> PCS_TEST_CTRL_TRANSPARENT_SHIFT) & 1u;
     model.scrub_seen |= (model.active_test_ctrl >> PCS_TEST_CTRL_SCRUB_SHIFT) & 1u;
     model.active_march_ctrl = model.march_ctrl;
@@ -1640,8 +1642,13 @@ int pcs_model_apb(int write, int addr, int wdata, int strb, int rdata, int slver
 #define ROT_MAX_BANKS 64
 #define ROT_ENGINES 2
 #define ROT_RESET_INDEX (-50)
-/* the specification gives no start latency, so a free engine may leave the head waiting this long */
+/* the specification gives no latency for a free engine to take the head of the queue, and a wait
+   is timed only between snapshots a few hundred cycles apart. The bound of two bank clears sits
+   well above that spacing and far below the length of any test */
 #define ROT_START_LIMIT 2048
+/* a change of TEST_CTRL.rotation in force is judged from this many cycles after its boundary, as the
+   controller works on roles up to four cycles old */
+#define ROT_ENABLE_SLACK 16
 /* no test is shorter than the clear of 1,024 words, so no engine starts and ends a test in this gap */
 #define ROT_SHORT_GAP 1000
 /* the reset program runs for over 150,000 cycles, so the first tests are still running this long */
@@ -1670,6 +1677,9 @@ typedef struct {
   int selftest;
   long long release;
   int violations;
+  long long last_first;
+  int enabled;
+  long long enable_changed;
 } rotation_t;
 
 static rotation_t rotation;
@@ -1729,6 +1739,20 @@ static void rotation_setup(int channels, int spares) {
   }
   rotation.from_reset = 1;
   rotation.wait_since = -1;
+  rotation.enabled = (PCS_ACTIVE_TEST_CTRL_RESET >> PCS_TEST_CTRL_ROTATION_SHIFT) & 1u;
+  rotation.enable_changed = -1;
+}
+
+static void rotation_enable(int enabled, long long cycle) {
+  if (enabled != rotation.enabled) {
+    rotation.enabled = enabled;
+    rotation.enable_changed = cycle;
+  }
+}
+
+/* rotation in force with the given value since before from */
+static int rotation_held(int enabled, long long from) {
+  return rotation.enabled == enabled && rotation.enable_changed + ROT_ENABLE_SLACK < from;
 }
 
 static void rotation_reset(void) { rotation_setup(model.channels, model.spares); }
@@ -1755,7 +1779,11 @@ int pcs_model_roles_check(long long first_cycle, long long cycle) {
   long long index = rotation.snapshots;
   long long previous = rotation.from_reset ? ROT_RESET_INDEX : index - 1;
   long long previous_cycle = rotation.from_reset ? release : rotation.last_cycle;
+  long long previous_first = rotation.from_reset ? release : rotation.last_first;
   long long gap_limit = rotation.from_reset ? ROT_RESET_GAP : ROT_SHORT_GAP;
+  int held_off = rotation_held(0, previous_first);
+  int held_on = rotation_held(1, previous_first);
+  int off_in_sweep = rotation_held(0, first_cycle);
   int before = rotation.violations;
   int on_engine[ROT_ENGINES] = {-1, -1};
   int started[ROT_MAX_BANKS];
@@ -1796,6 +1824,14 @@ int pcs_model_roles_check(long long first_cycle, long long cycle) {
       under = 0;
     }
 
+    /* rotation off: no arming, no exchange and no test start */
+    if (off_in_sweep && ((now >> PCS_BANK_STATE_ARMED_SHIFT) & 1u)) {
+      rotation_fail("%lld: bank %d armed while rotation is off", cycle, bank);
+    }
+    if (held_off && role == PCS_ROLE_TESTING && was_role != PCS_ROLE_TESTING) {
+      rotation_fail("%lld: bank %d entered testing from role %u while rotation was off", cycle, bank, was_role);
+    }
+
     /* stays in testing and positions in the queue */
     if (role == PCS_ROLE_TESTING && !same_stay) {
       rotation.in_index[bank] = index;
@@ -1825,6 +1861,9 @@ int pcs_model_roles_check(long long first_cycle, long long cycle) {
         on_engine[engine] = bank;
       }
       if (!(was_under && same_stay)) {
+        if (held_off && was_role == PCS_ROLE_TESTING) {
+          rotation_fail("%lld: bank %d started on engine %d while rotation was off", cycle, bank, engine);
+        }
         started[started_count++] = bank;
         rotation.start_before[bank] = previous_cycle;
         rotation.start_seen[bank] = cycle;
@@ -1869,9 +1908,9 @@ int pcs_model_roles_check(long long first_cycle, long long cycle) {
     }
   }
 
-  /* a free engine takes the head of the queue; a wait is timed over snapshots close enough
-     that no test can start and end between them */
-  if (waiting_count > 0 && under_count < ROT_ENGINES) {
+  /* a free engine takes the head of the queue while rotation is on; a wait is timed over
+     snapshots close enough that no test can start and end between them */
+  if (waiting_count > 0 && under_count < ROT_ENGINES && held_on) {
     if (rotation.wait_since < 0 || key != rotation.wait_key || cycle - previous_cycle > ROT_SHORT_GAP) {
       rotation.wait_since = cycle;
       rotation.wait_key = key;
@@ -1909,6 +1948,7 @@ int pcs_model_roles_check(long long first_cycle, long long cycle) {
   }
   memcpy(rotation.last, rotation.pending, sizeof(rotation.last));
   rotation.last_cycle = cycle;
+  rotation.last_first = first_cycle;
   rotation.last_under = under_count;
   rotation.from_reset = 0;
   rotation.snapshots++;
@@ -2065,6 +2105,41 @@ int pcs_model_rotation_selftest(void) {
   found = rot_snapshot(states, 170000);
   found += rot_snapshot(states, 172500);
   failures += rot_expect("wait across a gap in the snapshots", found, 0);
+
+  /* rotation off: a bank left waiting, then started, armed or exchanged */
+  rot_start();
+  rot_initial(states);
+  found = rot_snapshot(states, 5000);
+  states[8] = rot_state(PCS_ROLE_READY, 0, 0, 0, 1);
+  found += rot_snapshot(states, 160000);
+  states[8] = rot_state(PCS_ROLE_READOUT, 0, 0, 0, 1);
+  states[1] = rot_state(PCS_ROLE_TESTING, 0, 1, 0, 0);
+  found += rot_snapshot(states, 160300);
+  states[9] = rot_state(PCS_ROLE_READY, 0, 0, 0, 2);
+  found += rot_snapshot(states, 320000);
+  states[9] = rot_state(PCS_ROLE_READOUT, 2, 0, 0, 2);
+  states[5] = rot_state(PCS_ROLE_TESTING, 0, 0, 0, 0);
+  found += rot_snapshot(states, 320300);
+  rotation_enable(0, 320400);
+  found += rot_snapshot(states, 321000);
+  found += rot_snapshot(states, 321500);
+  found += rot_snapshot(states, 322000);
+  found += rot_snapshot(states, 323000);
+  found += rot_snapshot(states, 324000);
+  failures += rot_expect("wait while rotation is off", found, 0);
+  states[3] = rot_state(PCS_ROLE_READOUT, 1, 0, 0, 0) | (1u << PCS_BANK_STATE_ARMED_SHIFT);
+  failures += rot_expect("armed while rotation is off", rot_snapshot(states, 324300), 1);
+  states[3] = rot_state(PCS_ROLE_READOUT, 1, 0, 0, 0);
+  states[5] = rot_state(PCS_ROLE_TESTING, 0, 1, 1, 0);
+  failures += rot_expect("start while rotation is off", rot_snapshot(states, 324600), 1);
+  states[1] = rot_state(PCS_ROLE_READY, 0, 0, 0, 3);
+  found = rot_snapshot(states, 480000);
+  states[1] = rot_state(PCS_ROLE_ACCUMULATE, 3, 0, 0, 3);
+  states[6] = rot_state(PCS_ROLE_TESTING, 0, 0, 0, 0);
+  failures += rot_expect("exchange while rotation is off", found + rot_snapshot(states, 480300), 1);
+  rotation_enable(1, 480400);
+  states[6] = rot_state(PCS_ROLE_TESTING, 0, 1, 0, 0);
+  failures += rot_expect("start once rotation is on", rot_snapshot(states, 480700), 0);
 
   /* one test_seq on two banks, and a retired bank back in use */
   rot_start();
