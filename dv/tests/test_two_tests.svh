@@ -1,6 +1,9 @@
 // memory accesses of every bank, sampled from the memory model's probes
 localparam int ActivityPeriod = 128;
 localparam int TwoTestsSlot = 7000;
+// an armed bank is exchanged once its channel's next boundary has passed and its packet is out,
+// behind up to one packet of every channel
+localparam int TwoTestsExchangeMax = TwoTestsSlot + 400 + 4 * 1300;
 
 typedef longint bank_counts_t[NumBanks];
 
@@ -241,6 +244,47 @@ task automatic finish_two_tests(input string name);
   $display("%s: %0d fifo reports matched the model", name, popped);
 endtask
 
+// channel 0 slots without jitter, with a boundary at anchor, so that a global commit lands there;
+// no slot is made shorter than the others
+task automatic anchor_channel0(input longint anchor);
+  longint first = anchor;
+  longint earliest = cycle + 20;
+  if (earliest < tdc.last_slot[0] + TwoTestsSlot) begin
+    earliest = tdc.last_slot[0] + TwoTestsSlot;
+  end
+  while (first - TwoTestsSlot >= earliest) begin
+    first -= TwoTestsSlot;
+  end
+  if (first < earliest) begin
+    tb_error($sformatf("channel 0 boundary at %0d requested at %0d", anchor, cycle));
+  end
+  tdc.start_slots(0, first, TwoTestsSlot, 0);
+endtask
+
+function automatic longint channel0_boundary(longint after);
+  longint boundary = tdc.next_slot[0];
+  while (boundary < after) begin
+    boundary += TwoTestsSlot;
+  end
+  return boundary;
+endfunction
+
+// TEST_CTRL.rotation committed half a slot ahead of the channel 0 boundary at landing
+task automatic commit_rotation(input bit enable, input longint landing);
+  int unsigned data;
+  wait_until(landing - TwoTestsSlot / 2);
+  if (tdc.next_slot[0] != landing) begin
+    tb_error($sformatf("channel 0's next boundary is at %0d, not at %0d", tdc.next_slot[0], landing
+             ));
+  end
+  wr(hdr("PCS_TEST_CTRL_OFFSET"), int'(enable) << hdr("PCS_TEST_CTRL_ROTATION_SHIFT"));
+  wr(hdr("PCS_COMMIT_OFFSET"), 1);
+  wait_until(landing + 8);
+  rd(hdr("PCS_ACTIVE_TEST_CTRL_OFFSET"), data);
+  $display("two_tests: rotation %s in force from %0d, ACTIVE_TEST_CTRL 0x%0x",
+           enable ? "on" : "off", landing, data);
+endtask
+
 task automatic test_two_tests();
   int first_spare = 2 * NumChannels;
   int second_spare = first_spare + 1;
@@ -262,6 +306,11 @@ task automatic test_two_tests();
   longint high;
   longint target;
   longint enable_at;
+  longint off_at;
+  longint start[2];
+  longint retest_start;
+  int start_watch[2];
+  int retest_watch;
   longint x_seen;
   longint y_seen;
   longint x_pause[3];
@@ -286,10 +335,15 @@ task automatic test_two_tests();
     tb_error("the model's rotation checks fail their hand-worked cases");
   end
   @(negedge clk);
-  // a stuck cell fails the second spare's first test, so that its retest runs behind a later
-  // test on engine 0 and the two programs are out of step
+  // a stuck cell fails the second spare's first test, which ends without the clear, so its retest
+  // starts on engine 1 about 1,024 cycles before the first spare passes; rotation goes off in
+  // between, so that the first spare waits ready while the retest runs and the two engines get
+  // out of step
   add_stuck_words(second_spare, fault_words, fault_bits);
-  reset_and_init();
+  apply_reset(4);
+  start_watch[0] = watch_word(first_spare, 0, release_cycle, 1'b1);
+  start_watch[1] = watch_word(second_spare, 0, release_cycle, 1'b1);
+  wait_init();
   pcs_model_cam_open(1);
   read_march_program(elements, control);
   foreach (elements[index]) begin
@@ -317,11 +371,22 @@ task automatic test_two_tests();
     return;
   end
   pause_edges(elements, pauses[0].element, last_word, last_write, next_word, next_write);
+  for (int spare = 0; spare < 2; spare++) begin
+    start[spare] = watch_result(start_watch[spare]);
+  end
+  if (start[0] < 0 || start[1] < 0) begin
+    tb_error("the spares' first tests were not seen writing word 0 after reset");
+    return;
+  end
+  retest_watch = watch_word(second_spare, 0, start[1] + march_end - 64, 1'b1);
+  off_at = (start[1] + march_end + start[0] + total) / 2;
+  $display("two_tests: spares first write word 0 at %0d and %0d; rotation off from %0d", start[0],
+           start[1], off_at);
 
-  // rotation off until the first tests have ended, every channel at full rate with bursts
-  wr(hdr("PCS_TEST_CTRL_OFFSET"), 0);
+  // every channel at full rate with bursts, rotation on until the second spare's retest has started
   configure_channels('1, hdr("PCS_LENGTH_1024"));
   full_rate_traffic();
+  anchor_channel0(off_at);
   start_activity();
   start_sampler(250);
 
@@ -339,6 +404,8 @@ task automatic test_two_tests();
              engine[1]
              ));
   end
+
+  commit_rotation(1'b0, off_at);
 
   // the first spare passes and waits ready, the second fails, is repaired and retested on engine 1
   deadline = cycle + total + 40_000;
@@ -374,21 +441,33 @@ task automatic test_two_tests();
   end
   expect_bank(second_spare, hdr("PCS_ROLE_TESTING"), 1, "retest of the second spare", data);
   check_cam(expected_cam, "after the second spare's repair");
+  retest_start = watch_result(retest_watch);
+  $display("two_tests: second spare's retest first writes word 0 at %0d, rotation off from %0d",
+           retest_start, off_at);
+  if (retest_start < 0 || retest_start >= off_at) begin
+    tb_error($sformatf(
+             "the second spare's retest had not started (%0d) when rotation went off at %0d",
+             retest_start,
+             off_at
+             ));
+    finish_two_tests("two_tests");
+    return;
+  end
 
-  // one exchange: the next test starts on engine 0, timed so that the second spare's successor
-  // starts in the middle of the range that puts its first pause inside this test's last march
+  // one exchange: the next test starts on engine 0 early enough that the second spare passes its
+  // retest while that test is less than the target offset in
   low = pauses[pauses.size()-1].to - pauses[0].from;
   high = march_end - pauses[0].to;
   target = (low + high) / 2;
-  enable_at = ended + total - target - TwoTestsSlot / 2 - 600;
+  enable_at = channel0_boundary(retest_start + total - target + TwoTestsExchangeMax + 500);
   $display(
       "two_tests: start offsets from %0d to %0d put the second test's first pause in the first test's last march; rotation on at %0d",
       low, high, enable_at);
-  wait_until(enable_at);
-  wr(hdr("PCS_TEST_CTRL_OFFSET"), 1 << hdr("PCS_TEST_CTRL_ROTATION_SHIFT"));
-  wr(hdr("PCS_COMMIT_OFFSET"), 1);
+  wait_until(enable_at - TwoTestsSlot / 2 - 200);
+  expect_bank(first_spare, hdr("PCS_ROLE_READY"), -1, "first spare while rotation is off", data);
+  commit_rotation(1'b1, enable_at);
   skip = {first_spare, second_spare};
-  find_test(skip, TwoTestsSlot + 20_000, 1'b0, x_bank, seen);
+  find_test(skip, 2 * TwoTestsSlot + 10_000, 1'b0, x_bank, seen);
   if (x_bank < 0) begin
     tb_error("no bank entered testing after rotation was turned on");
     finish_two_tests("two_tests");
@@ -409,10 +488,30 @@ task automatic test_two_tests();
     tb_error($sformatf("STATUS 0x%08x shows a ready bank after the only exchange", data));
   end
 
-  // the second spare passes its retest, and the bank exchanged for it starts on engine 1
+  // rotation off again while that test runs, so that the second spare waits ready after its
+  // retest, and on again to start its successor at the target offset less half the spread of
+  // the exchange
+  commit_rotation(1'b0, channel0_boundary(x_seen + 200));
+  if (x_seen + target - TwoTestsExchangeMax / 2 < retest_start + total + 500) begin
+    tb_error($sformatf("the first test started at %0d, too early for the target offset", x_seen));
+  end
+  enable_at = x_seen + target - TwoTestsExchangeMax / 2;
+  anchor_channel0(enable_at);
+  wait_until(enable_at - TwoTestsSlot / 2 - 200);
+  expect_bank(second_spare, hdr("PCS_ROLE_READY"), -1, "second spare while rotation is off", data);
+  if (get_field(data, "PCS_BANK_STATE_TEST_SEQ") != 2) begin
+    tb_error($sformatf(
+             "second spare has test_seq %0d after its retest, expected 2",
+             get_field(
+                 data, "PCS_BANK_STATE_TEST_SEQ"
+             )
+             ));
+  end
+  commit_rotation(1'b1, enable_at);
+
+  // the bank exchanged for the second spare starts on engine 1
   skip = {x_bank, second_spare};
-  deadline = ended + total + 40_000;
-  find_test(skip, deadline > cycle ? deadline - cycle : 1, 1'b0, y_bank, seen);
+  find_test(skip, TwoTestsExchangeMax + 2000, 1'b0, y_bank, seen);
   if (y_bank < 0) begin
     tb_error("no second bank entered testing");
     finish_two_tests("two_tests");
