@@ -173,6 +173,7 @@ task automatic check_program_latch(input int short_pause, input int long_pause);
   longint long_cycles = long_pause + 3 * 1024;
   longint deadline;
   longint seen;
+  int skip[$];
   int bank;
   int bank_engine;
   bit open;
@@ -193,6 +194,13 @@ task automatic check_program_latch(input int short_pause, input int long_pause);
     end
   end
   commit_program(landed);
+  skip = running;
+  for (int index = 0; index < NumBanks; index++) begin
+    rd(bank_state_reg(index), data);
+    if (under_test(data)) begin
+      skip.push_back(index);
+    end
+  end
   deadline = cycle + 2 * long_cycles;
   do begin
     open = 1'b0;
@@ -223,9 +231,15 @@ task automatic check_program_latch(input int short_pause, input int long_pause);
     tb_error("no test under way when the program changed");
   end
 
-  next_entry(long_cycles, bank);
-  if (bank >= 0) begin
-    wait_under_test(bank, 2 * long_cycles, bank_engine, seen);
+  // the first test to start after the landing, skipping every bank under test just after it:
+  // a pass can be followed by an exchange in the next cycle, so the next bank to enter testing
+  // may already be there when the tests under way are seen to end
+  find_test(skip, 3 * long_cycles, 1'b1, bank, seen);
+  if (bank < 0) begin
+    tb_error($sformatf("no test started within %0d cycles of the program change", 3 * long_cycles));
+  end else begin
+    rd(bank_state_reg(bank), data);
+    bank_engine = test_engine(data);
     wait_test_end(bank, 2 * long_cycles, data);
     $display("two_tests_repair: bank %0d under test from %0d on engine %0d, over by %0d", bank,
              seen, bank_engine, cycle);
@@ -237,6 +251,9 @@ task automatic check_program_latch(input int short_pause, input int long_pause);
   program_paused_march(short_pause);
   commit_program(landed);
 endtask
+
+// longer than the short program's leading pause, so a retest that started is seen at the memory
+localparam int RetestHold = 12_000;
 
 task automatic moderate_traffic();
   for (int channel = 0; channel < NumChannels; channel++) begin
@@ -273,6 +290,8 @@ task automatic test_two_tests_repair();
   longint seen;
   longint deadline;
   longint starts[2];
+  longint accesses[2];
+  longint landed;
   bit ok;
 
   init_roles();
@@ -311,6 +330,11 @@ task automatic test_two_tests_repair();
     tb_error($sformatf(
              "spares under test on engines %0d and %0d, expected 0 and 1", engine[0], engine[1]));
   end
+
+  // rotation off before the first tests end: both failures still go to the allocator, and the
+  // retests wait until rotation is on again
+  wr(hdr("PCS_TEST_CTRL_OFFSET"), 0);
+  commit_program(landed);
   wait_count(hdr("PCS_CLASS_REPAIR"), repairs, total + 40_000, ok);
   $display("two_tests_repair: %0d repairs by %0d", ok ? repairs : 0, cycle);
   if (!ok) begin
@@ -322,6 +346,24 @@ task automatic test_two_tests_repair();
   check_fifo_order(heads, hdr("PCS_CLASS_REPAIR"), first_spare, second_spare,
                    "repairs of two failures ended together");
   check_cam(expected_cam, "after both repairs");
+  for (int spare = 0; spare < 2; spare++) begin
+    accesses[spare] = reads[first_spare+spare] + writes[first_spare+spare];
+  end
+  wait_cycles(RetestHold);
+  for (int spare = 0; spare < 2; spare++) begin
+    longint now = reads[first_spare+spare] + writes[first_spare+spare];
+    $display("two_tests_repair: spare %0d accessed %0d times in %0d cycles with rotation off",
+             first_spare + spare, now - accesses[spare], RetestHold);
+    if (now != accesses[spare]) begin
+      tb_error($sformatf(
+               "the retest of bank %0d started while rotation was off", first_spare + spare));
+    end
+  end
+  expect_bank(first_spare, hdr("PCS_ROLE_TESTING"), 0, "held retest of the first spare", data);
+  expect_bank(second_spare, hdr("PCS_ROLE_TESTING"), 1, "held retest of the second spare", data);
+  wr(hdr("PCS_TEST_CTRL_OFFSET"), 1 << hdr("PCS_TEST_CTRL_ROTATION_SHIFT"));
+  commit_program(landed);
+  $display("two_tests_repair: rotation on from %0d", landed);
 
   // both retests pass on their own engines
   wait_test_end(first_spare, 40_000, data);
