@@ -351,7 +351,6 @@ task automatic test_repair();
     expected_cam.push_back(bank_c * 1024 + words_c[index]);
   end
   check_cam(expected_cam, "during the retest");
-  repeat (2) void'(expected_cam.pop_back());
   wait_role(bank_c, hdr("PCS_ROLE_RETIRED"), 100_000, seen);
   if (!seen) begin
     print_rotation("no retirement");
@@ -360,6 +359,13 @@ task automatic test_repair();
     return;
   end
   wait_cycles(50);
+  // every entry of the retired bank is freed, also those of an earlier repair when the armed bank
+  // was the first spare
+  for (int index = expected_cam.size() - 1; index >= 0; index--) begin
+    if (expected_cam[index] / 1024 == bank_c) begin
+      expected_cam.delete(index);
+    end
+  end
   check_cam(expected_cam, "after the retest failed");
   rd(hdr("PCS_STATUS_OFFSET"), data);
   $display("repair: STATUS 0x%08x", data);
