@@ -204,6 +204,27 @@ Tests
        stuck-at cells that only a write of the inverse finds, one in each
        segment, show that the segment in progress at each commit runs the old
        program and the next one the new
+   * - ``two_tests``
+     - top
+     - both spares under test at reset on engines 0 and 1, a repaired spare
+       retested on its engine while rotation is turned off before the other
+       spare passes, the passed spare waiting ready, then two later tests
+       started about 94,000 cycles apart by turning rotation on and off, with
+       the later test's first retention pause inside the last march of the
+       test on the other engine (pause edges and bank accesses timed at the
+       memory model), every channel at full rate with same-word bursts
+   * - ``two_tests_repair``
+     - top
+     - two failures ending together with rotation off, repaired in engine
+       order, their retests held without a memory access until rotation is
+       on again, tests under way keeping their program across a commit and
+       the first test started after it running the new one, a failing bank
+       repaired and retested on each engine, a spare retired by fail-log
+       overflow, the last spare tested on engine 0 and failing, no-spare alarm
+   * - ``two_tests_retire``
+     - top
+     - both spares failing together, retired in engine order, no-spare
+       report once, histogramming with no spare
 
 The ``stress`` test runs 1,000,000 cycles of traffic (``+run_cycles=``
 changes the length) with the default march program, retention pauses
@@ -214,23 +235,6 @@ waits are not measured there. The readout's wait is bounded by the longest run
 of cycles inside a packet with ``tready`` high and no beat, and the count of
 beats whose reference word the memory held inverted at that moment shows that
 the segment buffer was exercised.
-   * - ``two_tests``
-     - top
-     - both spares under test at reset on engines 0 and 1, a repaired spare
-       retested on its engine, a later test whose first retention pause lies
-       inside the last march of the test on the other engine (pause edges
-       and bank accesses timed at the memory model), every channel at full
-       rate with same-word bursts
-   * - ``two_tests_repair``
-     - top
-     - two failures ending together repaired in engine order, tests under
-       way keeping their program across a commit, a failing bank repaired
-       and retested on each engine, a spare retired by fail-log overflow,
-       the last spare tested on engine 0 and failing, no-spare alarm
-   * - ``two_tests_retire``
-     - top
-     - both spares failing together, retired in engine order, no-spare
-       report once, histogramming with no spare
 
 Cover points
 ------------
