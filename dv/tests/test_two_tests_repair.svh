@@ -176,6 +176,7 @@ task automatic check_program_latch(input int short_pause, input int long_pause);
   int skip[$];
   int bank;
   int bank_engine;
+  longint started;
   bit open;
 
   // the commit lands at channel 0's next boundary; the banks under test just before it
@@ -232,8 +233,8 @@ task automatic check_program_latch(input int short_pause, input int long_pause);
   end
 
   // the first test to start after the landing, skipping every bank under test just after it:
-  // a pass can be followed by an exchange in the next cycle, so the next bank to enter testing
-  // may already be there when the tests under way are seen to end
+  // a pass can be followed by an exchange in the next cycle, so the next test may have started
+  // before the tests under way are seen to end, and its start is taken from the role snapshots
   find_test(skip, 3 * long_cycles, 1'b1, bank, seen);
   if (bank < 0) begin
     tb_error($sformatf("no test started within %0d cycles of the program change", 3 * long_cycles));
@@ -241,9 +242,11 @@ task automatic check_program_latch(input int short_pause, input int long_pause);
     rd(bank_state_reg(bank), data);
     bank_engine = test_engine(data);
     wait_test_end(bank, 2 * long_cycles, data);
-    $display("two_tests_repair: bank %0d under test from %0d on engine %0d, over by %0d", bank,
-             seen, bank_engine, cycle);
-    if (seen < 0 || cycle - seen < long_cycles - 500) begin
+    started = pcs_model_rotation_start(bank, 0);
+    $display(
+        "two_tests_repair: bank %0d under test on engine %0d, started between %0d and %0d, over by %0d",
+        bank, bank_engine, started, pcs_model_rotation_start(bank, 1), cycle);
+    if (started < landed || cycle - started < long_cycles - 500) begin
       tb_error($sformatf("bank %0d, started after the program changed, ran a shorter program", bank
                ));
     end
