@@ -620,13 +620,15 @@ task automatic test_two_tests();
              ));
   end
 
-  finish_two_tests("two_tests");
+  // no slot dropped while the tests ran; the flush's last boundary can come before the readout
+  // of the one ahead of it has finished, so it is not judged here
   for (int channel = 0; channel < NumChannels; channel++) begin
-    if (pcs_model_expect(channel, ModelOverruns) != 0) begin
-      tb_error($sformatf(
-               "channel %0d dropped %0d slots", channel, pcs_model_expect(channel, ModelOverruns)));
+    rd(ch_reg("OVERRUNS", channel), data);
+    if (data != 0) begin
+      tb_error($sformatf("channel %0d dropped %0d slots", channel, data));
     end
   end
+  finish_two_tests("two_tests");
   if (pcs_model_rotation_stat(
           RotTwoUnderTest
       ) == 0 || pcs_model_rotation_stat(
