@@ -217,8 +217,10 @@ Tests
      - top
      - two failures ending together with rotation off, repaired in engine
        order, their retests held without a memory access until rotation is
-       on again, tests under way keeping their program across a commit and
-       the first test started after it running the new one, a failing bank
+       on again, a test started after a program commit running the new
+       program and keeping it across a second commit that lands in its
+       middle, the first test started after that one running the newer
+       program, a failing bank
        repaired and retested on each engine, a spare retired by fail-log
        overflow, the last spare tested on engine 0 and failing, no-spare alarm
    * - ``two_tests_retire``

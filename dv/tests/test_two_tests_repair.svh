@@ -161,98 +161,100 @@ task automatic commit_program(output longint landed);
   end
 endtask
 
-// tests under way when a new program comes in force finish their own program, and the next
-// test runs the new one
-task automatic check_program_latch(input int short_pause, input int long_pause);
+// the first test to start after a commit has landed, skipping every bank under test just after
+// it; its start lies between the two role snapshots around it, so a pass followed by an exchange
+// in the next cycle is timed correctly however late the bank is found
+task automatic first_start_after(input longint landed, input longint limit, output int bank,
+                                 output longint start_low, output longint start_high);
   int unsigned data;
-  int running[$];
-  longint ended[$];
-  longint boundary;
-  longint landed;
-  longint short_cycles = short_pause + 3 * 1024;
-  longint long_cycles = long_pause + 3 * 1024;
-  longint deadline;
-  longint seen;
   int skip[$];
-  int bank;
-  int bank_engine;
-  longint started;
-  bit open;
-
-  // the commit lands at channel 0's next boundary; the banks under test just before it
-  program_paused_march(long_pause);
-  while (tdc.next_slot[0] - cycle < 400) begin
-    wait_cycles(200);
-  end
-  boundary = tdc.next_slot[0];
-  wr(hdr("PCS_COMMIT_OFFSET"), 1);
-  wait_until(boundary - 120);
-  for (int index = 0; index < NumBanks; index++) begin
-    rd(bank_state_reg(index), data);
-    if (under_test(data)) begin
-      running.push_back(index);
-      ended.push_back(-1);
-    end
-  end
-  commit_program(landed);
-  skip = running;
+  int waits = 0;
+  longint seen;
   for (int index = 0; index < NumBanks; index++) begin
     rd(bank_state_reg(index), data);
     if (under_test(data)) begin
       skip.push_back(index);
     end
   end
-  deadline = cycle + 2 * long_cycles;
-  do begin
-    open = 1'b0;
-    foreach (running[index]) begin
-      if (ended[index] < 0) begin
-        rd(bank_state_reg(running[index]), data);
-        if (bank_role_of(data) != hdr("PCS_ROLE_TESTING")) begin
-          ended[index] = apb.last_done;
-        end else begin
-          open = 1'b1;
-        end
-      end
-    end
-    wait_cycles(32);
-  end while (open && cycle < deadline);
-  foreach (running[index]) begin
-    $display(
-        "two_tests_repair: bank %0d under test at the boundary %0d that put a program of %0d cycles in force (seen %0d), over by %0d",
-        running[index], boundary, long_cycles, landed, ended[index]);
-    if (ended[index] < 0 || ended[index] > boundary + short_cycles + 1000) begin
-      tb_error($sformatf(
-               "bank %0d, under test when the program changed, did not keep its own program",
-               running[index]
-               ));
-    end
+  find_test(skip, limit, 1'b1, bank, seen);
+  // the start is recorded once a role snapshot has seen it
+  while (bank >= 0 && pcs_model_rotation_start(
+      bank, 1
+  ) < landed && waits < 40) begin
+    wait_cycles(50);
+    waits++;
   end
-  if (running.size() == 0) begin
-    tb_error("no test under way when the program changed");
+  start_low  = bank < 0 ? -1 : pcs_model_rotation_start(bank, 0);
+  start_high = bank < 0 ? -1 : pcs_model_rotation_start(bank, 1);
+  if (bank < 0) begin
+    tb_error($sformatf("no test started within %0d cycles of the commit at %0d", limit, landed));
+  end else if (start_low < landed - 400) begin
+    tb_error($sformatf(
+             "bank %0d, first under test after the commit at %0d, started by %0d",
+             bank,
+             landed,
+             start_high
+             ));
+  end
+endtask
+
+// a test started after a commit runs the new program and keeps it when the next commit lands
+// in its middle, and the first test started after that one runs the newer program
+task automatic check_program_latch(input int short_pause, input int long_pause);
+  int unsigned data;
+  longint short_cycles = short_pause + 3 * 1024;
+  longint long_cycles = long_pause + 3 * 1024;
+  longint landed;
+  longint boundary;
+  longint kept_low;
+  longint kept_high;
+  longint start_low;
+  longint start_high;
+  int kept;
+  int bank;
+  int bank_engine;
+
+  // the long program in force, and the first test started after it
+  program_paused_march(long_pause);
+  commit_program(landed);
+  first_start_after(landed, 3 * long_cycles, kept, kept_low, kept_high);
+  if (kept < 0) begin
+    return;
   end
 
-  // the first test to start after the landing, skipping every bank under test just after it:
-  // a pass can be followed by an exchange in the next cycle, so the next test may have started
-  // before the tests under way are seen to end, and its start is taken from the role snapshots
-  find_test(skip, 3 * long_cycles, 1'b1, bank, seen);
-  if (bank < 0) begin
-    tb_error($sformatf("no test started within %0d cycles of the program change", 3 * long_cycles));
-  end else begin
+  // the short program lands at a boundary of channel 0 inside that test
+  program_paused_march(short_pause);
+  while (tdc.next_slot[0] < kept_high + 300 || tdc.next_slot[0] - cycle < 400) begin
+    wait_cycles(100);
+  end
+  boundary = tdc.next_slot[0];
+  if (boundary + 1000 > kept_low + long_cycles) begin
+    tb_error($sformatf("the boundary at %0d is too late for the test of bank %0d", boundary, kept));
+  end
+  wait_until(boundary - 300);
+  commit_program(landed);
+  wait_test_end(kept, 2 * long_cycles, data);
+  $display(
+      "two_tests_repair: bank %0d started between %0d and %0d with a program of %0d cycles, a program of %0d cycles in force at %0d (seen %0d), over by %0d",
+      kept, kept_low, kept_high, long_cycles, short_cycles, boundary, landed, cycle);
+  if (cycle - kept_low < long_cycles - 500) begin
+    tb_error($sformatf(
+             "bank %0d, under test when the program changed, did not keep its program", kept));
+  end
+
+  // the first test started after the short program came in force runs it
+  first_start_after(landed, 2 * long_cycles, bank, start_low, start_high);
+  if (bank >= 0) begin
     rd(bank_state_reg(bank), data);
     bank_engine = test_engine(data);
     wait_test_end(bank, 2 * long_cycles, data);
-    started = pcs_model_rotation_start(bank, 0);
     $display(
         "two_tests_repair: bank %0d under test on engine %0d, started between %0d and %0d, over by %0d",
-        bank, bank_engine, started, pcs_model_rotation_start(bank, 1), cycle);
-    if (started < landed || cycle - started < long_cycles - 500) begin
-      tb_error($sformatf("bank %0d, started after the program changed, ran a shorter program", bank
-               ));
+        bank, bank_engine, start_low, start_high, cycle);
+    if (cycle - start_high > short_cycles + 1000) begin
+      tb_error($sformatf("bank %0d, started after the program changed, ran the old program", bank));
     end
   end
-  program_paused_march(short_pause);
-  commit_program(landed);
 endtask
 
 // longer than the short program's leading pause, so a retest that started is seen at the memory
