@@ -209,7 +209,7 @@ Tests
      - both spares under test at reset on engines 0 and 1, a repaired spare
        retested on its engine while rotation is turned off before the other
        spare passes, the passed spare waiting ready, then two later tests
-       started about 94,000 cycles apart by turning rotation on and off, with
+       started about 100,000 cycles apart by turning rotation on and off, with
        the later test's first retention pause inside the last march of the
        test on the other engine (pause edges and bank accesses timed at the
        memory model), every channel at full rate with same-word bursts
