@@ -394,9 +394,10 @@ passes its test in cycle t can be exchanged from cycle t+1, and an exchange
 may take place in a boundary cycle of another channel. At most one exchange
 takes place per cycle.
 
-While rotation is off, no bank is armed and no test starts. A test in
-progress runs to its end, and its bank becomes ready or goes to the allocator
-as usual.
+While rotation is off, no bank is armed and no test starts, a retest
+included. A test in progress runs to its end, and its bank becomes ready or
+goes to the allocator as usual. A repaired bank waiting for its retest stays
+under test on its engine and is retested once rotation is on again.
 
 Two march engines test banks, so that both spares can be under test at once
 and the retention pause of one test overlaps the march of the other. Banks in
@@ -1123,14 +1124,20 @@ Collisions
      - the commit is seen if it completed at least one cycle before the slot
        start
    * - boundary and exchange of a bank of that channel
-     - no exchange in that cycle, the arming is dropped
+     - no exchange in that cycle, the bank stays armed
    * - overrun and armed exchange
-     - the armed readout bank is not idle until read out and cleared, and the
-       boundary drops the arming
+     - the armed readout bank is not idle until read out and cleared, and it
+       stays armed
+   * - read of a reference word that waited 32 cycles and writes to it
+     - the read is granted first and returns the value from before them
+   * - two march engines ending their tests in one cycle
+     - both passes count, lower bank number first; failures go to the
+       allocator engine 0 first
    * - disable commit while the channel's readout is stalled
      - the ending slot is still sent; its bank is exchanged only when idle
    * - reference read and write on one word
-     - the read is held until the write is visible
+     - the read is held until the write is visible, unless it has waited
+       32 cycles
    * - scrub write-back and APB write on one word
      - the APB write wins, the write-back is dropped
    * - several error reports in one cycle
