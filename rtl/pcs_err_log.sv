@@ -147,19 +147,38 @@ module pcs_err_log
 
   // saturating counters, a clear restarts from the increments of its own cycle
   logic [NumErrClasses-1:0][CounterWidth-1:0] count_q;
-  logic [NumErrClasses-1:0][CounterWidth-1:0] count_base;
   logic [NumErrClasses-1:0][  CounterWidth:0] count_sum;
   logic [NumErrClasses-1:0][CounterWidth-1:0] count_next;
+
+  always_comb begin
+    for (int k = 0; k < NumErrClasses; k++) begin
+      count_sum[k] = {1'b0, count_q[k]} + (CounterWidth + 1)'(increment_q[k]);
+      if (count_clear_q2[k]) begin
+        count_next[k] = CounterWidth'(increment_q[k]);
+      end else begin
+        count_next[k] = count_sum[k][CounterWidth] ? CounterMax : count_sum[k][CounterWidth-1:0];
+      end
+    end
+  end
+
+  // threshold crossing, found from the registered count beside the sum: a counter below its
+  // threshold has no upper bits set and cannot saturate, so the low bits and the increment suffice
+  logic [NumErrClasses-1:0]                   count_low_below;
+  logic [NumErrClasses-1:0][ThresholdWidth:0] count_low_sum;
+  logic [NumErrClasses-1:0]                   count_reach;
+  logic [NumErrClasses-1:0]                   clear_reach;
   logic [NumErrClasses-1:0]                   count_cross;
 
   always_comb begin
     for (int k = 0; k < NumErrClasses; k++) begin
-      count_base[k] = count_clear_q2[k] ? '0 : count_q[k];
-      count_sum[k] = {1'b0, count_base[k]} + (CounterWidth + 1)'(increment_q[k]);
-      count_next[k] = count_sum[k][CounterWidth] ? CounterMax : count_sum[k][CounterWidth-1:0];
+      count_low_below[k] = (count_q[k][CounterWidth-1:ThresholdWidth] == '0) &&
+          (count_q[k][ThresholdWidth-1:0] < log.threshold[k]);
+      count_low_sum[k] = {1'b0, count_q[k][ThresholdWidth-1:0]} +
+          (ThresholdWidth + 1)'(increment_q[k]);
+      count_reach[k] = (count_low_sum[k] >= (ThresholdWidth + 1)'(log.threshold[k]));
+      clear_reach[k] = (ThresholdWidth'(increment_q[k]) >= log.threshold[k]);
       count_cross[k] = (log.threshold[k] != '0) &&
-          (count_base[k] < CounterWidth'(log.threshold[k])) &&
-          (count_next[k] >= CounterWidth'(log.threshold[k]));
+          (count_clear_q2[k] ? clear_reach[k] : (count_low_below[k] && count_reach[k]));
     end
   end
 
