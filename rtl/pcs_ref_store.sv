@@ -257,6 +257,18 @@ module pcs_ref_store
 
   assign inject.ref_rd_fired = read_fired_q;
 
+  // the macros get their own copy of the read address, so its fan-out to every macro's pins
+  // stays off the segment select and the injection compare; kept, or synthesis joins the two
+  (* keep *) mem_addr_t macro_rd_addr_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      macro_rd_addr_q <= '0;
+    end else if (read_grant) begin
+      macro_rd_addr_q <= read_addr[MemAddrWidth-1:0];
+    end
+  end
+
   pcs_ram_1r1w #(
       .Words(Words),
       .Width(WordWidth),
@@ -264,7 +276,7 @@ module pcs_ref_store
   ) u_ram (
       .clk_i    (clk_i),
       .rd_en_i  (access_valid_q),
-      .rd_addr_i(access_addr_q[MemAddrWidth-1:0]),
+      .rd_addr_i(macro_rd_addr_q),
       .rd_data_o(memory_word),
       .wr_en_i  (store_valid_q),
       .wr_addr_i(store_addr_q),

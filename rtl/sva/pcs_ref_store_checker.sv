@@ -251,7 +251,7 @@ bind pcs_ref_store pcs_ref_store_checker #(
     .readout_wr_req(readout_port.wr_req),
     .rsp_valid     (rsp_valid_q),
     .ram_rd_en     (access_valid_q),
-    .ram_rd_addr   (access_addr_q[MemAddrWidth-1:0]),
+    .ram_rd_addr   (macro_rd_addr_q),
     .ram_wr_en     (store_valid_q),
     .ram_wr_addr   (store_addr_q[MemAddrWidth-1:0]),
     .seg_lock      (seg.lock),
