@@ -143,6 +143,9 @@ module pcs_regs
   logic [1:0] fi_bank_fired;
   logic [1:0] fi_ref_fired;
   logic [WordIndexWidth-1:0] word_index_q;
+  // the read view selects by its own copy of the index, which keeps the wide read muxes off the
+  // write and command decode; kept, or synthesis joins the two
+  (* keep *) logic [WordIndexWidth-1:0] read_index_q;
   logic [31:0] merged_q;
   // command registers use their low bits
   /* verilator lint_off UNUSEDSIGNAL */
@@ -202,10 +205,10 @@ module pcs_regs
 
   assign access_done = psel_i && penable_i && pready_q;
   assign word_index = word_index_q;
-  assign channel_index = ChannelIndexWidth'(word_index[3:0]);
-  assign element_index = word_index[ElementIndexWidth-1:0];
-  assign class_index = word_index[ErrClassWidth-1:0];
-  assign cam_index = word_index[3:0];
+  assign channel_index = ChannelIndexWidth'(read_index_q[3:0]);
+  assign element_index = read_index_q[ElementIndexWidth-1:0];
+  assign class_index = read_index_q[ErrClassWidth-1:0];
+  assign cam_index = read_index_q[3:0];
 
   always_comb begin
     for (int lane = 0; lane < 4; lane++) begin
@@ -414,7 +417,7 @@ module pcs_regs
       RegionBankState: begin
         mapped = 32'(word_index[5:0]) < NumBanks;
         read_only = 1'b1;
-        read_value = bank_state(BankIndexWidth'(word_index[5:0]));
+        read_value = bank_state(BankIndexWidth'(read_index_q[5:0]));
       end
       RegionRot: begin
         read_only  = 1'b1;
@@ -423,7 +426,7 @@ module pcs_regs
       RegionChannel: begin
         mapped = 32'(word_index[6:3]) < NumChannels;
         read_only = 1'b1;
-        read_value = channel_register(word_index);
+        read_value = channel_register(read_index_q);
       end
       RegionLog: begin
         mapped = log_mapped;
@@ -548,6 +551,7 @@ module pcs_regs
       apb_state_q <= ApbIdle;
       settle_q <= '0;
       word_index_q <= '0;
+      read_index_q <= '0;
       merged_q <= '0;
       command_q <= '0;
       write_q <= 1'b0;
@@ -558,6 +562,7 @@ module pcs_regs
         ApbIdle: begin
           if (psel_i) begin
             word_index_q <= paddr_i[11:2];
+            read_index_q <= paddr_i[11:2];
             apb_state_q  <= ApbDecode;
           end
         end
