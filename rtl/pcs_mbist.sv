@@ -94,14 +94,25 @@ module pcs_mbist #(
     end
   end
 
-  // accumulate engines
+  // accumulate engines, each with its own copy of init_done so that the copy's fan-out stays
+  // inside the channel; kept, or synthesis joins the copies
   for (genvar channel = 0; channel < NumChannels; channel++) begin : g_accum
+    (* keep *) logic accum_init_done;
+
+    always_ff @(posedge clk_i) begin
+      if (!rst_ni) begin
+        accum_init_done <= 1'b0;
+      end else begin
+        accum_init_done <= bank_init_done && ref_init_done;
+      end
+    end
+
     pcs_accum #(
         .Channel(channel)
     ) u_accum (
         .clk_i       (clk_i),
         .rst_ni      (rst_ni),
-        .init_done_i (init_done),
+        .init_done_i (accum_init_done),
         .evt_valid_i (evt_valid_i[channel]),
         .evt_bin_i   (evt_bin_i[channel]),
         .slot_start_i(slot_start_i[channel]),
@@ -130,14 +141,24 @@ module pcs_mbist #(
     end
   end
 
-  // bank map and rotation
+  // bank map and rotation, with a kept copy of init_done as for the channels
+  (* keep *) logic bank_map_init_done;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      bank_map_init_done <= 1'b0;
+    end else begin
+      bank_map_init_done <= bank_init_done && ref_init_done;
+    end
+  end
+
   pcs_bank_map #(
       .NumChannels(NumChannels),
       .NumBanks   (NumBanks)
   ) u_bank_map (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .init_done_i(init_done),
+      .init_done_i(bank_map_init_done),
       .suspect_i  (suspect),
       .repair     (repair_bus),
       .slot       (slot_bus),
