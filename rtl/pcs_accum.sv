@@ -85,17 +85,30 @@ module pcs_accum
   logic [    CounterWidth-1:0]                   accepted_count;
   logic [NumRejectReasons-1:0][CounterWidth-1:0] rejected_count;
 
+  // the incremented counts are kept as wires so that the late accept and reject decisions only
+  // select them; folded into the carry chain, they would start a 32-bit ripple
+  (* keep *)logic [    CounterWidth-1:0]                   accepted_next;
+  (* keep *)logic [NumRejectReasons-1:0][CounterWidth-1:0] rejected_next;
+
+  assign accepted_next = accepted_count + 1'b1;
+
+  always_comb begin
+    for (int unsigned reason = 0; reason < NumRejectReasons; reason++) begin
+      rejected_next[reason] = rejected_count[reason] + 1'b1;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       accepted_count <= '0;
       rejected_count <= '0;
     end else begin
       if (accept) begin
-        accepted_count <= accepted_count + 1'b1;
+        accepted_count <= accepted_next;
       end
       for (int unsigned reason = 0; reason < NumRejectReasons; reason++) begin
         if (reject[reason]) begin
-          rejected_count[reason] <= rejected_count[reason] + 1'b1;
+          rejected_count[reason] <= rejected_next[reason];
         end
       end
     end
