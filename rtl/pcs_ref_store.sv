@@ -92,7 +92,7 @@ module pcs_ref_store
 
   // write pipeline
   logic                         write_grant;
-  ref_addr_t                    write_addr;
+  mem_addr_t                    write_addr;
   word_t                        write_word;
   logic                         store_valid_q;
   mem_addr_t                    store_addr_q;
@@ -424,21 +424,33 @@ module pcs_ref_store
   // write grant, a dropped write-back or a buffered apb write never reaches the memory
   assign write_grant = ((wr_gnt != '0) && !wr_drop && !apb_buffer_only) || init_gnt;
 
+  // the injection address is compared with every writer beside the arbitration, so the grant
+  // only selects the result
+  logic [NumClients-1:0] wr_inject_hit;
+  logic                  write_inject_hit;
+
   always_comb begin
-    write_addr = init_addr;
+    for (int unsigned client = 0; client < NumClients; client++) begin
+      wr_inject_hit[client] = (wr_addr[client] == inject.ref_addr);
+    end
+  end
+
+  always_comb begin
+    write_addr = init_addr[MemAddrWidth-1:0];
     write_word = init_word;
+    write_inject_hit = (init_addr == inject.ref_addr);
     for (int unsigned client = 0; client < NumClients; client++) begin
       if (wr_gnt[client]) begin
-        write_addr = wr_addr[client];
+        write_addr = wr_addr[client][MemAddrWidth-1:0];
         write_word = wr_word[client];
+        write_inject_hit = wr_inject_hit[client];
       end
     end
   end
 
   // write injection at the grant, so the stored word goes from its register straight to every
   // macro's data pins
-  assign write_inject = write_grant && inject.ref_wr_arm && !write_hold_q &&
-      (write_addr == inject.ref_addr);
+  assign write_inject = write_grant && inject.ref_wr_arm && !write_hold_q && write_inject_hit;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -450,7 +462,7 @@ module pcs_ref_store
     end else begin
       store_valid_q <= write_grant;
       if (write_grant) begin
-        store_addr_q <= write_addr[MemAddrWidth-1:0];
+        store_addr_q <= write_addr;
         store_word_q <= write_inject ? (write_word ^ inject.ref_mask) : write_word;
       end
       write_hold_q  <= inject.ref_wr_arm && (write_hold_q || write_inject);
