@@ -41,6 +41,11 @@ module pcs_scrub
   assign interval   = (cfg.scrub_interval < IntervalMin) ? IntervalMin : cfg.scrub_interval;
   assign timer_done = (timer_q >= interval - 1'b1);
 
+  // the incremented count is kept as a wire so that the late grant and drop only select it
+  (* keep *) logic [FixCountWidth-1:0] fixes_next;
+
+  assign fixes_next = fixes_q + 1'b1;
+
   pcs_secded_enc u_enc (
       .data_i  (ref_port.rsp_data),
       .addr_i  (addr_q),
@@ -103,7 +108,7 @@ module pcs_scrub
           if (ref_port.wr_gnt) begin
             state_q <= StWait;
             if (!ref_port.wr_drop) begin
-              fixes_q <= fixes_q + 1'b1;
+              fixes_q <= fixes_next;
             end
           end
         end
