@@ -238,6 +238,7 @@ module pcs_regs
   } region_e;
 
   region_e region;
+  region_e region_q;
   logic [31:0] global_value;
   logic global_mapped;
   logic global_read_only;
@@ -249,24 +250,29 @@ module pcs_regs
   logic log_read_only;
   logic [31:0] inject_value;
 
-  // the regions are disjoint, so the order of these compares does not matter
-  always_comb begin
-    region = RegionNone;
-    if (word_index[9:4] == 6'(AddrId >> 4)) region = RegionGlobal;
-    if (word_index[9:4] == 6'(AddrChCfg >> 4)) region = RegionChCfg;
-    if (word_index[9:4] == 6'(AddrMarchElem >> 4)) region = RegionMarchElem;
-    if (word_index[9:4] == 6'(AddrTteElem >> 4)) region = RegionTteElem;
-    if (word_index[9:4] == 6'(AddrRefAddr >> 4)) region = RegionRef;
-    if (word_index[9:6] == 4'(AddrBankState >> 6)) region = RegionBankState;
-    if (word_index == WordIndexWidth'(AddrRotStatus)) region = RegionRot;
-    if (word_index[9:7] == 3'(AddrChBlock >> 7)) region = RegionChannel;
-    if (word_index[9:4] == 6'(AddrAlarmStatus >> 4)) region = RegionLog;
-    if (word_index[9:4] == 6'(AddrErrCount >> 4)) region = RegionErrCount;
-    if (word_index[9:4] == 6'(AddrErrThresh >> 4)) region = RegionErrThresh;
-    if (word_index[9:3] == 7'(AddrFiBankSel >> 3)) region = RegionInject;
-    if (word_index[9:4] == 6'(AddrCamEntry >> 4)) region = RegionCam;
-    if (word_index == WordIndexWidth'(AddrCamStatus)) region = RegionCamStatus;
-  end
+  // the region is decoded from the address as it is registered, so that the decode cycle
+  // starts from it; the regions are disjoint, so the order of these compares does not matter
+  function automatic region_e region_of(logic [WordIndexWidth-1:0] index);
+    region_e found;
+    found = RegionNone;
+    if (index[9:4] == 6'(AddrId >> 4)) found = RegionGlobal;
+    if (index[9:4] == 6'(AddrChCfg >> 4)) found = RegionChCfg;
+    if (index[9:4] == 6'(AddrMarchElem >> 4)) found = RegionMarchElem;
+    if (index[9:4] == 6'(AddrTteElem >> 4)) found = RegionTteElem;
+    if (index[9:4] == 6'(AddrRefAddr >> 4)) found = RegionRef;
+    if (index[9:6] == 4'(AddrBankState >> 6)) found = RegionBankState;
+    if (index == WordIndexWidth'(AddrRotStatus)) found = RegionRot;
+    if (index[9:7] == 3'(AddrChBlock >> 7)) found = RegionChannel;
+    if (index[9:4] == 6'(AddrAlarmStatus >> 4)) found = RegionLog;
+    if (index[9:4] == 6'(AddrErrCount >> 4)) found = RegionErrCount;
+    if (index[9:4] == 6'(AddrErrThresh >> 4)) found = RegionErrThresh;
+    if (index[9:3] == 7'(AddrFiBankSel >> 3)) found = RegionInject;
+    if (index[9:4] == 6'(AddrCamEntry >> 4)) found = RegionCam;
+    if (index == WordIndexWidth'(AddrCamStatus)) found = RegionCamStatus;
+    return found;
+  endfunction
+
+  assign region = region_q;
 
   // global registers
   always_comb begin
@@ -552,6 +558,7 @@ module pcs_regs
       settle_q <= '0;
       word_index_q <= '0;
       read_index_q <= '0;
+      region_q <= region_of('0);
       merged_q <= '0;
       command_q <= '0;
       write_q <= 1'b0;
@@ -563,7 +570,8 @@ module pcs_regs
           if (psel_i) begin
             word_index_q <= paddr_i[11:2];
             read_index_q <= paddr_i[11:2];
-            apb_state_q  <= ApbDecode;
+            region_q <= region_of(paddr_i[11:2]);
+            apb_state_q <= ApbDecode;
           end
         end
         ApbDecode: begin
