@@ -429,54 +429,91 @@ Timing
 buffering or sizing, where every high-fanout net is still driven by one cell.
 Synthesis aims at 95% of the period, because the timing with ideal clocks
 sees the unbuffered fanout that the estimate counts as buffered. The full
-size must meet the clock by both, and ``make synth`` fails otherwise. Hold is
-timed at the fast corner with ideal clocks. The last run gave:
+size must meet the clock by both, and ``make synth`` fails otherwise.
+``make synth-pcs_mbist.4`` builds the layout size (4 channels), which fails
+only on the estimate but reports both. Hold is timed at the fast corner with
+ideal clocks. The last runs gave:
 
 .. list-table::
    :header-rows: 1
 
    * - figure
      - full size (16 channels)
+     - layout size (4 channels)
    * - cells
-     - 277,115, of them 50,172 registers
+     - 287,937
+     - 120,530
+   * - registers
+     - 51,764
+     - 27,427
    * - macros
      - 400
+     - 112
    * - worst setup slack, ideal clocks, slow corner
-     - +76 ps
+     - +105 ps
+     - +288 ps
    * - worst setup slack, layout estimate, slow corner
-     - +133 ps
+     - +135 ps
+     - +155 ps
    * - worst hold slack, ideal clocks, fast corner
+     - +2.1 ps, before any hold repair
      - +2.1 ps, before any hold repair
 
 Synthesis trades spare time for area, so the thinnest paths are long but not
-deep in logic. With ideal clocks they are:
+deep in logic, and small edits of the text move single paths by 200 ps and
+more. With ideal clocks the thinnest at the full size are:
 
 .. list-table::
    :header-rows: 1
 
    * - path
+     - slack
      - cause
-   * - transparent test element index to the segment buffer and its valid
-       bits
-     - the test engine's read address, decoded from its program, can hold an
-       APB write at the arbiter, and the APB write grant selects the buffer
-       word
-   * - initialization flag to the accumulate engines' 32-bit counters
-     - the reject priority feeds a 32-bit increment in the same cycle
+   * - transparent test element to the segment buffer words and to its own
+       element register
+     - +105 ps to +116 ps
+     - the test engine's request, decoded from its program, goes through the
+       arbiter to the APB write grant, and the buffer's write enables fan out
+       to every word
+   * - lost-report count to itself
+     - +187 ps
+     - the 32-bit saturating add
+   * - test engine to the reference store's write register
+     - +208 ps
+     - the write word is selected by the grant
 
-Longer paths were shortened already: the register read path decodes its
-region in parallel behind a registered address, the reference word is
-registered before its syndrome, the drain state of every job head is looked
-up in parallel, the threshold crossing and the initialization flag are
-registered. The repair CAM registers the write hit and data of every bank
-port and updates its entry one cycle later, and its data output forwards the
-pending write, so a read in the next cycle sees it as before. The job order
-loads the next boundary's group in the cycle after the last job of a group is
-taken, which keeps the pick off the order FIFO. The reference store applies
-write injection at the grant, so the stored word drives the data pins of
-every macro from a register.
+Longer paths were shortened as follows:
 
-The layout size (``make synth-pcs_mbist.4``) is checked by the estimate only.
-It meets it with +128 ps, and misses by 522 ps with ideal clocks, where the
-reference store's read address drives the address pins of its 32 macros and
-the segment buffer's word select from one register.
+* The register read path decodes its region in parallel behind a registered
+  address. The region itself is decoded as the address is registered, and
+  the wide read selects (channels, classes, banks, program elements) take a
+  second copy of the word index, so the decode of the write and command checks
+  keeps its own.
+* The error counters find the threshold crossing from the registered count
+  beside the sum. A count below a threshold has no upper bits set and cannot
+  saturate, so its low 16 bits, the increment and the threshold decide it,
+  and the clear only selects between the two cases at the end. The crossing
+  is still registered, so the threshold interrupt keeps its four cycles.
+* The accumulate engines and the bank map take their own copies of the
+  initialization flag, so its fanout stays inside one unit.
+* The accumulate and scrub counters keep their incremented values as wires,
+  which keeps the late accept, reject and grant decisions from becoming the
+  carry input of a 32-bit ripple.
+* The reference word is registered before its syndrome, and the reference
+  store applies write injection at the grant, with the injection address
+  compared with every writer beside the arbitration, so the stored word
+  drives the data pins of every macro from a register.
+* The reference store drives the read address pins of its macros from a
+  register of their own, apart from the access address that selects the
+  segment buffer word and feeds the injection compare. Without it the layout
+  size missed the clock by 640 ps with ideal clocks.
+* The drain state of every job head is looked up in parallel. The repair CAM
+  registers the write hit and data of every bank port and updates its entry
+  one cycle later, and its data output forwards the pending write, so a read
+  in the next cycle sees it as before. The job order loads the next
+  boundary's group in the cycle after the last job of a group is taken, which
+  keeps the pick off the order FIFO.
+
+The copied registers and the incremented counts carry the ``keep``
+attribute, because synthesis would otherwise join equal registers and fold
+the increments back into the enables.
