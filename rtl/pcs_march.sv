@@ -11,7 +11,6 @@ module pcs_march
 
   localparam int unsigned OpIndexWidth = $clog2(MaxOps);
   localparam int unsigned OpCountWidth = 3;
-  localparam int unsigned BgIndexWidth = $clog2(NumBackgrounds);
   localparam int unsigned FailIndexWidth = $clog2(MaxFails);
 
   // decoded element as the issue stage uses it
@@ -34,19 +33,6 @@ module pcs_march
     StFlush,
     StDone
   } state_e;
-
-  typedef word_t [2**BgIndexWidth-1:0] bg_table_t;
-
-  function automatic bg_table_t bg_table_init();
-    bg_table_t table_value;
-    table_value = '0;
-    for (int unsigned index = 0; index < NumBackgrounds; index++) begin
-      table_value[index] = background(index);
-    end
-    return table_value;
-  endfunction
-
-  localparam bg_table_t BgTable = bg_table_init();
 
   function automatic step_t decode(element_t element, logic [BgIndexWidth-1:0] bg);
     step_t step;

@@ -164,6 +164,21 @@ package pcs_pkg;
     return pattern;
   endfunction
 
+  // every background by number, padded to a power of two so that every index is defined
+  localparam int unsigned BgIndexWidth = $clog2(NumBackgrounds);
+  typedef word_t [2**BgIndexWidth-1:0] bg_table_t;
+
+  function automatic bg_table_t bg_table_init();
+    bg_table_t table_value;
+    table_value = '0;
+    for (int unsigned index = 0; index < NumBackgrounds; index++) begin
+      table_value[index] = background(index);
+    end
+    return table_value;
+  endfunction
+
+  localparam bg_table_t BgTable = bg_table_init();
+
   // march address: row in the upper five bits, column in the lower five
   localparam int unsigned RowWidth = 5;
   localparam int unsigned ColumnWidth = 5;

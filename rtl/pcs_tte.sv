@@ -18,7 +18,6 @@ module pcs_tte
   localparam int unsigned OpIndexWidth = 3;
   localparam int unsigned ReadCountWidth = 12;
   localparam int unsigned OpCountWidth = 3;
-  localparam int unsigned BgIndexWidth = $clog2(NumBackgrounds);
 
   // misr polynomial x^55 + x^24 + 1, primitive, in galois form
   localparam word_t MisrTaps = word_t'((1 << 24) | 1);
@@ -37,19 +36,6 @@ module pcs_tte
   typedef logic [SegmentAddrWidth:0] count_t;
   typedef logic [SegmentIdWidth-1:0] segment_t;
   typedef logic [BgIndexWidth-1:0] bg_index_t;
-  typedef word_t [2**BgIndexWidth-1:0] bg_table_t;
-
-  function automatic bg_table_t bg_table_init();
-    bg_table_t table_value;
-    table_value = '0;
-    for (int unsigned index = 0; index < NumBackgrounds; index++) begin
-      table_value[index] = background(index);
-    end
-    return table_value;
-  endfunction
-
-  localparam bg_table_t BgTable = bg_table_init();
-
   function automatic bg_index_t lowest_bg(logic [NumBackgrounds-1:0] mask);
     bg_index_t index;
     index = '0;
