@@ -451,6 +451,8 @@ static void reset_registers(void) {
   model.tte_elem[2] = PCS_TTE_ELEM_RESET_2;
   model.tte_elem[3] = PCS_TTE_ELEM_RESET_3;
   model.tte_elem[4] = PCS_TTE_ELEM_RESET_4;
+  model.tte_elem[5] = PCS_TTE_ELEM_RESET_5;
+  model.tte_elem[6] = PCS_TTE_ELEM_RESET_6;
   memset(model.rw, 0, sizeof(model.rw));
   model.rw[PCS_ALARM_ENABLE_OFFSET / 4] = PCS_ALARM_ENABLE_RESET;
   model.ref_addr = 0;
@@ -1290,7 +1292,7 @@ static unsigned register_mask(int reg) {
     case REG_TEST_CTRL: return 0x7u;
     case REG_SCRUB_INTERVAL: return 0xFFFFFFu;
     case REG_MARCH_CTRL: return 0x7F0Fu;
-    case REG_TTE_CTRL: return 0xFu;
+    case REG_TTE_CTRL: return 0x7F0Fu;
     case REG_CH_CFG: return 0x7u;
     case REG_REF_ADDR: return 0x3FFFu;
     case REG_REF_WDATA1: return 0xFFFFu;

@@ -128,6 +128,22 @@ task automatic program_short_march();
   program_march(elements, 1);
 endtask
 
+// transparent program in the shadow registers, applied by the next commit
+task automatic program_tte(input int unsigned elements[$], input int background_mask);
+  for (int index = 0; index < elements.size(); index++) begin
+    wr(hdr("PCS_TTE_ELEM_BASE") + index * hdr("PCS_TTE_ELEM_STRIDE"), elements[index]);
+  end
+  wr(hdr("PCS_TTE_CTRL_OFFSET"), (elements.size() - 1) | (background_mask << hdr(
+     "PCS_TTE_CTRL_BG_MASK_SHIFT")));
+endtask
+
+// march c- without its initializing write and without pauses, over the given backgrounds
+task automatic program_tte_pause_free(input int background_mask = 1);
+  int unsigned elements[$] = '{32'h0000_0620, 32'h0000_0320, 32'h0000_0621, 32'h0000_0321,
+                               32'h0000_0010};
+  program_tte(elements, background_mask);
+endtask
+
 // the model checks both against the committed values
 task automatic check_active_program();
   int unsigned data;

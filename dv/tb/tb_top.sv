@@ -164,6 +164,7 @@ module tb_top #(
   `include "../tests/test_stress.svh"
   `include "../tests/test_scrub_lock.svh"
   `include "../tests/test_tte_latch.svh"
+  `include "../tests/test_tte_default.svh"
   `include "../tests/test_two_tests.svh"
   `include "../tests/test_two_tests_repair.svh"
   `include "../tests/test_two_tests_retire.svh"
@@ -210,6 +211,7 @@ module tb_top #(
       "stress": test_stress();
       "scrub_lock": test_scrub_lock();
       "tte_latch": test_tte_latch();
+      "tte_default": test_tte_default();
       "two_tests": test_two_tests();
       "two_tests_repair": test_two_tests_repair();
       "two_tests_retire": test_two_tests_retire();

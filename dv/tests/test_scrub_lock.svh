@@ -75,7 +75,9 @@ task automatic test_scrub_lock();
   both_on = (1 << hdr("PCS_TEST_CTRL_ROTATION_SHIFT")) | (1 << hdr("PCS_TEST_CTRL_TRANSPARENT_SHIFT"
             )) | (1 << hdr("PCS_TEST_CTRL_SCRUB_SHIFT"));
 
-  // both engines from the start of the store: segment period and scrubber rate
+  // both engines from the start of the store: segment period and scrubber rate; the
+  // scrubber is timed against segments of a program without the retention pause
+  program_tte_pause_free();
   wr(hdr("PCS_TEST_CTRL_OFFSET"), both_on);
   commit_on_channel0();
   scrub_status(next_from, fixes);

@@ -215,6 +215,8 @@ task automatic test_stress();
     tb_error($sformatf("ACTIVE_MARCH_CTRL 0x%08x, not the default program", data));
   end
   wr(hdr("PCS_SCRUB_INTERVAL_OFFSET"), hdr("PCS_SCRUB_INTERVAL_MIN"));
+  // a transparent program without the retention pause, so that a sweep fits in the run
+  program_tte_pause_free();
   wr(hdr("PCS_TEST_CTRL_OFFSET"), (1 << hdr("PCS_TEST_CTRL_ROTATION_SHIFT")) | (1 << hdr(
      "PCS_TEST_CTRL_TRANSPARENT_SHIFT")) | (1 << hdr("PCS_TEST_CTRL_SCRUB_SHIFT")));
   for (int channel = 0; channel < NumChannels; channel++) begin

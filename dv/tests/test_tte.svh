@@ -250,6 +250,8 @@ task automatic test_tte();
   wr(hdr("PCS_TEST_CTRL_OFFSET"), (1 << hdr("PCS_TEST_CTRL_ROTATION_SHIFT")) | (1 << hdr(
      "PCS_TEST_CTRL_TRANSPARENT_SHIFT")));
   program_short_march();
+  // segments timed for the APB episodes, so a program without the retention pause
+  program_tte_pause_free();
   snapshot = new[RefWords];
   for (int addr = 0; addr < RefWords; addr++) begin
     snapshot[addr] = ref_peek(addr);

@@ -72,12 +72,13 @@ task automatic test_tte_latch();
   $display("tte_latch: stuck-at cells in words %0d, %0d, %0d and %0d", fault_word[0],
            fault_word[1], fault_word[2], fault_word[3]);
 
-  // default program in force, the read-only program in the shadow registers
+  // a program without the retention pause in force, the read-only program in the shadow registers
+  program_tte_pause_free();
   wr(hdr("PCS_TEST_CTRL_OFFSET"), (1 << hdr("PCS_TEST_CTRL_ROTATION_SHIFT")) | (1 << hdr(
      "PCS_TEST_CTRL_TRANSPARENT_SHIFT")));
   commit_on_channel0();
   wr(hdr("PCS_TTE_ELEM_BASE"), ReadOnly);
-  wr(hdr("PCS_TTE_CTRL_OFFSET"), 0);
+  wr(hdr("PCS_TTE_CTRL_OFFSET"), 1 << hdr("PCS_TTE_CTRL_BG_MASK_SHIFT"));
 
   // read-only program committed while the first segment is under test
   latch_commit_during(segments[0], "read-only program");
@@ -96,10 +97,9 @@ task automatic test_tte_latch();
                        segments[1]));
   end
 
-  // default program again, committed while the third segment is under test
-  wr(hdr("PCS_TTE_ELEM_BASE"), hdr("PCS_TTE_ELEM_RESET_0"));
-  wr(hdr("PCS_TTE_CTRL_OFFSET"), hdr("PCS_TTE_CTRL_RESET"));
-  latch_commit_during(segments[2], "default program");
+  // the first program again, committed while the third segment is under test
+  program_tte_pause_free();
+  latch_commit_during(segments[2], "program with writes");
   latch_wait_locked(segments[3], 30_000, seen_at);
   latch_signatures(count);
   $display("tte_latch: %0d signature reports when segment %0d starts", count, segments[3]);
