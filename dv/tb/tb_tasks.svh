@@ -137,10 +137,10 @@ task automatic program_tte(input int unsigned elements[$], input int background_
      "PCS_TTE_CTRL_BG_MASK_SHIFT")));
 endtask
 
-// march c- without its initializing write and without pauses, over the given backgrounds
+// the default transparent program without its retention pause, over the given backgrounds
 task automatic program_tte_pause_free(input int background_mask = 1);
-  int unsigned elements[$] = '{32'h0000_0620, 32'h0000_0320, 32'h0000_0621, 32'h0000_0321,
-                               32'h0000_0010};
+  int unsigned elements[$] = '{32'h0000_0090, 32'h0000_0620, 32'h0000_0320, 32'h0000_0621,
+                               32'h0000_0321, 32'h0000_0010};
   program_tte(elements, background_mask);
 endtask
 

@@ -102,7 +102,8 @@ task automatic test_scrub_lock();
   target = -1;
   for (int segment = 8; segment < 15 && target < 0; segment++) begin
     real arrive = cycle + (segment * SegmentWords - Park - next) * rate;
-    if (arrive + 2000 < lock_at[6] + (segment - 7) * period) begin
+    if (segment * SegmentWords - Park > next + 16 &&
+        arrive + 2000 < lock_at[6] + (segment - 7) * period) begin
       target = segment;
     end
   end

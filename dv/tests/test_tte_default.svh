@@ -230,10 +230,19 @@ task automatic test_tte_default();
     tb_error($sformatf("%0d signature reports after segment 3, 2 expected", count));
   end
 
-  // engine off, then the store unchanged
+  // engine off; the segment in progress runs to its end, pause included
   wr(hdr("PCS_TEST_CTRL_OFFSET"), 1 << hdr("PCS_TEST_CTRL_ROTATION_SHIFT"));
   wr(hdr("PCS_COMMIT_OFFSET"), 1);
   wait_cycles(Slot + 200);
+  do begin
+    wait_cycles(500);
+    tte_position(position, locked);
+  end while (locked && cycle < lock_at[4] + 120_000);
+  wait_cycles(100);
+  $display("tte_default: engine off, segment %0d unlocked at about %0d", position, cycle);
+  if (locked) begin
+    tb_error("the transparent test did not finish its segment after it was turned off");
+  end
   default_watch_on = 1'b0;
   trace_stop();
   foreach (default_writes[kind]) begin
