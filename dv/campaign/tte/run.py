@@ -27,8 +27,8 @@ TARGET = 95.0
 
 RESULT = re.compile(
     r"^RESULT (\d+) (\S+) (detected|missed) signature (\d+) engine_ecc (\d+) store_ecc (\d+) "
-    r"reads (\d+) flagged (\d+) reads_explained (\d+) usable (\d+) changed (\d+) cycles (\d+) "
-    r"harness (ok|failed) stored (\d)(\d) fault (.*)$")
+    r"reads (\d+) flagged (\d+) reads_explained (\d+) usable (\d+) test_data (\d+) changed (\d+) "
+    r"cycles (\d+) harness (ok|failed) stored (\d)(\d) fault (.*)$")
 FAIL_PATTERN = re.compile(
     r"\bFAIL\b|\bError\b|\bERROR\b|%Error|\bFatal\b|\bFATAL\b|%Fatal|[Aa]ssertion failed|assertion\s+\S*\s*failed"
 )
@@ -128,7 +128,7 @@ def main():
                         harness.append(f"fault {index}: two results")
                     results[index] = match
                     done += 1
-                    if match.group(13) != "ok":
+                    if match.group(14) != "ok":
                         harness.append(f"fault {index}: harness failure, see {log_path}")
                 elif FAIL_PATTERN.search(line):
                     harness.append(f"chunk {number}: {line.strip()}")
@@ -152,6 +152,7 @@ def main():
     explained = []
     explained_reads = 0
     explained_usable = 0
+    test_data = []
     print("misses:")
     for index in selected:
         match = results.get(index)
@@ -159,17 +160,19 @@ def main():
             continue
         name = match.group(2)
         per_class[name][1] += 1
-        cycles += int(match.group(12))
+        cycles += int(match.group(13))
         reads += int(match.group(7))
         if int(match.group(9)):
             explained.append(f"{index} {match.group(9)} reads, {match.group(10)} clean or corrected")
             explained_reads += int(match.group(9))
             explained_usable += int(match.group(10))
+        if int(match.group(11)):
+            test_data.append(f"{index} {match.group(11)} reads: {match.group(17)}")
         if match.group(3) == "detected":
             per_class[name][0] += 1
         else:
-            print(f"  miss {index} {name}: {match.group(16)}, stored cell {match.group(14)}, "
-                  f"victim cell {match.group(15)}")
+            print(f"  miss {index} {name}: {match.group(17)}, stored cell {match.group(15)}, "
+                  f"victim cell {match.group(16)}")
 
     print("detection by class:")
     detected = 0
@@ -187,9 +190,14 @@ def main():
               f"{wall:.0f} s wall time")
     if explained:
         Path(build, "decoder_reads.txt").write_text("\n".join(explained) + "\n")
-        print(f"reads through a decoder fault while its other word was under test (counted, "
-              f"not failed): {explained_reads} in {len(explained)} faults, {explained_usable} "
-              f"delivered clean or corrected, listed in {Path(build, 'decoder_reads.txt')}")
+        print(f"reads of a faulty decoder address while its partner's segment was under test "
+              f"(counted, not failed): {explained_reads} in {len(explained)} faults, "
+              f"{explained_usable} delivered clean or corrected, listed in "
+              f"{Path(build, 'decoder_reads.txt')}")
+    if test_data:
+        Path(build, "test_data_reads.txt").write_text("\n".join(test_data) + "\n")
+        print(f"faults in which a reader saw test data (failures): {len(test_data)}, listed in "
+              f"{Path(build, 'test_data_reads.txt')}")
     if rate < TARGET:
         print(f"MISSED TARGET: detection {rate:.2f}% below {TARGET:.0f}%")
     else:

@@ -11,15 +11,18 @@ module tb_tte_campaign;
     input int unsigned addr,
     output longint unsigned data
   );
+  import "DPI-C" function int unsigned tte_campaign_default_element(input int unsigned index);
+  import "DPI-C" function int unsigned tte_campaign_default_ctrl();
+  import "DPI-C" function int unsigned tte_campaign_ctrl_field(
+    input int unsigned value,
+    input int background_mask
+  );
 
   localparam int unsigned NumChannels = 16;
   localparam int unsigned Words = RefWordsPerChannel * NumChannels;
   localparam int unsigned Segments = Words / SegmentWords;
   localparam int unsigned InitLimit = 2 * Words;
-  localparam int unsigned SweepLimit = 2_000_000;
-  localparam int unsigned PausedSweepLimit = 60_000_000;
-  localparam element_t PauseElement =
-      element_t'(RetentionPause << ElemPauseLsb) | element_t'(1 << ElemPauseBit);
+  localparam int unsigned SweepLimit = 30_000_000;
   localparam int unsigned DrainLimit = 20_000;
   localparam longint unsigned FillSeed = 64'h0074_7465_6361_6d70;
 
@@ -54,31 +57,34 @@ module tb_tte_campaign;
   assign cfg_bus.scrub_interval = '0;
   assign cfg_bus.tte_enable = tte_enable;
 
-  // +tte_pauses adds a retention pause after each of the first two elements,
-  // for the analysis of retention misses; the campaign figure uses the default
-  bit tte_pauses = 1'b0;
+  // the program of the register reset values
   element_t elements[MaxElements];
-  logic [ElementIndexWidth-1:0] elements_last = DefaultTteLast;
+  logic [ElementIndexWidth-1:0] elements_last;
+  logic [NumBackgrounds-1:0] elements_backgrounds;
 
   initial begin
-    tte_pauses = $test$plusargs("tte_pauses");
-    for (int unsigned e = 0; e < MaxElements; e++) elements[e] = default_tte_element(e);
-    if (tte_pauses) begin
-      elements[0]   = default_tte_element(0);
-      elements[1]   = PauseElement;
-      elements[2]   = default_tte_element(1);
-      elements[3]   = PauseElement;
-      elements[4]   = default_tte_element(2);
-      elements[5]   = default_tte_element(3);
-      elements[6]   = default_tte_element(4);
-      elements_last = DefaultTteLast + 2;
-    end
+    for (int unsigned e = 0; e < MaxElements; e++) elements[e] = tte_campaign_default_element(e);
+    elements_last = ElementIndexWidth'(tte_campaign_ctrl_field(tte_campaign_default_ctrl(), 0));
+    elements_backgrounds = NumBackgrounds'(tte_campaign_ctrl_field(tte_campaign_default_ctrl(), 1));
   end
 
   assign cfg_bus.tte_last = elements_last;
+  assign cfg_bus.tte_backgrounds = elements_backgrounds;
   for (genvar e = 0; e < MaxElements; e++) begin : g_program
     assign cfg_bus.tte_program[e] = elements[e];
   end
+
+  // the data a word holds while under test: its content XOR a background or its inverse
+  function automatic bit test_data_of(data_t data, data_t content);
+    for (int unsigned index = 0; index < NumBackgrounds; index++) begin
+      data_t pattern;
+      if (!elements_backgrounds[index]) continue;
+      pattern = background(index) [DataWidth-1:0];
+      if (index != 0 && near(data, content ^ pattern, 2)) return 1'b1;
+      if (near(data, content ^ ~pattern, 2)) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
 
   // idle clients
   assign apb_bus.rd_req = 1'b0;
@@ -194,6 +200,7 @@ module tb_tte_campaign;
   int unsigned reads_flagged = 0;
   int unsigned reads_explained = 0;
   int unsigned reads_explained_usable = 0;
+  int unsigned reads_test_data = 0;
   int unsigned flagged_at[int unsigned];
 
   assign readout_bus.rd_req  = rd_req_q;
@@ -203,19 +210,18 @@ module tb_tte_campaign;
   assign readout_bus.wr_word = '0;
   assign readout_bus.wr_cond = 1'b0;
 
-  // a decoder fault lets the engine's test writes reach a cell outside the
-  // locked segment, so a read of either word while the other word's segment is
-  // under test may see test data; such reads are counted, not failed
-  function automatic bit through_other_segment(int unsigned addr, int locked);
-    int unsigned other;
+  // a read of the faulty address itself reaches the partner's cell, so while the partner's
+  // segment is under test it returns whatever the test holds there; the lock covers
+  // addresses, not cells, so such reads are counted and listed, not failed
+  function automatic bit through_own_decoder(int unsigned addr, int locked);
     if (!decoder_fault || fault.kind == FaultAddrNoCell || locked < 0) return 1'b0;
-    other = (addr == fault.addr) ? fault.partner_addr : fault.addr;
-    return addr / SegmentWords != other / SegmentWords && int'(other / SegmentWords) == locked;
+    return addr == fault.addr && fault.addr / SegmentWords != fault.partner_addr / SegmentWords &&
+        int'(fault.partner_addr / SegmentWords) == locked;
   endfunction
 
   function automatic void check_read(int unsigned addr, int locked, data_t data,
                                      word_state_e state);
-    bit inverted;
+    bit test_data;
     string note;
     reads_checked++;
     if (state != WsClean) begin
@@ -246,24 +252,27 @@ module tb_tte_campaign;
     foreach (candidates[index]) begin
       if (near(data, candidates[index], 1)) return;
     end
-    inverted = 1'b0;
+    test_data = 1'b0;
     foreach (candidates[index]) begin
-      if (near(data, ~candidates[index], 2)) inverted = 1'b1;
+      if (test_data_of(data, candidates[index])) test_data = 1'b1;
     end
-    if (through_other_segment(addr, locked)) begin
+    if (through_own_decoder(addr, locked)) begin
       reads_explained++;
       if (state inside {WsClean, WsCorrected}) reads_explained_usable++;
       if (reads_explained <= 4) begin
         $display("fault %0d: reader got %h state %s%s at word %0d while word %0d was under test",
-                 fault_index, data, state.name(), inverted ? " (inverted)" : "", addr,
-                 addr == fault.addr ? fault.partner_addr : fault.addr);
+                 fault_index, data, state.name(), test_data ? " (test data)" : "", addr,
+                 fault.partner_addr);
       end
-    end else if (inverted) begin
+    end else if (test_data) begin
+      reads_test_data++;
       harness_failure($sformatf(
-                      "reader got inverted data %h state %s at word %0d, written %h",
+                      "reader got test data %h state %s at word %0d%s, written %h",
                       data,
                       state.name(),
                       addr,
+                      locked >= 0 && locked != int'(addr / SegmentWords) ?
+                          $sformatf(" while segment %0d was under test", locked) : "",
                       model[addr]
                       ));
     end else if (!(state inside {WsUncorrectable, WsPoisoned})) begin
@@ -490,6 +499,7 @@ module tb_tte_campaign;
     reads_flagged = 0;
     reads_explained = 0;
     reads_explained_usable = 0;
+    reads_test_data = 0;
     segments_locked = 0;
     segment_order_ok = 1'b1;
     random_state = FillSeed ^ 64'(index + 7);
@@ -504,7 +514,7 @@ module tb_tte_campaign;
     while (status[31:16] == 0) begin
       @(posedge clk);
       waited++;
-      if (waited > (tte_pauses ? PausedSweepLimit : SweepLimit)) begin
+      if (waited > SweepLimit) begin
         timed_out = 1'b1;
         break;
       end
@@ -545,10 +555,10 @@ module tb_tte_campaign;
     detected = signature_reports != 0 || tte_ecc_reports != 0 || engine_ecc != 0;
 
     $display(
-        "RESULT %0d %s %s signature %0d engine_ecc %0d store_ecc %0d reads %0d flagged %0d reads_explained %0d usable %0d changed %0d cycles %0d harness %s stored %0d%0d fault %s",
+        "RESULT %0d %s %s signature %0d engine_ecc %0d store_ecc %0d reads %0d flagged %0d reads_explained %0d usable %0d test_data %0d changed %0d cycles %0d harness %s stored %0d%0d fault %s",
         index, fault_class, detected ? "detected" : "missed", signature_reports,
         tte_ecc_reports + engine_ecc, store_ecc_reports, reads_checked, reads_flagged,
-        reads_explained, reads_explained_usable, changed, sweep_cycles,
+        reads_explained, reads_explained_usable, reads_test_data, changed, sweep_cycles,
         failures == start_failures ? "ok" : "failed", original[fault.addr][fault.bit_index],
         original[victim_addr][victim_bit], sram_describe(fault));
   endtask
