@@ -2,6 +2,7 @@
 bit default_watch_on;
 int default_writes[string];
 int default_odd_writes;
+int default_background1_writes[4];
 
 function automatic longint default_background(int index);
   longint pattern = 0;
@@ -34,6 +35,9 @@ task automatic default_watch_writes(input int skip[$]);
             int addr = trace[seen_entries].addr;
             string kind = default_write_kind(ref_peek(addr), pcs_model_ref_word(addr));
             default_writes[kind]++;
+            if (kind == "background 1" || kind == "background 1 inverse") begin
+              default_background1_writes[addr/SegmentWords]++;
+            end
             if (kind == "other") begin
               default_odd_writes++;
               if (default_odd_writes <= 4) begin
@@ -239,7 +243,7 @@ task automatic test_tte_default();
     tte_position(position, locked);
   end while (locked && cycle < lock_at[4] + 120_000);
   wait_cycles(100);
-  $display("tte_default: engine off, segment %0d unlocked at about %0d", position, cycle);
+  $display("tte_default: engine off, parked before segment %0d at about %0d", position, cycle);
   if (locked) begin
     tb_error("the transparent test did not finish its segment after it was turned off");
   end
@@ -251,6 +255,12 @@ task automatic test_tte_default();
   if (!default_writes.exists("background 1") || !default_writes.exists("background 1 inverse") ||
       !default_writes.exists("complement")) begin
     tb_error("no write of background 1, its inverse or the complement seen");
+  end
+  $display("tte_default: background 1 writes in segments 0 to 3: %0d %0d %0d %0d",
+           default_background1_writes[0], default_background1_writes[1],
+           default_background1_writes[2], default_background1_writes[3]);
+  if (default_background1_writes[0] == 0 || default_background1_writes[3] != 0) begin
+    tb_error("background 1 written where the mask leaves it out, or not where it is in");
   end
   pcs_sram_fault_pkg::sram_clear_faults(MemRef);
   for (int addr = 0; addr < RefWords; addr++) begin
