@@ -17,6 +17,7 @@ rtl/pcs_ref_store.sv
 rtl/pcs_tte.sv
 rtl/sva/pcs_ref_store_checker.sv
 rtl/sva/pcs_ref_segment_checker.sv
+rtl/sva/pcs_tte_checker.sv
 dv/model/pcs_secded.c
 dv/campaign/tte/tte_campaign_dpi.c
 dv/campaign/tte/tb_tte_campaign.sv
