@@ -200,20 +200,20 @@ Tests
    * - ``tte_latch``
      - top
      - a read-only transparent program committed while a segment is under
-       test, and the default program committed back while another is:
+       test, and the program with writes committed back while another is:
        stuck-at cells that only a write of the inverse finds, one in each
        segment, show that the segment in progress at each commit runs the old
        program and the next one the new
-
-The ``stress`` test runs 1,000,000 cycles of traffic (``+run_cycles=``
-changes the length) with the default march program, retention pauses
-included, and takes about 90 seconds under the simulator. Each figure is
-printed on one line that begins with ``stress:``. The scrubber and the
-transparent test read the store without a trace at the ports, so their read
-waits are not measured there. The readout's wait is bounded by the longest run
-of cycles inside a packet with ``tready`` high and no beat, and the count of
-beats whose reference word the memory held inverted at that moment shows that
-the segment buffer was exercised.
+   * - ``tte_default``
+     - top
+     - the default transparent program from its reset values over four
+       segments streamed by readout packets: every word of a segment holding
+       its complement through the 42,500-cycle pause, test writes of the
+       content, its complement and background 1 and its inverse, APB reads of
+       locked words, intra-word state and idempotent coupling faults that the
+       content and its complement leave masked found in two segments, the
+       same faults missed in a segment committed to background 0 alone, the
+       store unchanged
    * - ``two_tests``
      - top
      - both spares under test at reset on engines 0 and 1, a repaired spare
@@ -231,6 +231,24 @@ the segment buffer was exercised.
      - top
      - both spares failing together, retired in engine order, no-spare
        report once, histogramming with no spare
+
+The ``stress`` test runs 1,000,000 cycles of traffic (``+run_cycles=``
+changes the length) with the default march program, retention pauses
+included, and takes about 90 seconds under the simulator. Each figure is
+printed on one line that begins with ``stress:``. The scrubber and the
+transparent test read the store without a trace at the ports, so their read
+waits are not measured there. The readout's wait is bounded by the longest run
+of cycles inside a packet with ``tready`` high and no beat, and the count of
+beats whose reference word the memory held inverted at that moment shows that
+the segment buffer was exercised.
+
+The tests that time segments or need a sweep within their run (``tte``,
+``tte_latch``, ``scrub_lock`` and ``stress``) commit the default transparent
+program without its retention pause, over background 0 alone (``TTE_ELEM``
+0x090, 0x620, 0x320, 0x621, 0x321 and 0x010, ``TTE_CTRL`` 0x105). With it a
+segment takes 1,420 to 1,560 cycles under light traffic, against about 45,500
+with the default program. ``tte_default`` runs the default program from its reset
+values. The other tests leave the transparent test off.
 
 Cover points
 ------------
@@ -350,67 +368,6 @@ shares, with a uniform trigger and value, and its victim is a neighbouring
 bit of the word (intra-word) or the same bit of a neighbouring word in the
 128-word tile (inter-word). A retention fault loses a uniform value.
 
-Transparent-test campaign
-~~~~~~~~~~~~~~~~~~~~~~~~~
-
-``dv/campaign/tte/tb_tte_campaign.sv`` instantiates ``pcs_ref_store`` at 16
-channels, with its arbiter, segment buffer and the behavioral memory model of
-16,384 words, and ``pcs_tte`` with the default transparent program. The APB
-and scrubber ports are idle. ``dv/campaign/tte/draw.py`` writes the population
-from seed 20261220 into ``build/campaign/tte/faults.txt``. Fault ``i`` belongs
-to class ``i mod 6``, so stuck-at and transition faults have 334 faults and the
-other classes 333. Within a class the address, bit, trigger, value and kind
-(no cell, other cell or two cells for the decoder, inversion, idempotent or
-state for coupling) are drawn uniformly, with a decoder partner one address
-bit away and a coupling partner in the next bit or the next word of the same
-128-word tile.
-
-For each fault the testbench resets both units and waits for the clear, fills
-the store with random data encoded at its own address by the C reference code,
-adds the fault and enables the test until ``TTE_STATUS`` counts one sweep. The
-sweep must lock all 256 segments in order. The fill is the last write before
-the sweep, so the engine reads a word about 1,350 cycles per segment before it
-after the fill. The fault counts as detected when
-the engine logs a signature report, or when a word has more ECC reports on
-the store's report port than the reader saw flagged responses from it, which
-leaves the engine's own copy read. A reader on the readout port issues a read
-every eight cycles on average (half in the locked segment, a quarter at the
-fault's words, the rest anywhere), and the following is checked:
-
-.. list-table::
-   :header-rows: 1
-
-   * - item
-     - passes when
-   * - read of a word the fault does not touch
-     - the written data, state clean
-   * - read of the word of a cell, coupling victim or aggressor
-     - the written data
-   * - read of either word of a decoder fault
-     - within one bit of the written data of either word, of the value the
-       fault makes of both, or of the fault's constant, or flagged
-       uncorrectable
-   * - store word the fault does not touch, after the sweep
-     - bit-identical to the written word
-   * - faulty word after the sweep
-     - differs in the faulty cell alone and decodes to the written data
-   * - decoder fault words after the sweep
-     - either written word, or the value the fault makes of both
-   * - report of the engine or the store
-     - in a segment that holds a word of the fault
-
-A decoder fault with its two words in different segments carries the engine's
-test writes past the segment lock, so a read of one word while the other
-word's segment is under test can return test data. Such reads are counted and
-listed, not failed. Note that the complement of a codeword decodes as
-corrected (syndrome 0x7c, the column of data bit 47), so such reads often
-return wrong data marked clean or corrected. The last run counted 1,048 of
-them in 138 of the 333 decoder faults, 649 of them clean or corrected.
-
-A harness failure, a simulator that exits with an error, or a fault without
-a result fails the target. A detection rate below 95% is printed as a missed
-target, and every miss is printed with its class, cells and parameters.
-
 .. list-table::
    :header-rows: 1
 
@@ -436,19 +393,92 @@ intra-word coupling faults that solid data cannot. ``make campaign-march-ci``
 took 4 seconds on two jobs. The transparent-test campaign is not part of
 these targets.
 
+Transparent-test campaign
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``dv/campaign/tte/tb_tte_campaign.sv`` instantiates ``pcs_ref_store`` at 16
+channels, with its arbiter, segment buffer and the behavioral memory model of
+16,384 words, and ``pcs_tte`` with the default transparent program, which the
+testbench takes from the reset values of the register header: March C- over
+backgrounds 0 and 1 with one retention pause of 42,500 cycles per segment in
+the first background. The APB and scrubber ports are idle.
+``dv/campaign/tte/draw.py`` writes the population from seed 20261220 into
+``build/campaign/tte/faults.txt``. Fault ``i`` belongs to class ``i mod 6``, so
+stuck-at and transition faults have 334 faults and the other classes 333.
+Within a class the address, bit, trigger, value and kind (no cell, other cell
+or two cells for the decoder, inversion, idempotent or state for coupling) are
+drawn uniformly, with a decoder partner one address bit away and a coupling
+partner in the next bit or the next word of the same 128-word tile.
+
+For each fault the testbench resets both units and waits for the clear, fills
+the store with random data encoded at its own address by the C reference code,
+adds the fault and enables the test until ``TTE_STATUS`` counts one sweep. The
+sweep must lock all 256 segments in order. A sweep takes 11.6 million cycles
+(about 45,300 a segment, 27 ms at 425 MHz). The fill is the last write before
+the sweep, so the engine copies segment ``s`` about ``45,300 s`` cycles after
+the fill. The fault counts as detected when the engine logs a signature
+report, or when a word has more ECC reports on the store's report port than
+the reader saw flagged responses from it, which leaves the engine's own copy
+read. A reader on the readout port issues a read every eight cycles on average
+(half in the locked segment, a quarter at the fault's words, the rest
+anywhere), and the following is checked:
+
+.. list-table::
+   :header-rows: 1
+
+   * - item
+     - passes when
+   * - read of a word the fault does not touch
+     - the written data, state clean
+   * - read of the word of a cell, coupling victim or aggressor
+     - the written data
+   * - read of either word of a decoder fault
+     - within one bit of the written data of either word, of the value the
+       fault makes of both, or of the fault's constant, or flagged
+       uncorrectable, and never test data
+   * - store word the fault does not touch, after the sweep
+     - bit-identical to the written word
+   * - faulty word after the sweep
+     - differs in the faulty cell alone and decodes to the written data
+   * - decoder fault words after the sweep
+     - either written word, or the value the fault makes of both
+   * - report of the engine or the store
+     - in a segment that holds a word of the fault
+
+Test data is the written data of either word of the fault XOR a background of
+the program or the inverse of one, within two bits. A read that returns test
+data fails the run, also when a decoder fault carried the engine's writes
+from the segment under test into a word of another segment, which the
+specification means to prevent by leaving out every word whose copy read was
+uncorrectable. One kind of read is counted and listed instead: a read of the
+faulty address itself, while its partner's segment is under test, reaches the
+partner's cell, which holds test data. The segment lock works on addresses,
+so no engine can serve such a read from its buffer. Note that the complement
+of a codeword decodes as corrected (syndrome 0x7c, the column of data bit 47),
+so such reads often return wrong data marked clean or corrected.
+
+A harness failure, a simulator that exits with an error, or a fault without
+a result fails the target. A detection rate below 95% is printed as a missed
+target, and every miss is printed with its class, cells and parameters.
+
+.. list-table::
+   :header-rows: 1
+
+   * - target
+     - faults
      - time
    * - ``make campaign-tte``
      - all 2,000, in ``JOBS`` simulator processes, each compiled once
-     - 195 s to 380 s with ``JOBS=4`` on a loaded machine
+     - 2,501 s with ``JOBS=4`` on a loaded machine
    * - ``make campaign-tte-ci``
-     - every 49th fault, 40 in all, about seven a class, full sweeps
-     - 6 s to 27 s with ``JOBS=2``
+     - every 49th fault, 40 in all, six or seven a class, full sweeps
+     - 77 s to 134 s with ``JOBS=2``
 
-A sweep takes 346,000 cycles, and three runs gave identical results.
-``TTE_OPTIONS`` passes options to the runner
-(``--first``, ``--step``, ``--count``, ``--plusargs``), and the plusarg
-``+tte_pauses`` inserts a pause of 42,500 cycles after each of the first two
-elements of the program for the analysis of retention misses.
+A fault takes 3.9 to 5.0 seconds of one simulator process (2.3 to 3.0
+million cycles a second), depending on the load of the machine, so the full
+campaign needs about 30 minutes on four otherwise idle cores and took 42 on a
+loaded machine. ``TTE_OPTIONS`` passes options to the runner (``--first``,
+``--step``, ``--count``, ``--plusargs``).
 
 Results of the last ``make campaign-tte`` with the default transparent
 program:
@@ -469,41 +499,45 @@ program:
      - 333 of 333
      - 100%
    * - intra-word coupling
-     - 231 of 333
-     - 69.4%
+     - 333 of 333
+     - 100%
    * - inter-word coupling
      - 332 of 333
      - 99.7%
    * - retention
-     - 169 of 333
-     - 50.8%
+     - 332 of 333
+     - 99.7%
    * - all
-     - 1,733 of 2,000
-     - 86.7%
+     - 1,998 of 2,000
+     - 99.9%
 
-The 95% target is missed. The program writes each word and its complement
-only, so the two bits of an intra-word coupling fault always change together
-and keep their relation from the stored data. An idempotent or state coupling
-fault is therefore never sensitized when the stored aggressor and victim bits
-satisfy ``aggressor XOR victim = trigger XOR value``, and all 102 misses of
-the class are of this kind, while every inversion coupling fault is found. No
-transparent program of the element format can change this, because its only
-backgrounds are the word's content and its complement. A retention fault is
-found only by the copy read of the sweep, when the stored bit is the value the
-cell loses and the word has gone unwritten for longer than the fault's
-``cycles``. No fault whose cell holds the other value is found, so the program
-holds the complement for less than the shortest retention time of 425
-cycles. These are 159 of the 164 misses, and the remaining five lie in
-segments read before their cell leaked. The one inter-word miss is an idempotent fault at word 14,656 whose
-victim, word 14,655, lies in the previous segment and was already tested. The
-address fold has no part in the misses, since every decoder fault is found.
+The 95% target is met. Background 1 gives neighbouring bits of a word
+different transitions, so every idempotent and state coupling fault that the
+content and its complement leave masked is found, and the pause holds every
+word's complement for 42,500 cycles, so every retention fault whose cell loses
+the complement of its content is found. Two faults are missed. The inter-word
+miss is an idempotent fault at word 14,656, the first word of its segment,
+whose victim, word 14,655, lies in the previous segment and was already
+tested. The retention miss loses a 0 at word 21 after 1,203 cycles, and 0 is
+the cell's content. Segment 0 is copied right after the fill, and within a
+segment's test no word holds its content for more than a few hundred cycles,
+so such a cell is found only by a copy read that comes later than its
+retention time, which holds for every segment but the first.
 
-With ``+tte_pauses`` (``TTE_OPTIONS="--first 5 --step 6 --plusargs
-+tte_pauses"``, the retention class alone) all 333 retention faults were
-found, at 22.1 million cycles a sweep (52 ms at 425 MHz). The other classes
-were not run with the pauses. If they keep their figures, the campaign would
-find 1,897 of 2,000 faults (94.85%), still short of the target by the masked
-intra-word faults.
+The run fails on the reader checks. In 29 faults a reader saw test data, 624 to
+759 reads each, listed in ``build/campaign/tte/full/test_data_reads.txt``.
+All 29 are two-cell decoder faults with the partner in another segment whose
+copy read of the faulty word, the AND or OR of both words, decodes as
+corrected (syndromes such as 0x7c, 0x38 and 0x01). The engine tests that word
+as specified, its writes reach the partner's cell in a segment that is not
+locked, and a reader of the partner's word sees the test data, often marked
+corrected. Of the 99 two-cell faults, 48 have a corrected copy, 29 of them with
+the partner in another segment, and these are exactly the 29 that the reader
+caught. The item stands in ``dv/known_issues.list``. Reads of a faulty
+address while its partner's segment was under test were counted, not failed:
+71,312 reads in 107 faults, 39,335 of them clean or corrected.
+``make campaign-tte-ci`` passes, because none of these faults is in its
+subset.
 
 Mutants
 -------
