@@ -164,6 +164,7 @@ module tb_top #(
   `include "../tests/test_stress.svh"
   `include "../tests/test_scrub_lock.svh"
   `include "../tests/test_tte_latch.svh"
+  `include "../tests/test_tte_default.svh"
   `include "../tests/test_two_tests.svh"
   `include "../tests/test_two_tests_repair.svh"
   `include "../tests/test_two_tests_retire.svh"
@@ -196,7 +197,7 @@ module tb_top #(
         "smoke", "full_rate", "rotation", "backpressure", "commit", "dr1_drain", "dr2_disable",
         "dr4_ref_race", "dr5_poison", "ecc_errors", "reset_traffic", "random_init",
         "dr8_ref_wait", "tte", "scrub", "repair", "stress", "scrub_lock", "tte_latch",
-        "two_tests", "two_tests_repair", "two_tests_retire"
+        "tte_default", "two_tests", "two_tests_repair", "two_tests_retire"
     })) begin
       tb_error($sformatf("unknown test %s", test_name));
     end
@@ -220,6 +221,7 @@ module tb_top #(
       if (test_name == "stress") test_stress();
       if (test_name == "scrub_lock") test_scrub_lock();
       if (test_name == "tte_latch") test_tte_latch();
+      if (test_name == "tte_default") test_tte_default();
       if (test_name == "two_tests") test_two_tests();
       if (test_name == "two_tests_repair") test_two_tests_repair();
       if (test_name == "two_tests_retire") test_two_tests_retire();

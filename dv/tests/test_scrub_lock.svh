@@ -75,7 +75,9 @@ task automatic test_scrub_lock();
   both_on = (1 << hdr("PCS_TEST_CTRL_ROTATION_SHIFT")) | (1 << hdr("PCS_TEST_CTRL_TRANSPARENT_SHIFT"
             )) | (1 << hdr("PCS_TEST_CTRL_SCRUB_SHIFT"));
 
-  // both engines from the start of the store: segment period and scrubber rate
+  // both engines from the start of the store: segment period and scrubber rate; the
+  // scrubber is timed against segments of a program without the retention pause
+  program_tte_pause_free();
   wr(hdr("PCS_TEST_CTRL_OFFSET"), both_on);
   commit_on_channel0();
   scrub_status(next_from, fixes);
@@ -100,7 +102,8 @@ task automatic test_scrub_lock();
   target = -1;
   for (int segment = 8; segment < 15 && target < 0; segment++) begin
     real arrive = cycle + (segment * SegmentWords - Park - next) * rate;
-    if (arrive + 2000 < lock_at[6] + (segment - 7) * period) begin
+    if (segment * SegmentWords - Park > next + 16 &&
+        arrive + 2000 < lock_at[6] + (segment - 7) * period) begin
       target = segment;
     end
   end
