@@ -948,10 +948,13 @@ the transparent program between segments. For each segment it:
    mismatch, which raises the alarm;
 5. writes every word back from the buffer and unlocks the segment.
 
-A word whose copy read was uncorrectable is left out of steps 3 and 4: the
-engine neither writes it nor compresses its reads, because through a decoder
-fault its writes could reach a word of another segment, which is not locked,
-and show test data to a reader there. It is written back as it was read.
+A word whose copy read was not clean (corrected or uncorrectable) is left out
+of steps 3 and 4: the engine neither writes it nor compresses its reads,
+because through a decoder fault its writes could reach a word of another
+segment, which is not locked, and show test data to a reader there. A word
+read through the wrong address decodes as corrected or uncorrectable. A
+corrected word is written back corrected and an uncorrectable one as it was
+read.
 
 While a segment is locked, a read by any other client returns the buffered
 word once the engine has read that word, and the memory word before, so no

@@ -64,6 +64,7 @@ module pcs_tte
   offset_t                            copy_offset;
   word_t                              copy_encoded;
   logic                               copy_bad;
+  logic                               copy_unclean;
   word_t                              original_q      [SegmentWords];
   logic       [     SegmentWords-1:0] skip_q;
 
@@ -246,9 +247,12 @@ module pcs_tte
     end
   end
 
-  // copy pass: corrected word re-encoded, an uncorrectable word kept as read and passed over
+  // copy pass: corrected word re-encoded, an uncorrectable word kept as read; every word
+  // that did not read clean is passed over, because through a decoder fault its test
+  // writes could land in a word of an unlocked segment
   assign copy_offset = copied_q[SegmentAddrWidth-1:0];
   assign copy_bad = !(ref_port.rsp_state == WsClean || ref_port.rsp_state == WsCorrected);
+  assign copy_unclean = ref_port.rsp_state != WsClean;
 
   pcs_secded_enc u_copy_enc (
       .data_i  (ref_port.rsp_data),
@@ -267,7 +271,7 @@ module pcs_tte
     if (!rst_ni) begin
       skip_q <= '0;
     end else if (state_q == StCopy && ref_port.rsp_valid) begin
-      skip_q[copy_offset] <= copy_bad;
+      skip_q[copy_offset] <= copy_unclean;
     end
   end
 

@@ -34,7 +34,7 @@ module pcs_tte_checker
       bad_q    <= '0;
     end else if (copy && rsp_valid) begin
       copied_q <= copied_q + 1'b1;
-      bad_q[copied_q[SegmentAddrWidth-1:0]] <= !(rsp_state == WsClean || rsp_state == WsCorrected);
+      bad_q[copied_q[SegmentAddrWidth-1:0]] <= rsp_state != WsClean;
     end
   end
 
@@ -59,11 +59,11 @@ module pcs_tte_checker
   // a word with a bad copy is neither written nor read by the test
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       wr_gnt |-> !bad_q[wr_addr[SegmentAddrWidth-1:0]])
-  else $error("test write to word %0d whose copy was uncorrectable", $sampled(wr_addr));
+  else $error("test write to word %0d whose copy did not read clean", $sampled(wr_addr));
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       rd_gnt && !copy |-> !bad_q[rd_addr[SegmentAddrWidth-1:0]])
-  else $error("test read of word %0d whose copy was uncorrectable", $sampled(rd_addr));
+  else $error("test read of word %0d whose copy did not read clean", $sampled(rd_addr));
 
   // writes only in the test pass, nothing at all in the prediction pass
   assert property (@(posedge clk_i) disable iff (!rst_ni) wr_req |-> test_pass)
