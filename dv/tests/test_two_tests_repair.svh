@@ -434,7 +434,7 @@ task automatic test_two_tests_repair();
     if (bank_engine < 0) begin
       tb_error($sformatf("bank %0d in testing was never under test", bank));
     end
-    words = {150 + 60 * attempt, 600 + 60 * attempt};
+    words = {150 + 60 * attempt, (600 + 60 * attempt) % 1024};
     bits  = {7 + attempt, 40 - attempt};
     predict_failure(bank, words, bits, 1'b1, first_fail);
     pcs_model_expect_report(hdr("PCS_CLASS_MARCH_FAIL"), bank, first_fail, -1);
