@@ -84,8 +84,17 @@ Tests
    * - ``tb_bank_map``
      - unit
      - boundaries on all channels at once, overrun, exchange timing, the
-       armed-bank case of the second review, disable and enable, retirement,
-       no spare, longest test interval
+       armed-bank case of the second review, an armed accumulate bank
+       exchanged after its boundary, two passes in one cycle, two tests in
+       flight on two engines, disable and enable, retirement, no spare,
+       longest test interval with 0.85-slot tests
+   * - ``tb_rotation_short``, ``make rotation-period``
+     - unit
+     - the real bank map, both march engines, the router and 34 banks with
+       the default program, channels driven by the testbench: a few
+       exchanges in the test list, and the longest interval between two
+       completed tests of one bank at 85,000 and 170,000-cycle slots, every
+       bank tested at least twice, outside CI
    * - ``tb_router``
      - unit
      - ownership, latencies of 3 and 1 cycles, dropped illegal requests,
@@ -93,11 +102,14 @@ Tests
    * - ``readout``, ``ref_store``
      - unit
      - beat format, backpressure, invalid flag, clear and done; arbiter order,
-       read-write ordering on one word, wait bound, conditional write-back
+       read-write ordering on one word, wait bound, conditional write-back,
+       reads of one word written in every cycle by every writer
    * - ``tb_march``
      - unit
-     - every element form against a model of the operation sequence, 42 cases,
-       faults of each class, fail log and overflow, default program length
+     - every element form against a model of the operation sequence, 45 cases,
+       faults of each class, fail log and overflow, default program length,
+       no bank access inside a pause, the two 42,500-cycle pauses in the
+       first background only, retention inside and just beyond the hold
    * - ``err_log``
      - unit
      - counters and saturation, FIFO order and loss, W1C races, alarm latency
@@ -588,18 +600,29 @@ and each names the test that must catch it. The units listed in
 Not verified
 ------------
 
-* The fault campaigns of the default and transparent programs are not
-  built, so DR-9's campaign and the detection targets are open.
-* A scrub write-back dropped because its segment is locked, and the
-  transparent program latched between segments, are not exercised at the top
-  level.
+* The fault campaigns run only under the simulator, not under Verilator, and
+  the full transparent-test campaign takes about 40 minutes on four
+  processes, so CI runs a fixed subset of each.
+* Under an address-decoder fault, a read of the faulty address while its
+  partner's segment is under test reaches the partner's cell and can return
+  test data. The lock works on addresses, so no engine can serve such a read
+  from its buffer. The transparent campaign counts these reads and does not
+  fail on them.
+* Under a decoder fault from word A onto word B in another segment, an APB
+  write to B while A's segment is locked can be undone by A's write-back.
+  No test covers it.
 * A W1C clear in the same cycle as a new cause is covered in the logger's
   unit test only.
-* Rotation at slots of 200 us with the default program is measured with the
-  bank map's testbench and a march engine stand-in, not at the top level,
-  because 40 slots of 85,000 cycles on 16 channels is too long for CI.
-* The cover point of a swap falling due while readout is stalled has no
-  count from ``backpressure``, so ``make coverage`` fails. That test, the
-  model self test and three register tests fail under both simulators
-  since the default program took its retention pauses, and are listed in
-  ``dv/known_issues.list``.
+* The rotation period with one spare left after a retirement is not
+  measured. The review estimates about 62 slots of 200 us, above the
+  40-slot target.
+* The arming entry window (no arming within five cycles of an exchange into
+  service) is checked in the bank map checker, proof and testbench, but the
+  search already sees roles and ages of one cycle, so those checks cannot
+  fail with the present search.
+* ``two_tests`` assumes one march operation per cycle, which the
+  specification does not state, and the ``stress`` thresholds assume its
+  default length of 1,000,000 cycles.
+* Verilator builds the top-level testbench with its gate optimization off,
+  which it warns may cause ordering problems. Every test gives the same
+  result under both simulators.
