@@ -112,4 +112,53 @@ A test passes when the simulator exits with status 0 and its log holds
 `PASS <name>`. Tests named in `dv/known_issues.list` still run and are
 reported without failing the target.
 
-@@RESULTS@@
+## Measured results
+
+Figures of the simulator come from the tests' own summary lines, and each
+names the make target that printed it.
+
+| figure | target | measured | make target |
+|---|---|---|---|
+| events lost or miscounted, 16 channels at one event per cycle with same-word bursts, rotation, scrubber at its shortest interval, transparent test, APB reference traffic and backpressure | none | 0 of 16,395,435 accepted events in 636 packets over 1,000,000 cycles | `make test TESTS=stress` |
+| accept cycles lost at boundaries and exchanges, same run | none | 0, with 12 exchanges | `make test TESTS=stress` |
+| longest APB reference read wait, same run | 64 cycles | 8 cycles | `make test TESTS=stress` |
+| reference bins wrong or inverted in any packet, same run | none | 0 of 325,632 beats (330 beats read a word that the memory held inverted) | `make test TESTS=stress` |
+| reference store against the model after the run | every word equal | 16,384 of 16,384 | `make test TESTS=stress` |
+| events lost or miscounted, full rate with rotation only | none | none in 224 packets (16 channels) | `make test TESTS=full_rate` |
+| default march program with clear, one bank | | 157,714 cycles (1.86 slots of 200 us), two 42,500-cycle pauses included | `make test TESTS=tb_march` |
+| longest interval between two completed tests of one bank, real bank map, two march engines, router and 34 banks, default program | 40 slots | 34.82 slots at 200 us slots, 19.26 slots at 400 us slots | `make rotation-period` |
+| the same on the bank map bench, 0.85-slot tests | 40 slots | 34.55 slots | `make test TESTS=tb_bank_map` |
+| detection of the default program, 2,000 single faults | 99% | 100% (2,000 of 2,000) | `make campaign-march` |
+| detection of the transparent test, 2,000 single faults | 95% | @@TTE@@ | `make campaign-tte` |
+| longest APB reference read wait under continuous readout | 64 cycles | 7 cycles | `make test TESTS=dr8_ref_wait` |
+| longest read wait of any arbiter client, all clients saturating | 64 cycles | 33 cycles | `make test TESTS=ref_store` |
+| longest read wait of a word written in every cycle by every writer | 64 cycles | 32 cycles | `make test TESTS=ref_store` |
+| alarm latency, uncorrectable bank word under a burst | 16 cycles | 6 cycles | `make test TESTS=dr5_poison` |
+| alarm latency, march failure | 16 cycles | 5 cycles | `make test TESTS=rotation` |
+| alarm latency, transparent test signature mismatch | 16 cycles from the compare | 8 cycles from the last test read | `make test TESTS=tte` |
+| readout throughput, 1,024-word packet with `tready` high | one beat per cycle | 1,024 cycles | `make test TESTS=readout` |
+| transparent test, one segment with the default program | | 45,297 cycles locked, 42,500 of them the pause (a sweep of 256 segments takes about 11.6 million cycles) | `make test TESTS=tb_tte` |
+| full-size synthesis at the slow corner | 425 MHz | 287,937 cells, 400 macros, +104.7 ps setup with ideal clocks, +135 ps by the layout estimate, +2.1 ps hold at the fast corner before hold repair | `make synth` |
+| layout-size synthesis at the slow corner | 425 MHz | 120,530 cells, 112 macros, +288.3 ps setup with ideal clocks, +155 ps by the estimate | `make synth-pcs_mbist.4` |
+| layout at four channels and two spares | every net routed, no router DRC violation, no negative slack at WC and BC | 6,209 router DRC violations at the macro pins; 0 unrouted nets, setup +497 and +1,205 ps, hold +40.9 and +12.3 ps at WC and BC on estimated parasitics (RTL before the last timing fixes) | `make pnr` |
+| equivalence of the routed netlist with the RTL | proved | proved (same run) | `make pnr` |
+| synthesized layout-size netlist | passes `smoke`, control outputs known after reset from X | both pass on the current RTL | `make gate-smoke`, `make gate-reset` |
+| mutants killed | 30 drawn, at most two waived | @@MUT@@ | `make mutants-enabled` |
+| formal proofs (bank roles, two-engine exclusivity and exchange, forwarding window, arbiter bound without assumptions) | proved | three unbounded proofs pass | `make formal` |
+| line and branch coverage of the RTL, every test of the list | 90% each | @@COV@@ | `make coverage` |
+
+## Known issues
+
+| item | reason |
+|---|---|
+| the layout does not route clean | 78 of the 210 signal pins of the register-file macro lie within M4's end-of-line keep-out of the macro's own supply rails, and the router leaves 6,209 violations there; three attempts (utilization, grid snapping, halo) did not clear them. A rerun on the current RTL stopped in the detailed route with 5,605 violations and unrouted nets, so its slack and equivalence figures are missing |
+| the 40-slot rotation target with one spare left | with one spare after a retirement, tests run one at a time and the review estimates about 62 slots of 200 us; not measured |
+| transparent-test campaign misses | @@TTEMISS@@ |
+| reads at a faulty address under a decoder fault | while the partner word's segment is under test such a read reaches the partner's cell and can return test data; the campaign counts these reads and does not fail on them |
+| an APB write under a decoder fault | with a decoder fault from word A onto word B in another segment, an APB write to B while A's segment is locked can be undone by A's write-back; not tested |
+| synthesis margin | +104.7 ps with ideal clocks at full size, while results move by up to about 150 ps between runs after small edits; hold is +2.1 ps before hold repair |
+| the campaigns run only under the simulator | they are not built under Verilator, so they add no coverage |
+| fast-row order inside a transparent-test segment | the element format defines fast row over 1,024 words; the segment order (0, 32, 1, 33, ...) is the engine's reading |
+| aliasing reference addresses in other segments are not checked by the transparent test | only addresses that differ in one to three bits are guaranteed to decode uncorrectable |
+| router ownership changes other than testing are enforced one cycle after the role table changes | the testing guard uses the live table, and the checker flags any request to a bank the engine does not own |
+| Verilator's gate optimization is off for the top-level testbench | it cut the build from over 30 minutes to about 6, and Verilator warns that it may cause ordering problems; every test gives the same result under both simulators |
