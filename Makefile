@@ -131,9 +131,9 @@ ci: tools-check
 	$(MAKE) campaign-march-ci || status=1; \
 	$(MAKE) campaign-tte-ci || status=1; \
 	echo "ci: lint, test, elab, coverage, mutants, formal and campaign subsets $$([ $$status -eq 0 ] && echo passed || echo failed)"; \
-	grep -E '^[0-9]+ passed, [0-9]+ failed' $(BUILD)/ci-test.log | tail -1 || status=1; \
 	grep -E '^line coverage .*, branch coverage' $(BUILD)/ci-coverage.log | tail -1 || status=1; \
 	grep -E '^coverage: (PASS|FAIL)' $(BUILD)/ci-coverage.log | tail -1 || status=1; \
+	grep -E '^[0-9]+ passed, [0-9]+ failed' $(BUILD)/ci-test.log | tail -1 || status=1; \
 	exit $$status
 
 tools-check:
