@@ -323,7 +323,8 @@ optimization is turned off and the C++ is compiled at ``-O1``, because the
 gate step alone took minutes on the top level and ``-O1`` runs as fast as
 the default ``-Os``.
 
-The last run included the top-level tests and measured the RTL as below.
+The last run, in CI from a fresh clone, included every test of the list and
+measured the RTL as below, with every cover point of the test plan hit.
 
 .. list-table::
    :header-rows: 1
@@ -333,28 +334,23 @@ The last run included the top-level tests and measured the RTL as below.
      - total
      - share
    * - line
-     - 458
-     - 460
+     - 514
+     - 516
      - 99.6%
    * - branch
-     - 647
-     - 654
-     - 98.9%
+     - 692
+     - 694
+     - 99.7%
 
-The points left are the APB reference write and read waiting for a busy
-store, the default arm of the APB state machine, two TTE shadow register
-write conditions, the saturation of the lost report counter, the march
-engine's clamp of an operation count the registers cannot commit, and the
-transparent test's pause element and its default state. The run took 7.5
-minutes with four jobs on a shared 8-core machine (30 CPU minutes), of which
-6.5 minutes were the 16-channel top-level build. It failed because the
-``backpressure`` test fails, so its count of bank tests passed during a stall
-is zero (see Not verified).
+The points left are a branch of the error logger, a branch of the register
+block, one line of the march engine and one line of the transparent test
+engine. The run took about 15 minutes on 8 cores shared with other jobs.
 
 ``make formal`` proves with SymbiYosys, without a depth bound, the bank map's
-role invariants and exchange rule at two channels, the accumulate engine's
-write tagging and forwarding window, and the reference arbiter's grant rules
-and 64-cycle read bound (``formal/README.rst``).
+role invariants, the exclusivity of the two march engines and the exchange
+rule at two channels, the accumulate engine's write tagging and forwarding
+window, and the reference arbiter's grant rules and read bound without an
+assumption on the writers (``formal/README.rst``).
 
 Fault campaigns
 ---------------

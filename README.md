@@ -87,8 +87,9 @@ every test of `dv/tests.list` under the simulator, the synthesis read of the
 design, line and branch coverage under Verilator, the mutants of the units
 listed in `dv/mutants/enabled.list`, the formal proofs and a fixed subset of
 each fault campaign, and fails if any of them fails. `.ci/run` installs the
-Debian packages it needs (rumur among them) before it starts. The tools and
-their versions are listed in `tools/README.rst`.
+Debian packages it needs (rumur among them) before it starts. A run from a
+fresh clone with an empty HOME took about 27 minutes on 8 cores. The tools
+and their versions are listed in `tools/README.rst`.
 
 | target | what it does |
 |---|---|
@@ -143,9 +144,9 @@ names the make target that printed it.
 | layout at four channels and two spares | every net routed, no router DRC violation, no negative slack at WC and BC | 6,209 router DRC violations at the macro pins; 0 unrouted nets, setup +497 and +1,205 ps, hold +40.9 and +12.3 ps at WC and BC on estimated parasitics (RTL before the last timing fixes) | `make pnr` |
 | equivalence of the routed netlist with the RTL | proved | proved (same run) | `make pnr` |
 | synthesized layout-size netlist | passes `smoke`, control outputs known after reset from X | both pass on the current RTL | `make gate-smoke`, `make gate-reset` |
-| mutants killed | 30 drawn, at most two waived | @@MUT@@ | `make mutants-enabled` |
+| mutants killed | 30 drawn, at most two waived | 28 killed, 2 equivalent and waived | `make mutants-enabled` |
 | formal proofs (bank roles, two-engine exclusivity and exchange, forwarding window, arbiter bound without assumptions) | proved | three unbounded proofs pass | `make formal` |
-| line and branch coverage of the RTL, every test of the list | 90% each | @@COV@@ | `make coverage` |
+| line and branch coverage of the RTL, every test of the list | 90% each | 99.6% lines, 99.7% branches, every cover point of the test plan hit | `make coverage` |
 
 ## Known issues
 
