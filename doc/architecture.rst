@@ -441,8 +441,8 @@ ideal clocks. The last runs gave:
      - full size (16 channels)
      - layout size (4 channels)
    * - cells
-     - 287,937
-     - 120,530
+     - 287,720
+     - 120,555
    * - registers
      - 51,764
      - 27,427
@@ -450,11 +450,11 @@ ideal clocks. The last runs gave:
      - 400
      - 112
    * - worst setup slack, ideal clocks, slow corner
-     - +105 ps
-     - +288 ps
+     - +139 ps
+     - +257 ps
    * - worst setup slack, layout estimate, slow corner
-     - +135 ps
-     - +155 ps
+     - +159 ps
+     - +137 ps
    * - worst hold slack, ideal clocks, fast corner
      - +2.1 ps, before any hold repair
      - +2.1 ps, before any hold repair

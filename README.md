@@ -139,8 +139,8 @@ names the make target that printed it.
 | alarm latency, transparent test signature mismatch | 16 cycles from the compare | 8 cycles from the last test read | `make test TESTS=tte` |
 | readout throughput, 1,024-word packet with `tready` high | one beat per cycle | 1,024 cycles | `make test TESTS=readout` |
 | transparent test, one segment with the default program | | 45,297 cycles locked, 42,500 of them the pause (a sweep of 256 segments takes about 11.6 million cycles) | `make test TESTS=tb_tte` |
-| full-size synthesis at the slow corner | 425 MHz | 287,937 cells, 400 macros, +104.7 ps setup with ideal clocks, +135 ps by the layout estimate, +2.1 ps hold at the fast corner before hold repair | `make synth` |
-| layout-size synthesis at the slow corner | 425 MHz | 120,530 cells, 112 macros, +288.3 ps setup with ideal clocks, +155 ps by the estimate | `make synth-pcs_mbist.4` |
+| full-size synthesis at the slow corner | 425 MHz | 287,720 cells (51,764 registers), 400 macros, +139 ps setup with ideal clocks, +159 ps by the layout estimate, +2.1 ps hold at the fast corner before hold repair | `make synth` |
+| layout-size synthesis at the slow corner | 425 MHz | 120,555 cells, 112 macros, +257 ps setup with ideal clocks, +137 ps by the estimate | `make synth-pcs_mbist.4` |
 | layout at four channels and two spares | every net routed, no router DRC violation, no negative slack at WC and BC | 6,209 router DRC violations at the macro pins; 0 unrouted nets, setup +497 and +1,205 ps, hold +40.9 and +12.3 ps at WC and BC on estimated parasitics (RTL before the last timing fixes) | `make pnr` |
 | equivalence of the routed netlist with the RTL | proved | proved (same run) | `make pnr` |
 | synthesized layout-size netlist | passes `smoke`, control outputs known after reset from X | both pass on the current RTL | `make gate-smoke`, `make gate-reset` |
@@ -157,7 +157,7 @@ names the make target that printed it.
 | transparent-test campaign misses | @@TTEMISS@@ |
 | reads at a faulty address under a decoder fault | while the partner word's segment is under test such a read reaches the partner's cell and can return test data; the campaign counts these reads and does not fail on them |
 | an APB write under a decoder fault | with a decoder fault from word A onto word B in another segment, an APB write to B while A's segment is locked can be undone by A's write-back; not tested |
-| synthesis margin | +104.7 ps with ideal clocks at full size, while results move by up to about 150 ps between runs after small edits; hold is +2.1 ps before hold repair |
+| synthesis margin | +139 ps with ideal clocks at full size, while results move by up to about 150 ps between runs after small edits; hold is +2.1 ps before hold repair |
 | the campaigns run only under the simulator | they are not built under Verilator, so they add no coverage |
 | fast-row order inside a transparent-test segment | the element format defines fast row over 1,024 words; the segment order (0, 32, 1, 33, ...) is the engine's reading |
 | aliasing reference addresses in other segments are not checked by the transparent test | only addresses that differ in one to three bits are guaranteed to decode uncorrectable |
