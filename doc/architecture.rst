@@ -469,18 +469,19 @@ more. With ideal clocks the thinnest at the full size are:
    * - path
      - slack
      - cause
+   * - accumulate engine's initialization flag to the bank map's overrun
+       counters
+     - +139 ps
+     - the flag gates each channel's overrun increment, a 32-bit add
    * - transparent test element to the segment buffer words and to its own
        element register
-     - +105 ps to +116 ps
+     - +160 ps to +181 ps
      - the test engine's request, decoded from its program, goes through the
        arbiter to the APB write grant, and the buffer's write enables fan out
        to every word
-   * - lost-report count to itself
+   * - error counter to itself
      - +187 ps
      - the 32-bit saturating add
-   * - test engine to the reference store's write register
-     - +208 ps
-     - the write word is selected by the grant
 
 Longer paths were shortened as follows:
 
