@@ -569,20 +569,16 @@ segment's test no word holds its content for more than a few hundred cycles,
 so such a cell is found only by a copy read that comes later than its
 retention time, which holds for every segment but the first.
 
-The run fails on the reader checks. In 29 faults a reader saw test data, 624 to
-759 reads each, listed in ``build/campaign/tte/full/test_data_reads.txt``.
-All 29 are two-cell decoder faults with the partner in another segment whose
-copy read of the faulty word, the AND or OR of both words, decodes as
-corrected (syndromes such as 0x7c, 0x38 and 0x01). The engine tests that word
-as specified, its writes reach the partner's cell in a segment that is not
-locked, and a reader of the partner's word sees the test data, often marked
-corrected. Of the 99 two-cell faults, 48 have a corrected copy, 29 of them with
-the partner in another segment, and these are exactly the 29 that the reader
-caught. The item stands in ``dv/known_issues.list``. Reads of a faulty
-address while its partner's segment was under test were counted, not failed:
-71,312 reads in 107 faults, 39,335 of them clean or corrected.
-``make campaign-tte-ci`` passes, because none of these faults is in its
-subset.
+The first run under the default program failed on the reader checks: in 29
+two-cell decoder faults with the partner in another segment, the copy read of
+the faulty word, the AND or OR of both words, decoded as corrected, the engine
+tested that word, its writes reached the partner's cell in a segment that was
+not locked, and a reader of the partner's word saw test data. The engine now
+leaves out every word whose copy did not read clean, and the last run, with
+five processes in 43 minutes on a loaded machine, passed every reader and
+store check with the figures above. Reads of a faulty address while its
+partner's segment was under test are counted, not failed: 70,632 reads in 104
+faults, 38,667 of them clean or corrected.
 
 Mutants
 -------

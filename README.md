@@ -130,7 +130,7 @@ names the make target that printed it.
 | longest interval between two completed tests of one bank, real bank map, two march engines, router and 34 banks, default program | 40 slots | 34.82 slots at 200 us slots, 19.26 slots at 400 us slots | `make rotation-period` |
 | the same on the bank map bench, 0.85-slot tests | 40 slots | 34.55 slots | `make test TESTS=tb_bank_map` |
 | detection of the default program, 2,000 single faults | 99% | 100% (2,000 of 2,000) | `make campaign-march` |
-| detection of the transparent test, 2,000 single faults | 95% | @@TTE@@ | `make campaign-tte` |
+| detection of the transparent test, 2,000 single faults | 95% | 99.9% (1,998 of 2,000), every reader and store check passed | `make campaign-tte` |
 | longest APB reference read wait under continuous readout | 64 cycles | 7 cycles | `make test TESTS=dr8_ref_wait` |
 | longest read wait of any arbiter client, all clients saturating | 64 cycles | 33 cycles | `make test TESTS=ref_store` |
 | longest read wait of a word written in every cycle by every writer | 64 cycles | 32 cycles | `make test TESTS=ref_store` |
@@ -154,7 +154,7 @@ names the make target that printed it.
 |---|---|
 | the layout does not route clean | 78 of the 210 signal pins of the register-file macro lie within M4's end-of-line keep-out of the macro's own supply rails, and the router leaves 6,209 violations there; three attempts (utilization, grid snapping, halo) did not clear them. A rerun on the current RTL stopped in the detailed route with 5,605 violations and unrouted nets, so its slack and equivalence figures are missing |
 | the 40-slot rotation target with one spare left | with one spare after a retirement, tests run one at a time and the review estimates about 62 slots of 200 us; not measured |
-| transparent-test campaign misses | @@TTEMISS@@ |
+| two transparent-test campaign misses | an inter-word coupling fault whose victim lies in the segment tested just before, and a retention fault in segment 0 that leaks the content's own value after the copy read; the 95% target is met |
 | reads at a faulty address under a decoder fault | while the partner word's segment is under test such a read reaches the partner's cell and can return test data; the campaign counts these reads and does not fail on them |
 | an APB write under a decoder fault | with a decoder fault from word A onto word B in another segment, an APB write to B while A's segment is locked can be undone by A's write-back; not tested |
 | synthesis margin | +139 ps with ideal clocks at full size, while results move by up to about 150 ps between runs after small edits; hold is +2.1 ps before hold repair |
