@@ -813,6 +813,13 @@ too. With an empty background mask the test consists of the clear alone and
 passes. At the end of a passing test the bank is cleared in increasing word
 order.
 
+The march engine issues one bank operation in every cycle of a test, with no
+idle cycle between operations, words, elements or backgrounds. A run of an
+element of n operations therefore takes 1,024 n cycles, a pause element
+takes exactly its length, and the clear of a passing test takes 1,024 cycles
+at one write per cycle. The start of a test and its verdict add a few
+cycles more.
+
 In a transparent program the background of a word is its content before the
 test (the corrected word of the copy, all 55 bits) XOR the data background.
 A write of the background writes that value, a write of the inverse writes

@@ -612,9 +612,7 @@ Not verified
   service) is checked in the bank map checker, proof and testbench, but the
   search already sees roles and ages of one cycle, so those checks cannot
   fail with the present search.
-* ``two_tests`` assumes one march operation per cycle, which the
-  specification does not state, and the ``stress`` thresholds assume its
-  default length of 1,000,000 cycles.
+* The ``stress`` thresholds assume its default length of 1,000,000 cycles.
 * Verilator builds the top-level testbench with its gate optimization off,
   which it warns may cause ordering problems. Every test gives the same
   result under both simulators.
