@@ -19,7 +19,9 @@ rtl/if/pcs_stat_if.sv
 rtl/if/pcs_test_if.sv
 rtl/if/pcs_repair_if.sv
 rtl/if/pcs_cam_if.sv
+rtl/pcs_regs_pkg.sv
 rtl/pcs_regs_commit.sv
+rtl/pcs_regs_view.sv
 rtl/pcs_regs.sv
 rtl/pcs_accum.sv
 rtl/pcs_bank_map_search.sv

@@ -1,5 +1,6 @@
 module pcs_regs
   import pcs_pkg::*;
+  import pcs_regs_pkg::*;
 #(
     parameter int unsigned NumChannels = 16,
     parameter int unsigned NumBanks = 2 * NumChannels + NumSpares
@@ -40,64 +41,9 @@ module pcs_regs
     pcs_ref_if.client ref_port
 );
 
-  localparam int unsigned WordIndexWidth = 10;
   localparam logic [1:0] SettleCycles = 2'd3;
   localparam int unsigned ChannelIndexWidth = (NumChannels > 1) ? $clog2(NumChannels) : 1;
-  localparam int unsigned BankIndexWidth = $clog2(NumBanks);
   localparam int unsigned RefWords = RefWordsPerChannel * NumChannels;
-
-  // word indices of the register map
-  localparam int unsigned AddrId = 0;
-  localparam int unsigned AddrBuild = 1;
-  localparam int unsigned AddrStatus = 2;
-  localparam int unsigned AddrTestCtrl = 3;
-  localparam int unsigned AddrCommit = 4;
-  localparam int unsigned AddrCommitPending = 5;
-  localparam int unsigned AddrScrubInterval = 6;
-  localparam int unsigned AddrMarchCtrl = 7;
-  localparam int unsigned AddrTteCtrl = 8;
-  localparam int unsigned AddrActiveTestCtrl = 9;
-  localparam int unsigned AddrActiveMarchCtrl = 10;
-  localparam int unsigned AddrTteStatus = 11;
-  localparam int unsigned AddrScrubStatus = 12;
-  localparam int unsigned AddrChCfg = 16;
-  localparam int unsigned AddrMarchElem = 64;
-  localparam int unsigned AddrTteElem = 80;
-  localparam int unsigned AddrRefAddr = 96;
-  localparam int unsigned AddrRefWdata0 = 97;
-  localparam int unsigned AddrRefWdata1 = 98;
-  localparam int unsigned AddrRefCmd = 99;
-  localparam int unsigned AddrRefRdata0 = 100;
-  localparam int unsigned AddrRefRdata1 = 101;
-  localparam int unsigned AddrRefRstatus = 102;
-  localparam int unsigned AddrBankState = 128;
-  localparam int unsigned AddrRotStatus = 192;
-  localparam int unsigned AddrChBlock = 256;
-  localparam int unsigned AddrAlarmStatus = 384;
-  localparam int unsigned AddrAlarmEnable = 385;
-  localparam int unsigned AddrIrqStatus = 386;
-  localparam int unsigned AddrIrqEnable = 387;
-  localparam int unsigned AddrFaultForce = 388;
-  localparam int unsigned AddrFifoStatus = 389;
-  localparam int unsigned AddrFifoLost = 390;
-  localparam int unsigned AddrFifoHead = 391;
-  localparam int unsigned AddrFifoPop = 392;
-  localparam int unsigned AddrCountClear = 393;
-  localparam int unsigned AddrErrCount = 400;
-  localparam int unsigned AddrErrThresh = 416;
-  localparam int unsigned AddrFiBankSel = 448;
-  localparam int unsigned AddrFiBankMask0 = 449;
-  localparam int unsigned AddrFiBankMask1 = 450;
-  localparam int unsigned AddrFiBankArm = 451;
-  localparam int unsigned AddrFiRefSel = 452;
-  localparam int unsigned AddrFiRefMask0 = 453;
-  localparam int unsigned AddrFiRefMask1 = 454;
-  localparam int unsigned AddrFiRefArm = 455;
-  localparam int unsigned AddrCamEntry = 512;
-  localparam int unsigned AddrCamStatus = 528;
-
-  localparam logic [31:0] IdValue = 32'h5043_5331;
-  localparam logic [7:0] VersionValue = 8'd1;
 
   // every access takes one wait state to decode the registered address
   typedef enum logic [2:0] {
@@ -112,6 +58,7 @@ module pcs_regs
 
   // apb phase
   logic access_done;
+  logic index_capture;
   logic [WordIndexWidth-1:0] word_index;
   logic [31:0] byte_mask;
   logic pready_q;
@@ -122,10 +69,7 @@ module pcs_regs
   logic [NumChannels-1:0] ch_enable_q;
   hist_len_e [NumChannels-1:0] ch_length_q;
   global_cfg_t shadow_q;
-  // only the control fields in force are read back
-  /* verilator lint_off UNUSEDSIGNAL */
   global_cfg_t active_global;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic [NumChannels-1:0] pending;
   logic global_pending;
 
@@ -143,9 +87,6 @@ module pcs_regs
   logic [1:0] fi_bank_fired;
   logic [1:0] fi_ref_fired;
   logic [WordIndexWidth-1:0] word_index_q;
-  // the read view selects by its own copy of the index, which keeps the wide read muxes off the
-  // write and command decode; kept, or synthesis joins the two
-  (* keep *) logic [WordIndexWidth-1:0] read_index_q;
   logic [31:0] merged_q;
   // command registers use their low bits
   /* verilator lint_off UNUSEDSIGNAL */
@@ -170,15 +111,14 @@ module pcs_regs
   word_t fi_ref_mask_q;
   logic [1:0] fi_ref_arm_q;
 
-  // bank counts for status
-  logic [3:0] ready_count_q;
-  logic [3:0] testing_count_q;
-  logic [5:0] retired_count_q;
-
   // decode results
   logic mapped;
   logic read_only;
   logic write_invalid;
+  // writes take a channel, element or class from the low bits
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [WordIndexWidth-1:0] read_index;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [31:0] read_value;
   logic [31:0] old_value;
   logic [31:0] merged_value;
@@ -187,28 +127,16 @@ module pcs_regs
   logic ref_command;
   logic commit_write;
 
-  // per-channel statistics gathered from the interface array
-  logic [NumChannels-1:0][CounterWidth-1:0] stat_accepted;
-  logic [NumChannels-1:0][NumRejectReasons-1:0][CounterWidth-1:0] stat_rejected;
-  logic [NumChannels-1:0][CounterWidth-1:0] stat_poison;
-
-  for (genvar channel = 0; channel < NumChannels; channel++) begin : g_stat
-    assign stat_accepted[channel] = stat[channel].accepted;
-    assign stat_rejected[channel] = stat[channel].rejected;
-    assign stat_poison[channel]   = stat[channel].poison_hits;
-  end
-
   logic [ChannelIndexWidth-1:0] channel_index;
   logic [ElementIndexWidth-1:0] element_index;
   logic [ErrClassWidth-1:0] class_index;
-  logic [3:0] cam_index;
 
   assign access_done = psel_i && penable_i && pready_q;
+  assign index_capture = apb_state_q == ApbIdle && psel_i;
   assign word_index = word_index_q;
-  assign channel_index = ChannelIndexWidth'(read_index_q[3:0]);
-  assign element_index = read_index_q[ElementIndexWidth-1:0];
-  assign class_index = read_index_q[ErrClassWidth-1:0];
-  assign cam_index = read_index_q[3:0];
+  assign channel_index = ChannelIndexWidth'(read_index[3:0]);
+  assign element_index = read_index[ElementIndexWidth-1:0];
+  assign class_index = read_index[ErrClassWidth-1:0];
 
   always_comb begin
     for (int lane = 0; lane < 4; lane++) begin
@@ -216,251 +144,8 @@ module pcs_regs
     end
   end
 
-  // read view and write checks
-  // the address selects one region from its upper bits, and every region builds its
-  // value in parallel, so the read path is a balanced mux rather than a compare chain
-  typedef enum logic [3:0] {
-    RegionNone,
-    RegionGlobal,
-    RegionChCfg,
-    RegionMarchElem,
-    RegionTteElem,
-    RegionRef,
-    RegionBankState,
-    RegionRot,
-    RegionChannel,
-    RegionLog,
-    RegionErrCount,
-    RegionErrThresh,
-    RegionInject,
-    RegionCam,
-    RegionCamStatus
-  } region_e;
-
-  region_e region;
-  region_e region_q;
-  logic [31:0] global_value;
-  logic global_mapped;
-  logic global_read_only;
-  logic [31:0] ref_value;
-  logic ref_mapped;
-  logic ref_read_only;
-  logic [31:0] log_value;
-  logic log_mapped;
-  logic log_read_only;
-  logic [31:0] inject_value;
-
-  // the region is decoded from the address as it is registered, so that the decode cycle
-  // starts from it; the regions are disjoint, so the order of these compares does not matter
-  function automatic region_e region_of(logic [WordIndexWidth-1:0] index);
-    region_e found;
-    found = RegionNone;
-    if (index[9:4] == 6'(AddrId >> 4)) found = RegionGlobal;
-    if (index[9:4] == 6'(AddrChCfg >> 4)) found = RegionChCfg;
-    if (index[9:4] == 6'(AddrMarchElem >> 4)) found = RegionMarchElem;
-    if (index[9:4] == 6'(AddrTteElem >> 4)) found = RegionTteElem;
-    if (index[9:4] == 6'(AddrRefAddr >> 4)) found = RegionRef;
-    if (index[9:6] == 4'(AddrBankState >> 6)) found = RegionBankState;
-    if (index == WordIndexWidth'(AddrRotStatus)) found = RegionRot;
-    if (index[9:7] == 3'(AddrChBlock >> 7)) found = RegionChannel;
-    if (index[9:4] == 6'(AddrAlarmStatus >> 4)) found = RegionLog;
-    if (index[9:4] == 6'(AddrErrCount >> 4)) found = RegionErrCount;
-    if (index[9:4] == 6'(AddrErrThresh >> 4)) found = RegionErrThresh;
-    if (index[9:3] == 7'(AddrFiBankSel >> 3)) found = RegionInject;
-    if (index[9:4] == 6'(AddrCamEntry >> 4)) found = RegionCam;
-    if (index == WordIndexWidth'(AddrCamStatus)) found = RegionCamStatus;
-    return found;
-  endfunction
-
-  assign region = region_q;
-
-  // global registers
-  always_comb begin
-    global_mapped = 1'b1;
-    global_read_only = 1'b1;
-    global_value = '0;
-    case (word_index[3:0])
-      4'(AddrId): global_value = IdValue;
-      4'(AddrBuild): global_value = {VersionValue, 8'(NumSpares), 8'(NumBanks), 8'(NumChannels)};
-      4'(AddrStatus): begin
-        global_value = {
-          10'b0,
-          retired_count_q,
-          testing_count_q,
-          ready_count_q,
-          5'b0,
-          global_pending,
-          role.no_spare,
-          init_done_i
-        };
-      end
-      4'(AddrTestCtrl): begin
-        global_value = {
-          29'b0, shadow_q.scrub_enable, shadow_q.tte_enable, shadow_q.rotation_enable
-        };
-        global_read_only = 1'b0;
-      end
-      4'(AddrCommit): global_read_only = 1'b0;
-      4'(AddrCommitPending): global_value = 32'(pending);
-      4'(AddrScrubInterval): begin
-        global_value = 32'(shadow_q.scrub_interval);
-        global_read_only = 1'b0;
-      end
-      4'(AddrMarchCtrl): begin
-        global_value = {17'b0, shadow_q.march_backgrounds, 4'b0, shadow_q.march_last};
-        global_read_only = 1'b0;
-      end
-      4'(AddrTteCtrl): begin
-        global_value = {17'b0, shadow_q.tte_backgrounds, 4'b0, shadow_q.tte_last};
-        global_read_only = 1'b0;
-      end
-      4'(AddrActiveTestCtrl): begin
-        global_value = {
-          29'b0, active_global.scrub_enable, active_global.tte_enable, active_global.rotation_enable
-        };
-      end
-      4'(AddrActiveMarchCtrl): begin
-        global_value = {17'b0, active_global.march_backgrounds, 4'b0, active_global.march_last};
-      end
-      4'(AddrTteStatus): global_value = tte_status_i;
-      4'(AddrScrubStatus): global_value = scrub_status_i;
-      default: global_mapped = 1'b0;
-    endcase
-  end
-
-  // reference store window
-  always_comb begin
-    ref_mapped = 1'b1;
-    ref_read_only = 1'b0;
-    ref_value = '0;
-    case (word_index[3:0])
-      4'(AddrRefAddr - AddrRefAddr): ref_value = 32'(ref_addr_q);
-      4'(AddrRefWdata0 - AddrRefAddr): ref_value = ref_wdata_q[31:0];
-      4'(AddrRefWdata1 - AddrRefAddr): ref_value = {16'b0, ref_wdata_q[47:32]};
-      4'(AddrRefCmd - AddrRefAddr): ref_value = '0;
-      4'(AddrRefRdata0 - AddrRefAddr): begin
-        ref_value = ref_rdata_q[31:0];
-        ref_read_only = 1'b1;
-      end
-      4'(AddrRefRdata1 - AddrRefAddr): begin
-        ref_value = {9'b0, ref_rcheck_q, ref_rdata_q[47:32]};
-        ref_read_only = 1'b1;
-      end
-      4'(AddrRefRstatus - AddrRefAddr): begin
-        ref_value = {17'b0, ref_rsyndrome_q, 6'b0, ref_rstate_q};
-        ref_read_only = 1'b1;
-      end
-      default: ref_mapped = 1'b0;
-    endcase
-  end
-
-  // logger status and control
-  always_comb begin
-    log_mapped = 1'b1;
-    log_read_only = 1'b0;
-    log_value = '0;
-    case (word_index[3:0])
-      4'(AddrAlarmStatus - AddrAlarmStatus): log_value = 32'(log.alarm_status);
-      4'(AddrAlarmEnable - AddrAlarmStatus): log_value = 32'(alarm_enable_q);
-      4'(AddrIrqStatus - AddrAlarmStatus): log_value = 32'(log.irq_status);
-      4'(AddrIrqEnable - AddrAlarmStatus): log_value = 32'(irq_enable_q);
-      4'(AddrFaultForce - AddrAlarmStatus): log_value = 32'(fault_force_q);
-      4'(AddrFifoStatus - AddrAlarmStatus): begin
-        log_value = {22'b0, log.fifo_full, log.fifo_empty, 2'b0, log.fifo_count};
-        log_read_only = 1'b1;
-      end
-      4'(AddrFifoLost - AddrAlarmStatus): begin
-        log_value = log.fifo_lost;
-        log_read_only = 1'b1;
-      end
-      4'(AddrFifoHead - AddrAlarmStatus): begin
-        log_value = {
-          !log.fifo_empty, log.head_syndrome, log.head_addr, log.head_mem, log.head_class
-        };
-        log_read_only = 1'b1;
-      end
-      4'(AddrFifoPop - AddrAlarmStatus), 4'(AddrCountClear - AddrAlarmStatus): log_value = '0;
-      default: log_mapped = 1'b0;
-    endcase
-  end
-
-  // fault injection
-  always_comb begin
-    case (word_index[2:0])
-      3'(AddrFiBankSel - AddrFiBankSel): inject_value = {6'b0, fi_bank_word_q, 10'b0, fi_bank_q};
-      3'(AddrFiBankMask0 - AddrFiBankSel): inject_value = fi_bank_mask_q[31:0];
-      3'(AddrFiBankMask1 - AddrFiBankSel): inject_value = 32'(fi_bank_mask_q[WordWidth-1:32]);
-      3'(AddrFiBankArm - AddrFiBankSel): inject_value = 32'(fi_bank_arm_q);
-      3'(AddrFiRefSel - AddrFiBankSel): inject_value = 32'(fi_ref_addr_q);
-      3'(AddrFiRefMask0 - AddrFiBankSel): inject_value = fi_ref_mask_q[31:0];
-      3'(AddrFiRefMask1 - AddrFiBankSel): inject_value = 32'(fi_ref_mask_q[WordWidth-1:32]);
-      default: inject_value = 32'(fi_ref_arm_q);
-    endcase
-  end
-
-  // region select
-  always_comb begin
-    mapped = 1'b1;
-    read_only = 1'b0;
-    read_value = '0;
-    case (region)
-      RegionGlobal: begin
-        mapped = global_mapped;
-        read_only = global_read_only;
-        read_value = global_value;
-      end
-      RegionChCfg: begin
-        mapped = 32'(word_index[3:0]) < NumChannels;
-        read_value = {29'b0, ch_length_q[channel_index], ch_enable_q[channel_index]};
-      end
-      RegionMarchElem: read_value = shadow_q.march_program[element_index];
-      RegionTteElem: read_value = shadow_q.tte_program[element_index];
-      RegionRef: begin
-        mapped = ref_mapped;
-        read_only = ref_read_only;
-        read_value = ref_value;
-      end
-      RegionBankState: begin
-        mapped = 32'(word_index[5:0]) < NumBanks;
-        read_only = 1'b1;
-        read_value = bank_state(BankIndexWidth'(read_index_q[5:0]));
-      end
-      RegionRot: begin
-        read_only  = 1'b1;
-        read_value = {role.tests_done, 8'b0, role.no_spare, role.armed_valid, role.armed_bank};
-      end
-      RegionChannel: begin
-        mapped = 32'(word_index[6:3]) < NumChannels;
-        read_only = 1'b1;
-        read_value = channel_register(read_index_q);
-      end
-      RegionLog: begin
-        mapped = log_mapped;
-        read_only = log_read_only;
-        read_value = log_value;
-      end
-      RegionErrCount: begin
-        read_only  = 1'b1;
-        read_value = log.count[class_index];
-      end
-      RegionErrThresh: read_value = 32'(threshold_q[class_index]);
-      RegionInject: read_value = inject_value;
-      RegionCam: begin
-        read_only = 1'b1;
-        read_value = {
-          6'b0, cam_word_i[cam_index], 9'b0, cam_bank_i[cam_index], cam_valid_i[cam_index]
-        };
-      end
-      RegionCamStatus: begin
-        read_only  = 1'b1;
-        read_value = 32'(CamEntries - $countones(cam_valid_i));
-      end
-      default: mapped = 1'b0;
-    endcase
-
-    // write-only and command registers read as zero but merge against zero
-    old_value = read_value;
-  end
+  // write-only and command registers read as zero but merge against zero
+  assign old_value = read_value;
 
   // logger commands act from the decode cycle so that the access can wait for their effect
   assign log_command = apb_state_q == ApbDecode && pwrite_i && mapped && !read_only
@@ -493,60 +178,63 @@ module pcs_regs
     end
   end
 
-  // bank state words, padded to a power of two so that every index is defined
-  logic [2**BankIndexWidth-1:0][31:0] bank_state_table;
-
-  for (genvar bank = 0; bank < 2 ** BankIndexWidth; bank++) begin : g_bank_state
-    if (bank < NumBanks) begin : g_bank
-      assign bank_state_table[bank] = {
-        role.test_seq[bank],
-        1'b0,
-        role.test_engine[bank][0],
-        role.under_test[bank],
-        role.armed_valid && (role.armed_bank == BankIdWidth'(bank)),
-        role.suspect[bank],
-        role.cleared[bank],
-        role.queued[bank],
-        role.draining[bank],
-        role.owner[bank],
-        1'b0,
-        role.role[bank]
-      };
-    end else begin : g_unused
-      assign bank_state_table[bank] = '0;
-    end
-  end
-
-  function automatic logic [31:0] bank_state(logic [BankIndexWidth-1:0] index);
-    return bank_state_table[index];
-  endfunction
-
-  function automatic logic [31:0] channel_register(logic [WordIndexWidth-1:0] offset);
-    logic [ChannelIndexWidth-1:0] channel;
-    logic [2:0] register_index;
-    logic [31:0] value;
-    channel = ChannelIndexWidth'(offset >> 3);
-    register_index = offset[2:0];
-    case (register_index)
-      3'd0: value = stat_accepted[channel];
-      3'd1: value = stat_rejected[channel][RejectNoSlot];
-      3'd2: value = stat_rejected[channel][RejectDisabled];
-      3'd3: value = stat_rejected[channel][RejectNoBank];
-      3'd4: value = stat_rejected[channel][RejectRange];
-      3'd5: value = stat_poison[channel];
-      3'd6: value = role.overruns[channel];
-      default: begin
-        value = '0;
-        value[0] = role.in_slot[channel];
-        value[1] = role.enable[channel];
-        value[3:2] = role.length[channel];
-        value[4] = role.accum_valid[channel];
-        value[13:8] = role.accum_bank[channel];
-        value[31:16] = role.slot_seq[channel];
-      end
-    endcase
-    return value;
-  endfunction
+  // read view
+  pcs_regs_view #(
+      .NumChannels(NumChannels),
+      .NumBanks(NumBanks)
+  ) u_view (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .init_done_i     (init_done_i),
+      .capture_i       (index_capture),
+      .capture_index_i (paddr_i[11:2]),
+      .word_index_i    (word_index),
+      .read_index_o    (read_index),
+      .mapped_o        (mapped),
+      .read_only_o     (read_only),
+      .read_value_o    (read_value),
+      .ch_enable_i     (ch_enable_q),
+      .ch_length_i     (ch_length_q),
+      .shadow_i        (shadow_q),
+      .active_global_i (active_global),
+      .pending_i       (pending),
+      .global_pending_i(global_pending),
+      .ref_addr_i      (ref_addr_q),
+      .ref_wdata_i     (ref_wdata_q),
+      .ref_rdata_i     (ref_rdata_q),
+      .ref_rcheck_i    (ref_rcheck_q),
+      .ref_rstate_i    (ref_rstate_q),
+      .ref_rsyndrome_i (ref_rsyndrome_q),
+      .alarm_enable_i  (alarm_enable_q),
+      .irq_enable_i    (irq_enable_q),
+      .fault_force_i   (fault_force_q),
+      .threshold_i     (threshold_q),
+      .alarm_status_i  (log.alarm_status),
+      .irq_status_i    (log.irq_status),
+      .fifo_count_i    (log.fifo_count),
+      .fifo_empty_i    (log.fifo_empty),
+      .fifo_full_i     (log.fifo_full),
+      .fifo_lost_i     (log.fifo_lost),
+      .head_class_i    (log.head_class),
+      .head_mem_i      (log.head_mem),
+      .head_addr_i     (log.head_addr),
+      .head_syndrome_i (log.head_syndrome),
+      .count_i         (log.count),
+      .fi_bank_i       (fi_bank_q),
+      .fi_bank_word_i  (fi_bank_word_q),
+      .fi_bank_mask_i  (fi_bank_mask_q),
+      .fi_bank_arm_i   (fi_bank_arm_q),
+      .fi_ref_addr_i   (fi_ref_addr_q),
+      .fi_ref_mask_i   (fi_ref_mask_q),
+      .fi_ref_arm_i    (fi_ref_arm_q),
+      .tte_status_i    (tte_status_i),
+      .scrub_status_i  (scrub_status_i),
+      .cam_valid_i     (cam_valid_i),
+      .cam_bank_i      (cam_bank_i),
+      .cam_word_i      (cam_word_i),
+      .role            (role),
+      .stat            (stat)
+  );
 
   // apb response
   always_ff @(posedge clk_i) begin
@@ -557,8 +245,6 @@ module pcs_regs
       apb_state_q <= ApbIdle;
       settle_q <= '0;
       word_index_q <= '0;
-      read_index_q <= '0;
-      region_q <= region_of('0);
       merged_q <= '0;
       command_q <= '0;
       write_q <= 1'b0;
@@ -569,9 +255,7 @@ module pcs_regs
         ApbIdle: begin
           if (psel_i) begin
             word_index_q <= paddr_i[11:2];
-            read_index_q <= paddr_i[11:2];
-            region_q <= region_of(paddr_i[11:2]);
-            apb_state_q <= ApbDecode;
+            apb_state_q  <= ApbDecode;
           end
         end
         ApbDecode: begin
@@ -811,30 +495,6 @@ module pcs_regs
     value.tte_backgrounds = DefaultTteBackgrounds;
     value.scrub_interval = ScrubIntervalWidth'(1024);
     return value;
-  endfunction
-
-  // bank counts
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      ready_count_q   <= '0;
-      testing_count_q <= '0;
-      retired_count_q <= '0;
-    end else begin
-      ready_count_q   <= 4'(count_role(RoleReady));
-      testing_count_q <= 4'(count_role(RoleTesting));
-      retired_count_q <= 6'(count_role(RoleRetired));
-    end
-  end
-
-  function automatic int unsigned count_role(bank_role_e wanted);
-    int unsigned count;
-    count = 0;
-    for (int bank = 0; bank < NumBanks; bank++) begin
-      if (role.role[bank] == wanted) begin
-        count++;
-      end
-    end
-    return count;
   endfunction
 
   // commit and pending copies

@@ -7,6 +7,8 @@ rtl/if/pcs_log_if.sv
 rtl/if/pcs_role_if.sv
 rtl/if/pcs_stat_if.sv
 rtl/if/pcs_ref_if.sv
+rtl/pcs_regs_pkg.sv
 rtl/pcs_regs_commit.sv
+rtl/pcs_regs_view.sv
 rtl/pcs_regs.sv
 dv/unit/regs/tb_regs_inject.sv

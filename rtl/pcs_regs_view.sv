@@ -1,0 +1,464 @@
+module pcs_regs_view
+  import pcs_pkg::*;
+  import pcs_regs_pkg::*;
+#(
+    parameter int unsigned NumChannels = 16,
+    parameter int unsigned NumBanks = 2 * NumChannels + NumSpares
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic init_done_i,
+
+    // word index, taken with the setup phase
+    input logic capture_i,
+    input logic [WordIndexWidth-1:0] capture_index_i,
+    // the region is decoded already, so only the offset within it is used
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic [WordIndexWidth-1:0] word_index_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic [WordIndexWidth-1:0] read_index_o,
+
+    // decode of the registered index
+    output logic mapped_o,
+    output logic read_only_o,
+    output logic [31:0] read_value_o,
+
+    // shadow and control registers
+    input logic [NumChannels-1:0] ch_enable_i,
+    input hist_len_e [NumChannels-1:0] ch_length_i,
+    input global_cfg_t shadow_i,
+    // only the control fields in force are read back
+    /* verilator lint_off UNUSEDSIGNAL */
+    input global_cfg_t active_global_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic [NumChannels-1:0] pending_i,
+    input logic global_pending_i,
+
+    // reference store window
+    input ref_addr_t ref_addr_i,
+    input data_t ref_wdata_i,
+    input data_t ref_rdata_i,
+    input check_t ref_rcheck_i,
+    input word_state_e ref_rstate_i,
+    input check_t ref_rsyndrome_i,
+
+    // logger control and status
+    input logic [NumAlarms-1:0] alarm_enable_i,
+    input logic [NumIrqs-1:0] irq_enable_i,
+    input logic fault_force_i,
+    input logic [NumErrClasses-1:0][ThresholdWidth-1:0] threshold_i,
+    input logic [NumAlarms-1:0] alarm_status_i,
+    input logic [NumIrqs-1:0] irq_status_i,
+    input logic [FifoCountWidth-1:0] fifo_count_i,
+    input logic fifo_empty_i,
+    input logic fifo_full_i,
+    input logic [CounterWidth-1:0] fifo_lost_i,
+    input err_class_e head_class_i,
+    input mem_id_t head_mem_i,
+    input ref_addr_t head_addr_i,
+    input check_t head_syndrome_i,
+    input logic [NumErrClasses-1:0][CounterWidth-1:0] count_i,
+
+    // fault injection
+    input bank_id_t fi_bank_i,
+    input bank_addr_t fi_bank_word_i,
+    input word_t fi_bank_mask_i,
+    input logic [1:0] fi_bank_arm_i,
+    input ref_addr_t fi_ref_addr_i,
+    input word_t fi_ref_mask_i,
+    input logic [1:0] fi_ref_arm_i,
+
+    // transparent test and scrubber status, formatted as their registers
+    input logic [31:0] tte_status_i,
+    input logic [31:0] scrub_status_i,
+
+    // repair cam view
+    input logic [CamEntries-1:0] cam_valid_i,
+    input bank_id_t [CamEntries-1:0] cam_bank_i,
+    input bank_addr_t [CamEntries-1:0] cam_word_i,
+
+    pcs_role_if.view role,
+    pcs_stat_if.view stat[NumChannels]
+);
+
+  localparam int unsigned ChannelIndexWidth = (NumChannels > 1) ? $clog2(NumChannels) : 1;
+  localparam int unsigned BankIndexWidth = $clog2(NumBanks);
+
+  localparam logic [31:0] IdValue = 32'h5043_5331;
+  localparam logic [7:0] VersionValue = 8'd1;
+
+  // the read view selects by its own copy of the index, which keeps the wide read muxes off the
+  // write and command decode; kept, or synthesis joins the two
+  (* keep *) logic [WordIndexWidth-1:0] read_index_q;
+
+  // bank counts for status
+  logic [3:0] ready_count_q;
+  logic [3:0] testing_count_q;
+  logic [5:0] retired_count_q;
+
+  // decode results
+  logic mapped;
+  logic read_only;
+  logic [31:0] read_value;
+
+  // per-channel statistics gathered from the interface array
+  logic [NumChannels-1:0][CounterWidth-1:0] stat_accepted;
+  logic [NumChannels-1:0][NumRejectReasons-1:0][CounterWidth-1:0] stat_rejected;
+  logic [NumChannels-1:0][CounterWidth-1:0] stat_poison;
+
+  for (genvar channel = 0; channel < NumChannels; channel++) begin : g_stat
+    assign stat_accepted[channel] = stat[channel].accepted;
+    assign stat_rejected[channel] = stat[channel].rejected;
+    assign stat_poison[channel]   = stat[channel].poison_hits;
+  end
+
+  logic [ChannelIndexWidth-1:0] channel_index;
+  logic [ElementIndexWidth-1:0] element_index;
+  logic [ErrClassWidth-1:0] class_index;
+  logic [3:0] cam_index;
+
+  assign channel_index = ChannelIndexWidth'(read_index_q[3:0]);
+  assign element_index = read_index_q[ElementIndexWidth-1:0];
+  assign class_index = read_index_q[ErrClassWidth-1:0];
+  assign cam_index = read_index_q[3:0];
+
+  // read view
+  // the address selects one region from its upper bits, and every region builds its
+  // value in parallel, so the read path is a balanced mux rather than a compare chain
+  typedef enum logic [3:0] {
+    RegionNone,
+    RegionGlobal,
+    RegionChCfg,
+    RegionMarchElem,
+    RegionTteElem,
+    RegionRef,
+    RegionBankState,
+    RegionRot,
+    RegionChannel,
+    RegionLog,
+    RegionErrCount,
+    RegionErrThresh,
+    RegionInject,
+    RegionCam,
+    RegionCamStatus
+  } region_e;
+
+  region_e region;
+  region_e region_q;
+  logic [31:0] global_value;
+  logic global_mapped;
+  logic global_read_only;
+  logic [31:0] ref_value;
+  logic ref_mapped;
+  logic ref_read_only;
+  logic [31:0] log_value;
+  logic log_mapped;
+  logic log_read_only;
+  logic [31:0] inject_value;
+
+  // the region is decoded from the address as it is registered, so that the decode cycle
+  // starts from it; the regions are disjoint, so the order of these compares does not matter
+  function automatic region_e region_of(logic [WordIndexWidth-1:0] index);
+    region_e found;
+    found = RegionNone;
+    if (index[9:4] == 6'(AddrId >> 4)) found = RegionGlobal;
+    if (index[9:4] == 6'(AddrChCfg >> 4)) found = RegionChCfg;
+    if (index[9:4] == 6'(AddrMarchElem >> 4)) found = RegionMarchElem;
+    if (index[9:4] == 6'(AddrTteElem >> 4)) found = RegionTteElem;
+    if (index[9:4] == 6'(AddrRefAddr >> 4)) found = RegionRef;
+    if (index[9:6] == 4'(AddrBankState >> 6)) found = RegionBankState;
+    if (index == WordIndexWidth'(AddrRotStatus)) found = RegionRot;
+    if (index[9:7] == 3'(AddrChBlock >> 7)) found = RegionChannel;
+    if (index[9:4] == 6'(AddrAlarmStatus >> 4)) found = RegionLog;
+    if (index[9:4] == 6'(AddrErrCount >> 4)) found = RegionErrCount;
+    if (index[9:4] == 6'(AddrErrThresh >> 4)) found = RegionErrThresh;
+    if (index[9:3] == 7'(AddrFiBankSel >> 3)) found = RegionInject;
+    if (index[9:4] == 6'(AddrCamEntry >> 4)) found = RegionCam;
+    if (index == WordIndexWidth'(AddrCamStatus)) found = RegionCamStatus;
+    return found;
+  endfunction
+
+  assign region = region_q;
+
+  // index registers
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      read_index_q <= '0;
+      region_q <= region_of('0);
+    end else if (capture_i) begin
+      read_index_q <= capture_index_i;
+      region_q <= region_of(capture_index_i);
+    end
+  end
+
+  // global registers
+  always_comb begin
+    global_mapped = 1'b1;
+    global_read_only = 1'b1;
+    global_value = '0;
+    case (word_index_i[3:0])
+      4'(AddrId): global_value = IdValue;
+      4'(AddrBuild): global_value = {VersionValue, 8'(NumSpares), 8'(NumBanks), 8'(NumChannels)};
+      4'(AddrStatus): begin
+        global_value = {
+          10'b0,
+          retired_count_q,
+          testing_count_q,
+          ready_count_q,
+          5'b0,
+          global_pending_i,
+          role.no_spare,
+          init_done_i
+        };
+      end
+      4'(AddrTestCtrl): begin
+        global_value = {
+          29'b0, shadow_i.scrub_enable, shadow_i.tte_enable, shadow_i.rotation_enable
+        };
+        global_read_only = 1'b0;
+      end
+      4'(AddrCommit): global_read_only = 1'b0;
+      4'(AddrCommitPending): global_value = 32'(pending_i);
+      4'(AddrScrubInterval): begin
+        global_value = 32'(shadow_i.scrub_interval);
+        global_read_only = 1'b0;
+      end
+      4'(AddrMarchCtrl): begin
+        global_value = {17'b0, shadow_i.march_backgrounds, 4'b0, shadow_i.march_last};
+        global_read_only = 1'b0;
+      end
+      4'(AddrTteCtrl): begin
+        global_value = {17'b0, shadow_i.tte_backgrounds, 4'b0, shadow_i.tte_last};
+        global_read_only = 1'b0;
+      end
+      4'(AddrActiveTestCtrl): begin
+        global_value = {
+          29'b0,
+          active_global_i.scrub_enable,
+          active_global_i.tte_enable,
+          active_global_i.rotation_enable
+        };
+      end
+      4'(AddrActiveMarchCtrl): begin
+        global_value = {17'b0, active_global_i.march_backgrounds, 4'b0, active_global_i.march_last};
+      end
+      4'(AddrTteStatus): global_value = tte_status_i;
+      4'(AddrScrubStatus): global_value = scrub_status_i;
+      default: global_mapped = 1'b0;
+    endcase
+  end
+
+  // reference store window
+  always_comb begin
+    ref_mapped = 1'b1;
+    ref_read_only = 1'b0;
+    ref_value = '0;
+    case (word_index_i[3:0])
+      4'(AddrRefAddr - AddrRefAddr): ref_value = 32'(ref_addr_i);
+      4'(AddrRefWdata0 - AddrRefAddr): ref_value = ref_wdata_i[31:0];
+      4'(AddrRefWdata1 - AddrRefAddr): ref_value = {16'b0, ref_wdata_i[47:32]};
+      4'(AddrRefCmd - AddrRefAddr): ref_value = '0;
+      4'(AddrRefRdata0 - AddrRefAddr): begin
+        ref_value = ref_rdata_i[31:0];
+        ref_read_only = 1'b1;
+      end
+      4'(AddrRefRdata1 - AddrRefAddr): begin
+        ref_value = {9'b0, ref_rcheck_i, ref_rdata_i[47:32]};
+        ref_read_only = 1'b1;
+      end
+      4'(AddrRefRstatus - AddrRefAddr): begin
+        ref_value = {17'b0, ref_rsyndrome_i, 6'b0, ref_rstate_i};
+        ref_read_only = 1'b1;
+      end
+      default: ref_mapped = 1'b0;
+    endcase
+  end
+
+  // logger status and control
+  always_comb begin
+    log_mapped = 1'b1;
+    log_read_only = 1'b0;
+    log_value = '0;
+    case (word_index_i[3:0])
+      4'(AddrAlarmStatus - AddrAlarmStatus): log_value = 32'(alarm_status_i);
+      4'(AddrAlarmEnable - AddrAlarmStatus): log_value = 32'(alarm_enable_i);
+      4'(AddrIrqStatus - AddrAlarmStatus): log_value = 32'(irq_status_i);
+      4'(AddrIrqEnable - AddrAlarmStatus): log_value = 32'(irq_enable_i);
+      4'(AddrFaultForce - AddrAlarmStatus): log_value = 32'(fault_force_i);
+      4'(AddrFifoStatus - AddrAlarmStatus): begin
+        log_value = {22'b0, fifo_full_i, fifo_empty_i, 2'b0, fifo_count_i};
+        log_read_only = 1'b1;
+      end
+      4'(AddrFifoLost - AddrAlarmStatus): begin
+        log_value = fifo_lost_i;
+        log_read_only = 1'b1;
+      end
+      4'(AddrFifoHead - AddrAlarmStatus): begin
+        log_value = {!fifo_empty_i, head_syndrome_i, head_addr_i, head_mem_i, head_class_i};
+        log_read_only = 1'b1;
+      end
+      4'(AddrFifoPop - AddrAlarmStatus), 4'(AddrCountClear - AddrAlarmStatus): log_value = '0;
+      default: log_mapped = 1'b0;
+    endcase
+  end
+
+  // fault injection
+  always_comb begin
+    case (word_index_i[2:0])
+      3'(AddrFiBankSel - AddrFiBankSel): inject_value = {6'b0, fi_bank_word_i, 10'b0, fi_bank_i};
+      3'(AddrFiBankMask0 - AddrFiBankSel): inject_value = fi_bank_mask_i[31:0];
+      3'(AddrFiBankMask1 - AddrFiBankSel): inject_value = 32'(fi_bank_mask_i[WordWidth-1:32]);
+      3'(AddrFiBankArm - AddrFiBankSel): inject_value = 32'(fi_bank_arm_i);
+      3'(AddrFiRefSel - AddrFiBankSel): inject_value = 32'(fi_ref_addr_i);
+      3'(AddrFiRefMask0 - AddrFiBankSel): inject_value = fi_ref_mask_i[31:0];
+      3'(AddrFiRefMask1 - AddrFiBankSel): inject_value = 32'(fi_ref_mask_i[WordWidth-1:32]);
+      default: inject_value = 32'(fi_ref_arm_i);
+    endcase
+  end
+
+  // region select
+  always_comb begin
+    mapped = 1'b1;
+    read_only = 1'b0;
+    read_value = '0;
+    case (region)
+      RegionGlobal: begin
+        mapped = global_mapped;
+        read_only = global_read_only;
+        read_value = global_value;
+      end
+      RegionChCfg: begin
+        mapped = 32'(word_index_i[3:0]) < NumChannels;
+        read_value = {29'b0, ch_length_i[channel_index], ch_enable_i[channel_index]};
+      end
+      RegionMarchElem: read_value = shadow_i.march_program[element_index];
+      RegionTteElem: read_value = shadow_i.tte_program[element_index];
+      RegionRef: begin
+        mapped = ref_mapped;
+        read_only = ref_read_only;
+        read_value = ref_value;
+      end
+      RegionBankState: begin
+        mapped = 32'(word_index_i[5:0]) < NumBanks;
+        read_only = 1'b1;
+        read_value = bank_state(BankIndexWidth'(read_index_q[5:0]));
+      end
+      RegionRot: begin
+        read_only  = 1'b1;
+        read_value = {role.tests_done, 8'b0, role.no_spare, role.armed_valid, role.armed_bank};
+      end
+      RegionChannel: begin
+        mapped = 32'(word_index_i[6:3]) < NumChannels;
+        read_only = 1'b1;
+        read_value = channel_register(read_index_q);
+      end
+      RegionLog: begin
+        mapped = log_mapped;
+        read_only = log_read_only;
+        read_value = log_value;
+      end
+      RegionErrCount: begin
+        read_only  = 1'b1;
+        read_value = count_i[class_index];
+      end
+      RegionErrThresh: read_value = 32'(threshold_i[class_index]);
+      RegionInject: read_value = inject_value;
+      RegionCam: begin
+        read_only = 1'b1;
+        read_value = {
+          6'b0, cam_word_i[cam_index], 9'b0, cam_bank_i[cam_index], cam_valid_i[cam_index]
+        };
+      end
+      RegionCamStatus: begin
+        read_only  = 1'b1;
+        read_value = 32'(CamEntries - $countones(cam_valid_i));
+      end
+      default: mapped = 1'b0;
+    endcase
+  end
+
+  // bank state words, padded to a power of two so that every index is defined
+  logic [2**BankIndexWidth-1:0][31:0] bank_state_table;
+
+  for (genvar bank = 0; bank < 2 ** BankIndexWidth; bank++) begin : g_bank_state
+    if (bank < NumBanks) begin : g_bank
+      assign bank_state_table[bank] = {
+        role.test_seq[bank],
+        1'b0,
+        role.test_engine[bank][0],
+        role.under_test[bank],
+        role.armed_valid && (role.armed_bank == BankIdWidth'(bank)),
+        role.suspect[bank],
+        role.cleared[bank],
+        role.queued[bank],
+        role.draining[bank],
+        role.owner[bank],
+        1'b0,
+        role.role[bank]
+      };
+    end else begin : g_unused
+      assign bank_state_table[bank] = '0;
+    end
+  end
+
+  function automatic logic [31:0] bank_state(logic [BankIndexWidth-1:0] index);
+    return bank_state_table[index];
+  endfunction
+
+  function automatic logic [31:0] channel_register(logic [WordIndexWidth-1:0] offset);
+    logic [ChannelIndexWidth-1:0] channel;
+    logic [2:0] register_index;
+    logic [31:0] value;
+    channel = ChannelIndexWidth'(offset >> 3);
+    register_index = offset[2:0];
+    case (register_index)
+      3'd0: value = stat_accepted[channel];
+      3'd1: value = stat_rejected[channel][RejectNoSlot];
+      3'd2: value = stat_rejected[channel][RejectDisabled];
+      3'd3: value = stat_rejected[channel][RejectNoBank];
+      3'd4: value = stat_rejected[channel][RejectRange];
+      3'd5: value = stat_poison[channel];
+      3'd6: value = role.overruns[channel];
+      default: begin
+        value = '0;
+        value[0] = role.in_slot[channel];
+        value[1] = role.enable[channel];
+        value[3:2] = role.length[channel];
+        value[4] = role.accum_valid[channel];
+        value[13:8] = role.accum_bank[channel];
+        value[31:16] = role.slot_seq[channel];
+      end
+    endcase
+    return value;
+  endfunction
+
+  // bank counts
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      ready_count_q   <= '0;
+      testing_count_q <= '0;
+      retired_count_q <= '0;
+    end else begin
+      ready_count_q   <= 4'(count_role(RoleReady));
+      testing_count_q <= 4'(count_role(RoleTesting));
+      retired_count_q <= 6'(count_role(RoleRetired));
+    end
+  end
+
+  function automatic int unsigned count_role(bank_role_e wanted);
+    int unsigned count;
+    count = 0;
+    for (int bank = 0; bank < NumBanks; bank++) begin
+      if (role.role[bank] == wanted) begin
+        count++;
+      end
+    end
+    return count;
+  endfunction
+
+  assign read_index_o = read_index_q;
+  assign mapped_o = mapped;
+  assign read_only_o = read_only;
+  assign read_value_o = read_value;
+
+endmodule
