@@ -485,11 +485,11 @@ more. With ideal clocks the thinnest at the full size are:
 
 Longer paths were shortened as follows:
 
-* The register read path decodes its region in parallel behind a registered
-  address. The region itself is decoded as the address is registered, and
-  the wide read selects (channels, classes, banks, program elements) take a
-  second copy of the word index, so the decode of the write and command checks
-  keeps its own.
+* The register read view (``pcs_regs_view``) decodes its region in parallel
+  behind a registered address. The region itself is decoded as the address is
+  registered, and the wide read selects (channels, classes, banks, program
+  elements) take a second copy of the word index, so the decode of the write
+  and command checks keeps its own.
 * The error counters find the threshold crossing from the registered count
   beside the sum. A count below a threshold has no upper bits set and cannot
   saturate, so its low 16 bits, the increment and the threshold decide it,
