@@ -322,23 +322,25 @@ The reference store holds the transparent test's 64-word buffer with a valid
 bit per word (``pcs_ref_segment``). While a segment is locked, a read of the
 test engine with ``copy`` set fills the buffer word unless it is already
 valid, reads of other clients take a valid buffer word at the memory-access
-stage, and an APB write to a locked word writes the buffer. The write-back
-runs in word order on the test engine's write slot, so APB writes keep
-their priority, and a word already written back is written directly. A
-scrub write-back to a locked segment is dropped.
+stage, and an APB write to a locked word writes the buffer. A second bit per
+word marks the words to write back: those whose copy read was clean, which
+the engine tests, and those APB wrote. The write-back runs in word order on
+the test engine's write slot, so APB writes keep their priority, takes one
+cycle for each word that it passes over, and a word it has passed is written
+directly. A scrub write-back to a locked segment is dropped.
 
 The test engine keeps its own copy of the segment, each word re-encoded from
 its corrected data, with a skip bit per word that is set when the copy read
-was not correctable. Both passes walk the same pointer (background, element,
+was not clean. Both passes walk the same pointer (background, element,
 word and operation) over every background of the latched mask. The current
-element and the background pattern are registered when the pointer moves, so
-an operation's address and data come from one register each and the 64-word
-copy. The prediction pass issues nothing and takes one cycle per operation,
+element and the background's two test patterns are registered when the
+pointer moves, so an operation's address and data come from registers and the
+64-word copy. The prediction pass issues nothing and takes one cycle per operation,
 one per pause element and one per element that is skipped because it runs
 in the first background only. The test pass counts a pause element's length
 in cycles with no request. A word with its skip bit set is passed over in one
 cycle per element in either pass, so it is neither written nor read, and the
-write-back restores it as read. Reads are compressed into a 55-bit MISR (x^55 + x^24 + 1). With the
+write-back leaves it alone unless APB wrote it. Reads are compressed into a 55-bit MISR (x^55 + x^24 + 1). With the
 default program a segment is locked for 45,297 cycles (copy, a 1,283-cycle
 prediction pass, a 43,882-cycle test pass with its 42,500-cycle pause, and
 the write-back), measured by the unit testbench with client traffic.

@@ -5,7 +5,8 @@ The architecture plan was reviewed against the requirements alone before
 any RTL was written. A second reading of the plan against the requirements
 added three cases (SR-1 to SR-3). The change to two bank tests in flight with
 retention pauses was reviewed the same way before its RTL was merged, and
-added TR-1 to TR-6. The transparent-test campaign added TR-7. Each row gives the failing case,
+added TR-1 to TR-6. The transparent-test campaign added TR-7, and the review
+of the changes after the first release candidate added RR-1 and TR-8. Each row gives the failing case,
 its severity, the fix, and the test or run that covers it. A covering test
 marked "not in the suite" is planned and does not exist yet.
 
@@ -186,7 +187,30 @@ marked "not in the suite" is planned and does not exist yet.
        writes to a word of the locked segment land in a word of another
        segment, which a reader then sees in its inverted test state.
      - serious
-     - A word whose copy read was uncorrectable, as a word read through the
-       wrong address is, is left out of the test and written back as read.
+     - A word whose copy read was not clean, as a word read through the
+       wrong address is, is left out of the test.
      - ``make campaign-tte`` (a reader seeing test data fails the run),
        ``tb_tte``
+   * - RR-1
+     - Through an address-decoder fault, a read of a word in another segment
+       reaches a cell of the locked segment in its test state. The complement
+       of a codeword has the odd syndrome 7'h7c, so the read decodes clean or
+       corrected with wrong data. A read guard on the syndrome would also flag
+       ordinary single-bit errors in neighbouring segments.
+     - serious
+     - No guard. Every transparent test pattern has even weight and a
+       syndrome that is neither zero nor an address column, so a test state
+       read at its own address or through one wrong address bit decodes
+       uncorrectable.
+     - ``secded`` (every pattern on random words at its own address and
+       through each one-bit address difference), ``make campaign-tte``
+   * - TR-8
+     - Under a decoder fault from word A onto word B of another segment, A's
+       copy read is uncorrectable and A is passed over, but the write-back of
+       A's buffered word lands in B's cell with B's old content and undoes an
+       APB write to B, which then reads clean with stale data.
+     - serious
+     - The write-back writes only the words the test ran on and the words
+       APB wrote during the lock. No other client writes a locked word.
+     - ``ref_store`` (write-back of passed-over words), top-level decoder
+       fault test (not in the suite)

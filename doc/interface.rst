@@ -813,15 +813,80 @@ too. With an empty background mask the test consists of the clear alone and
 passes. At the end of a passing test the bank is cleared in increasing word
 order.
 
-In a transparent program the background of a word is its content before the
-test (the corrected word of the copy, all 55 bits) XOR the data background.
-A write of the background writes that value, a write of the inverse writes
-its complement, and a read compares with one or the other. With background 0
-the background is the content itself, so a write of the background restores
-the word. The transparent program runs elements 0 to ``TTE_CTRL`` last once
-for each background enabled in the ``TTE_CTRL`` mask, in increasing
-background number, and the first-background bit applies as in the march
-program.
+In a transparent program a word holds one of two test states: its content
+before the test (the corrected word of the copy, all 55 bits) XOR the
+transparent background, or its content XOR the transparent inverse. A write of
+the background or of the inverse writes that state, and a read compares with
+it. The transparent program runs elements 0 to ``TTE_CTRL`` last once for each
+background enabled in the ``TTE_CTRL`` mask, in increasing background number,
+and the first-background bit applies as in the march program.
+
+Every transparent test pattern has even weight. Transparent background k is
+march background k, with bit 54 inverted where the march background has odd
+weight (backgrounds 1, 2, 3, 5 and 6). Its inverse is the transparent
+background with every bit inverted except check bit (k + 1) mod 7, which is
+word bit 48 + (k + 1) mod 7. Background 0 is zero, so its background state is
+the content itself and a write of the background restores the word. The
+patterns, as 55-bit values with bit 54 on the left, and their syndromes are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - background
+     - background pattern
+     - syndrome
+     - inverse pattern
+     - uninverted check bit
+     - syndrome
+   * - 0
+     - 0x00000000000000
+     - 0x00
+     - 0x7DFFFFFFFFFFFF
+     - 1
+     - 0x7E
+   * - 1
+     - 0x6AAAAAAAAAAAAA
+     - 0x4E
+     - 0x11555555555555
+     - 2
+     - 0x36
+   * - 2
+     - 0x0CCCCCCCCCCCCC
+     - 0x3C
+     - 0x7B333333333333
+     - 3
+     - 0x48
+   * - 3
+     - 0x30F0F0F0F0F0F0
+     - 0x74
+     - 0x5F0F0F0F0F0F0F
+     - 4
+     - 0x18
+   * - 4
+     - 0x00FF00FF00FF00
+     - 0x72
+     - 0x5F00FF00FF00FF
+     - 5
+     - 0x2E
+   * - 5
+     - 0x3F0000FFFF0000
+     - 0x71
+     - 0x00FFFF0000FFFF
+     - 6
+     - 0x4D
+   * - 6
+     - 0x3FFFFF00000000
+     - 0x03
+     - 0x410000FFFFFFFF
+     - 0
+     - 0x7E
+
+Every syndrome in the table except that of background 0 is nonzero, of even
+weight and none of the 14 address columns. A test state therefore decodes
+uncorrectable when it is read at its own address and when it is read through
+an address that differs from its own in one bit, as the chapter on the
+error-correcting code shows under transparent test states. The destructive
+march of the banks keeps the full march backgrounds and their complements.
 
 The default march program (the reset value) is March C- over all seven
 backgrounds, with a retention pause of 42,500 cycles (100 us at 425 MHz)
@@ -865,9 +930,10 @@ ones, for at least 42,500 cycles without access before it is read.
 
 The default transparent program (``TTE_CTRL`` 0x306) is March C- over
 backgrounds 0 and 1, with one retention pause of 42,500 cycles in the first
-background while every word of the segment holds its complement. Background 1
-makes neighbouring bits of a word take different transitions, which a test of
-the content and its complement alone never does.
+background while every word of the segment holds its inverse state (every
+bit inverted except check bit 1). Background 1 makes neighbouring bits of a
+word take different transitions, which a test of the content and its inverse
+alone never does.
 
 .. list-table::
    :header-rows: 1
@@ -946,24 +1012,33 @@ the transparent program between segments. For each segment it:
 4. compares the two signatures after the last test read, and logs a
    ``signature`` report (memory 63, address of the segment's first word) on a
    mismatch, which raises the alarm;
-5. writes every word back from the buffer and unlocks the segment.
+5. writes back from the buffer, in word order, every word that the program
+   ran on and every word that APB wrote while the segment was locked, and
+   unlocks the segment.
 
-A word whose copy read was not clean (corrected or uncorrectable) is left out
-of steps 3 and 4: the engine neither writes it nor compresses its reads,
+A word whose copy read was not clean (corrected or uncorrectable) is passed
+over in steps 3 and 4: the engine neither writes it nor compresses its reads,
 because through a decoder fault its writes could reach a word of another
-segment, which is not locked, and show test data to a reader there. A word
-read through the wrong address decodes as corrected or uncorrectable. A
-corrected word is written back corrected and an uncorrectable one as it was
-read.
+segment, which is not locked. A word read through the wrong address decodes
+as corrected or uncorrectable. A word passed over is not written back either,
+unless APB wrote it while the segment was locked. Through a decoder fault
+from word A onto word B of another segment, the write-back of A's buffered
+word would land in B's cell and undo an APB write to B. No other client writes
+a locked word, so a word passed over keeps in memory exactly what the copy
+read, and a corrected error in it is left to the scrubber.
 
-While a segment is locked, a read by any other client returns the buffered
-word once the engine has read that word, and the memory word before, so no
-reader ever sees a word in its inverted test state. An APB write to a locked
-word goes to the buffer and reaches the memory through the write-back, or
-directly once the word has been written back, and is never lost. After a
-segment the store holds exactly what it held before, except that corrected
-errors are written back corrected and APB writes are applied.
-``TTE_STATUS`` shows the segment under test and the sweeps completed.
+While a segment is locked, a read of one of its words by any other client
+returns the buffered word once the engine has read that word, and the memory
+word before, so no such read returns a test state. A read of another address
+that a decoder fault sends into the locked segment reaches the cell itself,
+which can hold a test state. Every test state decodes uncorrectable at its own
+address and through an address that differs in one bit, so that read is
+reported uncorrectable and never returns test data as clean or corrected. An
+APB write to a locked word goes to the buffer and reaches the memory through
+the write-back, or directly once the write-back has passed the word, and is
+never lost. After a segment the store holds exactly what it held before,
+except that APB writes are applied. ``TTE_STATUS`` shows the segment under
+test and the sweeps completed.
 
 Patrol scrubber
 ---------------
