@@ -323,8 +323,8 @@ bit per word (``pcs_ref_segment``). While a segment is locked, a read of the
 test engine with ``copy`` set fills the buffer word unless it is already
 valid, reads of other clients take a valid buffer word at the memory-access
 stage, and an APB write to a locked word writes the buffer. A second bit per
-word marks the words to write back: those whose copy read was clean, which
-the engine tests, and those APB wrote. The write-back runs in word order on
+word marks the words to write back: those whose copy read was clean or
+corrected, and those APB wrote. The write-back runs in word order on
 the test engine's write slot, so APB writes keep their priority, takes one
 cycle for each word that it passes over, and a word it has passed is written
 directly. A scrub write-back to a locked segment is dropped.
@@ -339,8 +339,9 @@ pointer moves, so an operation's address and data come from registers and the
 one per pause element and one per element that is skipped because it runs
 in the first background only. The test pass counts a pause element's length
 in cycles with no request. A word with its skip bit set is passed over in one
-cycle per element in either pass, so it is neither written nor read, and the
-write-back leaves it alone unless APB wrote it. Reads are compressed into a 55-bit MISR (x^55 + x^24 + 1). With the
+cycle per element in either pass, so it is neither written nor read. The
+write-back writes it corrected, or leaves it alone if its copy read was
+uncorrectable and APB did not write it. Reads are compressed into a 55-bit MISR (x^55 + x^24 + 1). With the
 default program a segment is locked for 45,297 cycles (copy, a 1,283-cycle
 prediction pass, a 43,882-cycle test pass with its 42,500-cycle pause, and
 the write-back), measured by the unit testbench with client traffic.

@@ -203,14 +203,19 @@ marked "not in the suite" is planned and does not exist yet.
        read at its own address or through one wrong address bit decodes
        uncorrectable.
      - ``secded`` (every pattern on random words at its own address and
-       through each one-bit address difference), ``make campaign-tte``
+       through each one-bit address difference), ``tb_tte`` (every test
+       write is a specified pattern), transparent test engine checker,
+       ``make campaign-tte``
    * - TR-8
      - Under a decoder fault from word A onto word B of another segment, A's
        copy read is uncorrectable and A is passed over, but the write-back of
        A's buffered word lands in B's cell with B's old content and undoes an
        APB write to B, which then reads clean with stale data.
      - serious
-     - The write-back writes only the words the test ran on and the words
-       APB wrote during the lock. No other client writes a locked word.
-     - ``ref_store`` (write-back of passed-over words), top-level decoder
-       fault test (not in the suite)
+     - The write-back passes over a word whose copy read was uncorrectable
+       unless APB wrote it during the lock. No other client writes a locked
+       word, so the memory word is left as it was read. A word that is written
+       back through the fault carries A's fold and reads uncorrectable at B.
+     - ``tb_tte`` (APB writes to the partner of a decoder fault while the
+       faulty word's segment is locked), segment buffer checker, top-level
+       decoder fault test (not in the suite)

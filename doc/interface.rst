@@ -1012,20 +1012,23 @@ the transparent program between segments. For each segment it:
 4. compares the two signatures after the last test read, and logs a
    ``signature`` report (memory 63, address of the segment's first word) on a
    mismatch, which raises the alarm;
-5. writes back from the buffer, in word order, every word that the program
-   ran on and every word that APB wrote while the segment was locked, and
-   unlocks the segment.
+5. writes back from the buffer, in word order, every word whose copy read
+   was clean or corrected and every word that APB wrote while the segment was
+   locked, and unlocks the segment.
 
 A word whose copy read was not clean (corrected or uncorrectable) is passed
 over in steps 3 and 4: the engine neither writes it nor compresses its reads,
 because through a decoder fault its writes could reach a word of another
 segment, which is not locked. A word read through the wrong address decodes
-as corrected or uncorrectable. A word passed over is not written back either,
-unless APB wrote it while the segment was locked. Through a decoder fault
-from word A onto word B of another segment, the write-back of A's buffered
-word would land in B's cell and undo an APB write to B. No other client writes
-a locked word, so a word passed over keeps in memory exactly what the copy
-read, and a corrected error in it is left to the scrubber.
+as corrected or uncorrectable. A corrected word is written back corrected. A
+word whose copy read was uncorrectable or poisoned is not written back unless
+APB wrote it while the segment was locked, and keeps in memory exactly what
+the copy read, because no other client writes a locked word. Through a
+decoder fault from word A onto word B of another segment, the write-back of
+A's buffered word would land in B's cell with B's old content and B's own
+fold, and undo an APB write to B without any error on a later read of B.
+A word that is written back through such a fault carries A's fold, so a
+later read of B decodes it uncorrectable.
 
 While a segment is locked, a read of one of its words by any other client
 returns the buffered word once the engine has read that word, and the memory
@@ -1037,8 +1040,9 @@ reported uncorrectable and never returns test data as clean or corrected. An
 APB write to a locked word goes to the buffer and reaches the memory through
 the write-back, or directly once the write-back has passed the word, and is
 never lost. After a segment the store holds exactly what it held before,
-except that APB writes are applied. ``TTE_STATUS`` shows the segment under
-test and the sweeps completed.
+except that corrected errors are written back corrected and APB writes are
+applied. ``TTE_STATUS`` shows the segment under test and the sweeps
+completed.
 
 Patrol scrubber
 ---------------
