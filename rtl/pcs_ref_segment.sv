@@ -39,8 +39,9 @@ module pcs_ref_segment
   typedef logic [SegmentAddrWidth-1:0] offset_t;
   typedef logic [SegmentAddrWidth:0] pointer_t;
 
-  word_t                       buffer_q       [SegmentWords];
+  word_t                       buffer_q         [SegmentWords];
   logic     [SegmentWords-1:0] valid_q;
+  logic     [SegmentWords-1:0] write_back_q;
   pointer_t                    pointer_q;
   logic                        restoring_q;
   logic                        done_q;
@@ -53,6 +54,9 @@ module pcs_ref_segment
   word_t                       copy_value;
   offset_t                     access_offset;
   offset_t                     restore_offset;
+  logic                        copy_correctable;
+  logic                        restore_pass;
+  logic                        restore_step;
 
   function automatic logic in_segment(logic [SegmentIdWidth-1:0] addr_segment, logic lock,
                                       logic [SegmentIdWidth-1:0] segment);
@@ -81,6 +85,11 @@ module pcs_ref_segment
       copy_addr_i[RefAddrWidth-1:SegmentAddrWidth], seg.lock, seg.segment
   ) && !valid_q[copy_offset] && !(apb_hit && apb_offset == copy_offset);
 
+  // clean words are tested and corrected ones repaired, an uncorrectable word stays as it is
+  assign copy_correctable = copy_valid_i && seg.copy && in_segment(
+      copy_addr_i[RefAddrWidth-1:SegmentAddrWidth], seg.lock, seg.segment
+  ) && (copy_state_i == WsClean || copy_state_i == WsCorrected);
+
   // other readers take a valid buffer word
   assign access_offset = access_addr_i[SegmentAddrWidth-1:0];
   assign from_buffer_o = access_valid_i && access_other_i && in_segment(
@@ -90,30 +99,39 @@ module pcs_ref_segment
 
   assign scrub_locked_o = in_segment(scrub_segment_i, seg.lock, seg.segment);
 
-  // write-back in word order
+  // write-back in word order, except of uncorrectable words that apb left alone: through a
+  // decoder fault such a word can be the cell of a live word in another segment
   assign restore_offset = pointer_q[SegmentAddrWidth-1:0];
-  assign restore_req_o = restoring_q;
+  assign restore_req_o = restoring_q && write_back_q[restore_offset];
+  assign restore_pass = restoring_q && !write_back_q[restore_offset] &&
+      !(apb_hit && apb_offset == restore_offset);
+  assign restore_step = restore_gnt_i || restore_pass;
   assign restore_addr_o = {seg.segment, restore_offset};
   assign restore_word_o = buffer_q[restore_offset];
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni || !seg.lock) begin
-      valid_q     <= '0;
-      pointer_q   <= '0;
-      restoring_q <= 1'b0;
-      done_q      <= 1'b0;
+      valid_q      <= '0;
+      write_back_q <= '0;
+      pointer_q    <= '0;
+      restoring_q  <= 1'b0;
+      done_q       <= 1'b0;
     end else begin
       done_q <= 1'b0;
       if (apb_hit) begin
         valid_q[apb_offset] <= 1'b1;
+        write_back_q[apb_offset] <= 1'b1;
       end
       if (copy_hit) begin
         valid_q[copy_offset] <= 1'b1;
       end
+      if (copy_correctable) begin
+        write_back_q[copy_offset] <= 1'b1;
+      end
       if (seg.restore && !restoring_q) begin
         restoring_q <= 1'b1;
         pointer_q   <= '0;
-      end else if (restoring_q && restore_gnt_i) begin
+      end else if (restore_step) begin
         pointer_q <= pointer_q + 1'b1;
         if (restore_offset == offset_t'(SegmentWords - 1)) begin
           restoring_q <= 1'b0;

@@ -9,9 +9,12 @@ module pcs_ref_segment_checker
     input logic                         restore,
     input logic                         restore_done,
     input logic  [    SegmentWords-1:0] valid,
+    input logic  [    SegmentWords-1:0] write_back,
     input logic                         restoring,
     input logic  [  SegmentAddrWidth:0] pointer,
+    input logic                         restore_req,
     input logic                         restore_gnt,
+    input logic                         restore_step,
     input logic                         apb_hit,
     input logic  [SegmentAddrWidth-1:0] apb_offset,
     input word_t                        apb_word,
@@ -38,7 +41,7 @@ module pcs_ref_segment_checker
   else $error("lock dropped during the write-back");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) restore_done |-> $past(
-      restore_gnt
+      restore_step
   ) && $past(
       pointer
   ) == (SegmentAddrWidth + 1)'(SegmentWords - 1))
@@ -48,6 +51,23 @@ module pcs_ref_segment_checker
       pointer
   ) + 1'b1)
   else $error("write-back out of order");
+
+  // only marked words are written back, and none is passed without its write
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      restore_req |-> restoring && write_back[pointer[SegmentAddrWidth-1:0]])
+  else $error("write-back of word %0d that needs none", pointer);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      restoring && write_back[pointer[SegmentAddrWidth-1:0]] && !restore_gnt |=> $stable(
+      pointer
+  ))
+  else $error("write-back passed over word %0d", $past(pointer));
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      apb_hit && !restoring |=> !lock || write_back[$past(
+      apb_offset
+  )])
+  else $error("apb write to word %0d not marked for the write-back", $past(apb_offset));
 
   // the write-back carries the last copy or apb value of each word
   always @(posedge clk_i) begin
@@ -74,9 +94,12 @@ bind pcs_ref_segment pcs_ref_segment_checker u_pcs_ref_segment_checker (
     .restore     (seg.restore),
     .restore_done(seg.restore_done),
     .valid       (valid_q),
+    .write_back  (write_back_q),
     .restoring   (restoring_q),
     .pointer     (pointer_q),
+    .restore_req (restore_req_o),
     .restore_gnt (restore_gnt_i),
+    .restore_step(restore_step),
     .apb_hit     (apb_hit),
     .apb_offset  (apb_offset),
     .apb_word    (apb_word_i),

@@ -66,6 +66,10 @@ module pcs_ref_store_checker
   ) && tte_dirty[access_addr[SegmentAddrWidth-1:0]] |-> from_buffer)
   else $error("word %0d read from memory while in its test state", access_addr);
 
+  // every word the test engine wrote is written back before the unlock
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $fell(seg_lock) |-> tte_dirty == '0)
+  else $error("segment unlocked with test states in words %h", tte_dirty);
+
   // a scrub write-back never lands in a locked segment
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       wr_gnt[ClientScrub] && !wr_drop |-> !locked_word(

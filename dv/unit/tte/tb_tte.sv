@@ -7,6 +7,7 @@ module tb_tte;
   localparam int unsigned Segments = Words / SegmentWords;
   localparam int unsigned Watchdog = 4_000_000;
   localparam int unsigned RetentionCycles = 5_000;
+  localparam logic [2:0] StateCopy = 3'd1;
   localparam logic [2:0] StatePredict = 3'd2;
   localparam logic [2:0] StateTest = 3'd3;
   localparam element_t ShortPause = RetentionElement & ~element_t'(((1 << PauseWidth) - 1) << ElemPauseLsb);
@@ -113,12 +114,19 @@ module tb_tte;
   endfunction
 
   // words the client leaves alone: faulty words, and the decoder partner, which it only reads
+  // unless the partner is the target of the phase
   int unsigned avoided[$];
   bit partner_writes_off = 1'b0;
+  bit partner_target = 1'b0;
 
   function automatic bit client_may(ref_addr_t addr, bit write);
     if (addr inside {avoided}) return 1'b0;
     if (write && partner_writes_off && addr == DecoderPartner) return 1'b0;
+    // in the partner phase the partner is written only while the faulty word's segment is
+    // locked, so that a write-back of the faulty word would leave it stale in the store
+    if (write && partner_target && addr == DecoderPartner &&
+        !(seg_bus.lock && seg_bus.segment == DecoderAddr / SegmentWords))
+      return 1'b0;
     return 1'b1;
   endfunction
 
@@ -134,6 +142,7 @@ module tb_tte;
   int unsigned ops_by_state[8];
   int unsigned reads_checked = 0;
   int unsigned partner_reads = 0;
+  int unsigned partner_writes_locked = 0;
   int unsigned failures = 0;
 
   assign apb_bus.rd_req  = rd_req_q;
@@ -150,6 +159,9 @@ module tb_tte;
       rd_req_q <= 1'b0;
     end
     if (wr_req_q && apb_bus.wr_gnt) begin
+      if (addr_q == DecoderPartner && seg_bus.lock && seg_bus.segment == DecoderAddr / SegmentWords &&
+          u_tte.state_q != StateCopy)
+        partner_writes_locked++;
       model[addr_q] = data_q;
       wr_req_q <= 1'b0;
     end
@@ -173,7 +185,7 @@ module tb_tte;
       bit write;
       write = $urandom_range(1);
       do begin
-        if (partner_writes_off && $urandom_range(3) == 0) begin
+        if ((partner_writes_off || partner_target) && $urandom_range(3) == 0) begin
           addr = DecoderPartner;
         end else if (seg_bus.lock && $urandom_range(3) != 0) begin
           addr = {seg_bus.segment, SegmentAddrWidth'($urandom_range(SegmentWords - 1))};
@@ -513,6 +525,23 @@ module tb_tte;
     end
     if (compare_store() != 0) $fatal(1, "FAIL tb_tte: store changed by the uncorrectable sweep");
     $display("partner word read %0d times while locked, unchanged", partner_reads);
+
+    // apb writes to the partner while the faulty word's segment is locked stay in the
+    // store: the faulty word is passed over and not written back
+    partner_target = 1'b1;
+    client_on = 1'b1;
+    sweep("decoder partner written");
+    partner_target = 1'b0;
+    expected.delete();
+    expected.push_back('{ErrRefUe, BadAddr});
+    expected.push_back('{ErrRefUe, DecoderAddr});
+    check_reports("decoder partner written", expected);
+    $display("decoder partner written %0d times while locked", partner_writes_locked);
+    if (partner_writes_locked == 0 || failures != 0) begin
+      $fatal(1, "FAIL tb_tte: %0d partner writes while locked, %0d read failures",
+             partner_writes_locked, failures);
+    end
+    if (compare_store() != 0) $fatal(1, "FAIL tb_tte: partner writes lost under the decoder fault");
 
     $display("PASS tb_tte");
     $finish;
