@@ -179,6 +179,41 @@ package pcs_pkg;
 
   localparam bg_table_t BgTable = bg_table_init();
 
+  // transparent test patterns have even weight, so that a test state never decodes
+  // clean or corrected: an odd background has its top bit inverted, and the inverse
+  // of background k leaves check bit (k + 1) mod 7 as it is
+  localparam int unsigned TteEvenBit = WordWidth - 1;
+
+  function automatic word_t tte_background(int unsigned index);
+    word_t pattern;
+    pattern = background(index);
+    pattern[TteEvenBit] = pattern[TteEvenBit] ^ (^pattern);
+    return pattern;
+  endfunction
+
+  function automatic int unsigned tte_kept_check(int unsigned index);
+    return (index + 1) % CheckWidth;
+  endfunction
+
+  function automatic word_t tte_inverse(int unsigned index);
+    word_t mask;
+    mask = '1;
+    mask[DataWidth+tte_kept_check(index)] = 1'b0;
+    return tte_background(index) ^ mask;
+  endfunction
+
+  function automatic bg_table_t tte_table_init(logic inverse);
+    bg_table_t table_value;
+    table_value = '0;
+    for (int unsigned index = 0; index < NumBackgrounds; index++) begin
+      table_value[index] = inverse ? tte_inverse(index) : tte_background(index);
+    end
+    return table_value;
+  endfunction
+
+  localparam bg_table_t TteBgTable = tte_table_init(1'b0);
+  localparam bg_table_t TteInverseTable = tte_table_init(1'b1);
+
   // march address: row in the upper five bits, column in the lower five
   localparam int unsigned RowWidth = 5;
   localparam int unsigned ColumnWidth = 5;

@@ -74,6 +74,7 @@ module pcs_tte
   logic       [ElementIndexWidth-1:0] element_index_q;
   bg_index_t                          bg_q;
   word_t                              background_q;
+  word_t                              inverse_q;
   logic                               first_bg_q;
   offset_t                            step_q;
   logic       [     OpIndexWidth-1:0] op_index_q;
@@ -130,7 +131,7 @@ module pcs_tte
   assign ordered = element_q[ElemDownBit] ? ~step_q : step_q;
   assign offset = element_q[ElemFastRowBit] ? {ordered[0], ordered[SegmentAddrWidth-1:1]} : ordered;
   assign word_skip = skip_q[offset];
-  assign expected = original_q[offset] ^ background_q ^ (op.invert ? '1 : '0);
+  assign expected = original_q[offset] ^ (op.invert ? inverse_q : background_q);
 
   // pauses take time in the test pass alone, a word with a bad copy is passed over
   assign walk_active = (state_q == StPredict || state_q == StTest) && !walk_done_q;
@@ -284,6 +285,7 @@ module pcs_tte
       element_index_q <= '0;
       bg_q <= '0;
       background_q <= '0;
+      inverse_q <= '0;
       first_bg_q <= 1'b0;
       step_q <= '0;
       op_index_q <= '0;
@@ -293,7 +295,8 @@ module pcs_tte
       element_q <= program_q[0];
       element_index_q <= '0;
       bg_q <= lowest_bg(bg_mask_q);
-      background_q <= BgTable[lowest_bg(bg_mask_q)];
+      background_q <= TteBgTable[lowest_bg(bg_mask_q)];
+      inverse_q <= TteInverseTable[lowest_bg(bg_mask_q)];
       first_bg_q <= 1'b1;
       step_q <= '0;
       op_index_q <= '0;
@@ -322,7 +325,8 @@ module pcs_tte
               element_index_q <= '0;
               element_q <= program_q[0];
               bg_q <= next_bg;
-              background_q <= BgTable[next_bg];
+              background_q <= TteBgTable[next_bg];
+              inverse_q <= TteInverseTable[next_bg];
               first_bg_q <= 1'b0;
             end
           end

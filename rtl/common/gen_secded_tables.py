@@ -2,7 +2,9 @@
 """Build and check the Hsiao (55,48) tables of pcs_secded_pkg.
 
 Prints the generated block of the package, or with --rst the tables of the
-ECC chapter of the documentation.
+ECC chapter of the documentation and the transparent test patterns. Also checks
+that every transparent test pattern decodes uncorrectable at its own address
+and through every one-bit address difference.
 """
 
 import argparse
@@ -12,6 +14,7 @@ import sys
 CHECK_WIDTH = 7
 DATA_WIDTH = 48
 ADDR_WIDTH = 14
+BACKGROUNDS = 7
 ROWS = range(CHECK_WIDTH)
 
 
@@ -65,6 +68,49 @@ def check_tables(data, addr):
             assert total != 0, f"fold columns {subset} cancel"
 
 
+def syndrome(data, pattern):
+    # xor of the columns of the set bits, check bit r in word bit 48 + r
+    total = 0
+    for index in range(DATA_WIDTH + CHECK_WIDTH):
+        if (pattern >> index) & 1:
+            total ^= data[index] if index < DATA_WIDTH else 1 << (index - DATA_WIDTH)
+    return total
+
+
+def tte_patterns():
+    # march background k with bit 54 inverted if its weight is odd, and an inverse
+    # that leaves check bit (k + 1) mod 7 alone
+    word_width = DATA_WIDTH + CHECK_WIDTH
+    ones = (1 << word_width) - 1
+    patterns = []
+    for index in range(BACKGROUNDS):
+        background = 0
+        if index > 0:
+            for bit in range(word_width):
+                background |= ((bit >> (index - 1)) & 1) << bit
+        if weight(background) % 2:
+            background ^= 1 << (word_width - 1)
+        kept = (index + 1) % CHECK_WIDTH
+        inverse = background ^ ones ^ (1 << (DATA_WIDTH + kept))
+        patterns.append((background, inverse, kept))
+    return patterns
+
+
+def check_tte_patterns(data, addr, patterns):
+    kept_bits = [kept for _, _, kept in patterns]
+    assert len(set(kept_bits)) == len(kept_bits)
+    for index, (background, inverse, _) in enumerate(patterns):
+        for pattern in (background, inverse):
+            if pattern == 0:
+                continue
+            assert weight(pattern) % 2 == 0, f"background {index}: odd pattern {pattern:x}"
+            base = syndrome(data, pattern)
+            for fold in [0] + addr:
+                total = base ^ fold
+                assert total != 0 and weight(total) % 2 == 0, \
+                    f"background {index}: pattern {pattern:x} gives syndrome {total:02x}"
+
+
 def hex_list(values, digits, per_line, indent):
     # packed arrays list the highest index first
     items = [f"{digits[0]}'h{value:0{digits[1]}x}" for value in reversed(values)]
@@ -116,6 +162,16 @@ def emit_rst(data, addr):
     print(header)
     print()
     print("row weights, data:", row_weights(data), "address:", row_weights(addr))
+    print()
+    print("Transparent test patterns:\n")
+    header = "==  ================  ====  ================  ====  ===="
+    print(header)
+    print("bg  background        syn   inverse           kept  syn")
+    print(header)
+    for index, (background, inverse, kept) in enumerate(tte_patterns()):
+        print(f"{index:<2}  0x{background:014X}  0x{syndrome(data, background):02X}  "
+              f"0x{inverse:014X}  {kept:<4}  0x{syndrome(data, inverse):02X}")
+    print(header)
 
 
 def main():
@@ -125,6 +181,7 @@ def main():
     data = data_columns()
     addr = addr_columns()
     check_tables(data, addr)
+    check_tte_patterns(data, addr, tte_patterns())
     if args.rst:
         emit_rst(data, addr)
     else:

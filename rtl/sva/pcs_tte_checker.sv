@@ -17,6 +17,7 @@ module pcs_tte_checker
     input logic                             wr_req,
     input ref_addr_t                        wr_addr,
     input logic                             wr_gnt,
+    input word_t                            wr_word,
     input logic                             rsp_valid,
     input word_state_e                      rsp_state
 );
@@ -65,6 +66,28 @@ module pcs_tte_checker
       rd_gnt && !copy |-> !bad_q[rd_addr[SegmentAddrWidth-1:0]])
   else $error("test read of word %0d whose copy did not read clean", $sampled(rd_addr));
 
+  // a test state is the content itself or decodes uncorrectable at its own address
+  // and through every one-bit address difference
+  function automatic logic flagged_state(ref_addr_t addr, word_t word);
+    check_t syndrome;
+    logic   flagged;
+    syndrome = word[WordWidth-1:DataWidth] ^ pcs_secded_pkg::data_check(word[DataWidth-1:0]) ^
+        pcs_secded_pkg::addr_fold(addr);
+    flagged = (syndrome == '0) || !(^syndrome);
+    for (int unsigned index = 0; index < RefAddrWidth; index++) begin
+      flagged = flagged && (syndrome != pcs_secded_pkg::AddrColumns[index]);
+    end
+    return flagged;
+  endfunction
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wr_gnt |-> flagged_state(
+      wr_addr, wr_word
+  ))
+  else
+    $error(
+        "test write of %h to %0d decodes clean or corrected", $sampled(wr_word), $sampled(wr_addr)
+    );
+
   // writes only in the test pass, nothing at all in the prediction pass
   assert property (@(posedge clk_i) disable iff (!rst_ni) wr_req |-> test_pass)
   else $error("test write outside the test pass");
@@ -112,6 +135,7 @@ bind pcs_tte pcs_tte_checker u_pcs_tte_checker (
     .wr_req      (ref_port.wr_req),
     .wr_addr     (ref_port.wr_addr),
     .wr_gnt      (ref_port.wr_gnt),
+    .wr_word     (ref_port.wr_word),
     .rsp_valid   (ref_port.rsp_valid),
     .rsp_state   (ref_port.rsp_state)
 );

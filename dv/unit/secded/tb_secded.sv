@@ -264,6 +264,117 @@ module tb_secded;
     end
   endtask
 
+  // transparent test patterns as the interface specification lists them
+  localparam word_t SpecBackground[NumBackgrounds] = '{
+      55'h00000000000000,
+      55'h6AAAAAAAAAAAAA,
+      55'h0CCCCCCCCCCCCC,
+      55'h30F0F0F0F0F0F0,
+      55'h00FF00FF00FF00,
+      55'h3F0000FFFF0000,
+      55'h3FFFFF00000000
+  };
+  localparam word_t SpecInverse[NumBackgrounds] = '{
+      55'h7DFFFFFFFFFFFF,
+      55'h11555555555555,
+      55'h7B333333333333,
+      55'h5F0F0F0F0F0F0F,
+      55'h5F00FF00FF00FF,
+      55'h00FFFF0000FFFF,
+      55'h410000FFFFFFFF
+  };
+
+  // the specification's rule: march background k, bit 54 inverted if its weight is odd,
+  // inverse with every bit inverted but check bit (k + 1) mod 7
+  function automatic void rule_patterns(int unsigned index, output word_t pattern,
+                                        output word_t inverse);
+    pattern = '0;
+    for (int unsigned position = 0; position < WordWidth; position++) begin
+      if (index > 0 && ((position >> (index - 1)) & 1) == 1) begin
+        pattern[position] = 1'b1;
+      end
+    end
+    if ($countones(pattern) % 2 == 1) begin
+      pattern[WordWidth-1] = !pattern[WordWidth-1];
+    end
+    inverse = ~pattern;
+    inverse[DataWidth+(index+1)%CheckWidth] = pattern[DataWidth+(index+1)%CheckWidth];
+  endfunction
+
+  task automatic check_tte_tables();
+    word_t pattern;
+    word_t inverse;
+    for (int unsigned index = 0; index < NumBackgrounds; index++) begin
+      rule_patterns(index, pattern, inverse);
+      checks++;
+      if (pattern !== SpecBackground[index] || inverse !== SpecInverse[index]) begin
+        fail($sformatf(
+             "background %0d: rule gives %h and %h, table %h and %h",
+             index,
+             pattern,
+             inverse,
+             SpecBackground[index],
+             SpecInverse[index]
+             ));
+      end
+      checks++;
+      if (TteBgTable[index] !== SpecBackground[index] ||
+          TteInverseTable[index] !== SpecInverse[index]) begin
+        fail($sformatf(
+             "background %0d: package has %h and %h, specification %h and %h",
+             index,
+             TteBgTable[index],
+             TteInverseTable[index],
+             SpecBackground[index],
+             SpecInverse[index]
+             ));
+      end
+    end
+  endtask
+
+  // every test state of a clean word reads uncorrectable at its own address and
+  // through each one-bit address difference
+  task automatic run_tte_states(int unsigned words);
+    word_t word;
+    word_t state;
+    data_t data;
+    ref_addr_t addr;
+    word_t pattern;
+    for (int unsigned index = 0; index < words; index++) begin
+      data = random_data();
+      addr = ref_addr_t'(ref_random());
+      encode(data, addr, 1'b0, word);
+      for (int unsigned bg = 0; bg < NumBackgrounds; bg++) begin
+        for (int unsigned inverse = 0; inverse < 2; inverse++) begin
+          pattern = (inverse != 0) ? SpecInverse[bg] : SpecBackground[bg];
+          // background 0 is the content itself
+          if (pattern == '0) begin
+            continue;
+          end
+          state = word ^ pattern;
+          decode(state, addr, 1'b1, WsUncorrectable, state[DataWidth-1:0], $sformatf(
+                 "background %0d%s of %h at its address %h",
+                 bg,
+                 (inverse != 0) ? " inverse" : "",
+                 data,
+                 addr
+                 ));
+          for (int unsigned position = 0; position < RefAddrWidth; position++) begin
+            decode(state, addr ^ (ref_addr_t'(1) << position), 1'b1, WsUncorrectable,
+                   state[DataWidth-1:0], $sformatf(
+                   "background %0d%s of %h at %h read at %h",
+                   bg,
+                   (inverse != 0) ? " inverse" : "",
+                   data,
+                   addr,
+                   addr ^ (ref_addr_t'(1) << position)
+                   ));
+          end
+        end
+      end
+    end
+  endtask
+
   initial begin
     int unsigned first_check;
     int fold_failures;
@@ -304,6 +415,11 @@ module tb_secded;
     first_check = checks;
     run_fold(8);
     $display("wrong addresses at distance 1 to 3, 8 words: %0d checks", checks - first_check);
+    first_check = checks;
+    check_tte_tables();
+    run_tte_states(32);
+    $display("transparent test states, 13 patterns on 32 words at 15 addresses: %0d checks",
+             checks - first_check);
 
     $display("checks %0d, errors %0d, cycles %0d", checks, errors, cycles);
     if (errors == 0) begin

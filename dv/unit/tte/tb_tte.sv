@@ -209,6 +209,56 @@ module tb_tte;
     end
   end
 
+  // transparent test patterns as the interface specification lists them
+  localparam word_t SpecBackground[NumBackgrounds] = '{
+      55'h00000000000000,
+      55'h6AAAAAAAAAAAAA,
+      55'h0CCCCCCCCCCCCC,
+      55'h30F0F0F0F0F0F0,
+      55'h00FF00FF00FF00,
+      55'h3F0000FFFF0000,
+      55'h3FFFFF00000000
+  };
+  localparam word_t SpecInverse[NumBackgrounds] = '{
+      55'h7DFFFFFFFFFFFF,
+      55'h11555555555555,
+      55'h7B333333333333,
+      55'h5F0F0F0F0F0F0F,
+      55'h5F00FF00FF00FF,
+      55'h00FFFF0000FFFF,
+      55'h410000FFFFFFFF
+  };
+
+  // test writes taken apart into content and pattern while the store holds the model
+  bit pattern_watch = 1'b0;
+  logic [NumBackgrounds-1:0] backgrounds_seen = '0;
+  logic [NumBackgrounds-1:0] inverses_seen = '0;
+  int unsigned test_writes = 0;
+  int unsigned pattern_errors = 0;
+
+  always @(posedge clk) begin
+    if (pattern_watch && tte_bus.wr_req && tte_bus.wr_gnt) begin
+      automatic word_t pattern = tte_bus.wr_word ^ encode(model[tte_bus.wr_addr], tte_bus.wr_addr);
+      automatic bit found = 1'b0;
+      test_writes++;
+      for (int unsigned bg = 0; bg < NumBackgrounds; bg++) begin
+        if (program_backgrounds[bg] && pattern == SpecBackground[bg]) begin
+          backgrounds_seen[bg] = 1'b1;
+          found = 1'b1;
+        end
+        if (program_backgrounds[bg] && pattern == SpecInverse[bg]) begin
+          inverses_seen[bg] = 1'b1;
+          found = 1'b1;
+        end
+      end
+      if (!found) begin
+        pattern_errors++;
+        $error("test write of pattern %h to word %0d is no pattern of the program", pattern,
+               tte_bus.wr_addr);
+      end
+    end
+  end
+
   // reports and phase times
   typedef struct {
     err_class_e  err_class;
@@ -467,6 +517,23 @@ module tb_tte;
       end
     end
     if (compare_store() != 0) $fatal(1, "FAIL tb_tte: store changed without a background");
+    program_backgrounds = DefaultTteBackgrounds;
+
+    // every background: each test write is the content XOR a pattern of the specification,
+    // and every pattern is written
+    program_backgrounds = '1;
+    pattern_watch = 1'b1;
+    sweep("all backgrounds");
+    pattern_watch = 1'b0;
+    check_reports("all backgrounds", none);
+    $display("all backgrounds: %0d test writes, backgrounds seen %b, inverses seen %b",
+             test_writes, backgrounds_seen, inverses_seen);
+    if (pattern_errors != 0 || backgrounds_seen != '1 || inverses_seen != '1) begin
+      $fatal(1, "FAIL tb_tte: %0d test writes with a wrong pattern, patterns seen %b %b",
+             pattern_errors, backgrounds_seen, inverses_seen);
+    end
+    if (compare_store() != 0)
+      $fatal(1, "FAIL tb_tte: store changed by the sweep of every background");
     program_backgrounds = DefaultTteBackgrounds;
 
     // intra-word idempotent coupling between neighbouring bits that the content holds at 0 and 1:
