@@ -71,7 +71,10 @@ Tests
    * - ``secded``
      - unit
      - every single and double error, poison, address folding at distance 1 to
-       3, against an independent C implementation
+       3, against an independent C implementation; every transparent test
+       pattern of the specification on random words, read at its own address
+       and through each one-bit address difference, decodes uncorrectable,
+       and the package tables equal the specification's
    * - ``fifo``, ``sram``, ``sram_tiling``
      - unit
      - FIFO order and full and empty cases, the memory model's fault classes,
@@ -117,8 +120,10 @@ Tests
      - unit
      - transparent test with APB traffic before the copy, during the test and
        during the write-back, full compare of the store, stuck-at faults
-       reported by signature; scrub write-back against an APB write at every
-       offset
+       reported by signature, every test write of all seven backgrounds equal
+       to the content XOR a pattern of the specification, APB writes to the
+       partner of a decoder fault kept through the write-back; scrub
+       write-back against an APB write at every offset
    * - ``tb_repair``, ``tb_bank_map_repair``
      - unit
      - allocation, fit and overflow, freeing on retirement, the CAM data path
@@ -601,8 +606,9 @@ Not verified
   from its buffer. The transparent campaign counts these reads and does not
   fail on them.
 * Under a decoder fault from word A onto word B in another segment, an APB
-  write to B while A's segment is locked can be undone by A's write-back.
-  No test covers it.
+  write to B while A's segment is locked must survive the segment's
+  write-back. Only the transparent engine's unit bench (``tb_tte``) checks
+  it, and no top-level test does.
 * A W1C clear in the same cycle as a new cause is covered in the logger's
   unit test only.
 * The rotation period with one spare left after a retirement is not

@@ -155,8 +155,7 @@ names the make target that printed it.
 | the layout does not route clean | 78 of the 210 signal pins of the register-file macro lie within M4's end-of-line keep-out of the macro's own supply rails, and the router leaves 6,209 violations there; three attempts (utilization, grid snapping, halo) did not clear them. A rerun on the current RTL stopped in the detailed route with 5,605 violations and unrouted nets, so its slack and equivalence figures are missing |
 | the 40-slot rotation target with one spare left | with one spare after a retirement, tests run one at a time and the review estimates about 62 slots of 200 us; not measured |
 | two transparent-test campaign misses | an inter-word coupling fault whose victim lies in the segment tested just before, and a retention fault in segment 0 that leaks the content's own value after the copy read; the 95% target is met |
-| reads at a faulty address under a decoder fault | while the partner word's segment is under test such a read reaches the partner's cell and can return test data; the campaign counts these reads and does not fail on them |
-| an APB write under a decoder fault | with a decoder fault from word A onto word B in another segment, an APB write to B while A's segment is locked can be undone by A's write-back; not tested |
+| reads at a faulty address under a decoder fault | while the partner word's segment is under test such a read reaches the partner's cell, which can hold a test state; every transparent pattern now has even weight, so the read decodes uncorrectable through a one-bit address difference (checked by `secded`), but the transparent campaign has not been rerun with these patterns and still counts such reads instead of failing on them |
 | synthesis margin | +139 ps with ideal clocks at full size, while results move by up to about 150 ps between runs after small edits; hold is +2.1 ps before hold repair |
 | the campaigns run only under the simulator | they are not built under Verilator, so they add no coverage |
 | fast-row order inside a transparent-test segment | the element format defines fast row over 1,024 words; the segment order (0, 32, 1, 33, ...) is the engine's reading |
