@@ -244,7 +244,7 @@ package pcs_pkg;
   endfunction
 
   // default transparent program, march c- with one retention pause in the
-  // complement state
+  // inverse state
   function automatic element_t default_tte_element(int unsigned index);
     case (index)
       0: return 32'h0000_0090;

@@ -429,7 +429,7 @@ module tb_tte;
       memory.poke(addr, sram_word_t'(encode(model[addr], ref_addr_t'(addr))));
     end
 
-    // default program with client traffic and a retention fault of the complement state:
+    // default program with client traffic and a retention fault of the inverse state:
     // only its segment reports, every other segment matches over both backgrounds
     stored = word_t'(memory.peek(RetentionAddr));
     fault  = '{FaultRetention, RetentionAddr, 30, 0, 0, 1'b0, !stored[30], RetentionCycles};
@@ -537,7 +537,7 @@ module tb_tte;
     program_backgrounds = DefaultTteBackgrounds;
 
     // intra-word idempotent coupling between neighbouring bits that the content holds at 0 and 1:
-    // with the content and its complement alone the victim is always written to the forced value
+    // with the content and its inverse alone the victim is always written to the forced value
     stored = word_t'(memory.peek(CouplingAddr));
     coupling_bit = WordWidth;
     for (int unsigned b = 0; b + 1 < WordWidth; b += 2) begin
