@@ -881,11 +881,13 @@ patterns, as 55-bit values with bit 54 on the left, and their syndromes are:
      - 0
      - 0x7E
 
-Every syndrome in the table except that of background 0 is nonzero, of even
-weight and none of the 14 address columns. A test state therefore decodes
-uncorrectable when it is read at its own address and when it is read through
-an address that differs from its own in one bit, as the chapter on the
-error-correcting code shows under transparent test states. The destructive
+Every syndrome in the table is nonzero, of even weight and none of the 14
+address columns, except that of background pattern 0, which is zero. The
+engine tests only words whose copy read clean, so every test state other than
+the content itself decodes uncorrectable when it is read at its own address
+and when it is read through an address that differs from its own in one bit,
+as the chapter on the error-correcting code shows under transparent test
+states. The destructive
 march of the banks keeps the full march backgrounds and their complements.
 
 The default march program (the reset value) is March C- over all seven
