@@ -7,6 +7,7 @@ module tb_tte;
   localparam int unsigned Segments = Words / SegmentWords;
   localparam int unsigned Watchdog = 4_000_000;
   localparam int unsigned RetentionCycles = 5_000;
+  localparam logic [2:0] StateCopy = 3'd1;
   localparam logic [2:0] StatePredict = 3'd2;
   localparam logic [2:0] StateTest = 3'd3;
   localparam element_t ShortPause = RetentionElement & ~element_t'(((1 << PauseWidth) - 1) << ElemPauseLsb);
@@ -113,12 +114,19 @@ module tb_tte;
   endfunction
 
   // words the client leaves alone: faulty words, and the decoder partner, which it only reads
+  // unless the partner is the target of the phase
   int unsigned avoided[$];
   bit partner_writes_off = 1'b0;
+  bit partner_target = 1'b0;
 
   function automatic bit client_may(ref_addr_t addr, bit write);
     if (addr inside {avoided}) return 1'b0;
     if (write && partner_writes_off && addr == DecoderPartner) return 1'b0;
+    // in the partner phase the partner is written only while the faulty word's segment is
+    // locked, so that a write-back of the faulty word would leave it stale in the store
+    if (write && partner_target && addr == DecoderPartner &&
+        !(seg_bus.lock && seg_bus.segment == DecoderAddr / SegmentWords))
+      return 1'b0;
     return 1'b1;
   endfunction
 
@@ -134,6 +142,7 @@ module tb_tte;
   int unsigned ops_by_state[8];
   int unsigned reads_checked = 0;
   int unsigned partner_reads = 0;
+  int unsigned partner_writes_locked = 0;
   int unsigned failures = 0;
 
   assign apb_bus.rd_req  = rd_req_q;
@@ -150,6 +159,9 @@ module tb_tte;
       rd_req_q <= 1'b0;
     end
     if (wr_req_q && apb_bus.wr_gnt) begin
+      if (addr_q == DecoderPartner && seg_bus.lock && seg_bus.segment == DecoderAddr / SegmentWords &&
+          u_tte.state_q != StateCopy)
+        partner_writes_locked++;
       model[addr_q] = data_q;
       wr_req_q <= 1'b0;
     end
@@ -173,7 +185,7 @@ module tb_tte;
       bit write;
       write = $urandom_range(1);
       do begin
-        if (partner_writes_off && $urandom_range(3) == 0) begin
+        if ((partner_writes_off || partner_target) && $urandom_range(3) == 0) begin
           addr = DecoderPartner;
         end else if (seg_bus.lock && $urandom_range(3) != 0) begin
           addr = {seg_bus.segment, SegmentAddrWidth'($urandom_range(SegmentWords - 1))};
@@ -193,6 +205,56 @@ module tb_tte;
         wr_req_q <= 1'b1;
       end else begin
         rd_req_q <= 1'b1;
+      end
+    end
+  end
+
+  // transparent test patterns as the interface specification lists them
+  localparam word_t SpecBackground[NumBackgrounds] = '{
+      55'h00000000000000,
+      55'h6AAAAAAAAAAAAA,
+      55'h0CCCCCCCCCCCCC,
+      55'h30F0F0F0F0F0F0,
+      55'h00FF00FF00FF00,
+      55'h3F0000FFFF0000,
+      55'h3FFFFF00000000
+  };
+  localparam word_t SpecInverse[NumBackgrounds] = '{
+      55'h7DFFFFFFFFFFFF,
+      55'h11555555555555,
+      55'h7B333333333333,
+      55'h5F0F0F0F0F0F0F,
+      55'h5F00FF00FF00FF,
+      55'h00FFFF0000FFFF,
+      55'h410000FFFFFFFF
+  };
+
+  // test writes taken apart into content and pattern while the store holds the model
+  bit pattern_watch = 1'b0;
+  logic [NumBackgrounds-1:0] backgrounds_seen = '0;
+  logic [NumBackgrounds-1:0] inverses_seen = '0;
+  int unsigned test_writes = 0;
+  int unsigned pattern_errors = 0;
+
+  always @(posedge clk) begin
+    if (pattern_watch && tte_bus.wr_req && tte_bus.wr_gnt) begin
+      automatic word_t pattern = tte_bus.wr_word ^ encode(model[tte_bus.wr_addr], tte_bus.wr_addr);
+      automatic bit found = 1'b0;
+      test_writes++;
+      for (int unsigned bg = 0; bg < NumBackgrounds; bg++) begin
+        if (program_backgrounds[bg] && pattern == SpecBackground[bg]) begin
+          backgrounds_seen[bg] = 1'b1;
+          found = 1'b1;
+        end
+        if (program_backgrounds[bg] && pattern == SpecInverse[bg]) begin
+          inverses_seen[bg] = 1'b1;
+          found = 1'b1;
+        end
+      end
+      if (!found) begin
+        pattern_errors++;
+        $error("test write of pattern %h to word %0d is no pattern of the program", pattern,
+               tte_bus.wr_addr);
       end
     end
   end
@@ -367,7 +429,7 @@ module tb_tte;
       memory.poke(addr, sram_word_t'(encode(model[addr], ref_addr_t'(addr))));
     end
 
-    // default program with client traffic and a retention fault of the complement state:
+    // default program with client traffic and a retention fault of the inverse state:
     // only its segment reports, every other segment matches over both backgrounds
     stored = word_t'(memory.peek(RetentionAddr));
     fault  = '{FaultRetention, RetentionAddr, 30, 0, 0, 1'b0, !stored[30], RetentionCycles};
@@ -457,8 +519,25 @@ module tb_tte;
     if (compare_store() != 0) $fatal(1, "FAIL tb_tte: store changed without a background");
     program_backgrounds = DefaultTteBackgrounds;
 
+    // every background: each test write is the content XOR a pattern of the specification,
+    // and every pattern is written
+    program_backgrounds = '1;
+    pattern_watch = 1'b1;
+    sweep("all backgrounds");
+    pattern_watch = 1'b0;
+    check_reports("all backgrounds", none);
+    $display("all backgrounds: %0d test writes, backgrounds seen %b, inverses seen %b",
+             test_writes, backgrounds_seen, inverses_seen);
+    if (pattern_errors != 0 || backgrounds_seen != '1 || inverses_seen != '1) begin
+      $fatal(1, "FAIL tb_tte: %0d test writes with a wrong pattern, patterns seen %b %b",
+             pattern_errors, backgrounds_seen, inverses_seen);
+    end
+    if (compare_store() != 0)
+      $fatal(1, "FAIL tb_tte: store changed by the sweep of every background");
+    program_backgrounds = DefaultTteBackgrounds;
+
     // intra-word idempotent coupling between neighbouring bits that the content holds at 0 and 1:
-    // with the content and its complement alone the victim is always written to the forced value
+    // with the content and its inverse alone the victim is always written to the forced value
     stored = word_t'(memory.peek(CouplingAddr));
     coupling_bit = WordWidth;
     for (int unsigned b = 0; b + 1 < WordWidth; b += 2) begin
@@ -513,6 +592,23 @@ module tb_tte;
     end
     if (compare_store() != 0) $fatal(1, "FAIL tb_tte: store changed by the uncorrectable sweep");
     $display("partner word read %0d times while locked, unchanged", partner_reads);
+
+    // apb writes to the partner while the faulty word's segment is locked stay in the
+    // store: the faulty word is passed over and not written back
+    partner_target = 1'b1;
+    client_on = 1'b1;
+    sweep("decoder partner written");
+    partner_target = 1'b0;
+    expected.delete();
+    expected.push_back('{ErrRefUe, BadAddr});
+    expected.push_back('{ErrRefUe, DecoderAddr});
+    check_reports("decoder partner written", expected);
+    $display("decoder partner written %0d times while locked", partner_writes_locked);
+    if (partner_writes_locked == 0 || failures != 0) begin
+      $fatal(1, "FAIL tb_tte: %0d partner writes while locked, %0d read failures",
+             partner_writes_locked, failures);
+    end
+    if (compare_store() != 0) $fatal(1, "FAIL tb_tte: partner writes lost under the decoder fault");
 
     $display("PASS tb_tte");
     $finish;
