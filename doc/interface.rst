@@ -492,7 +492,8 @@ of their range is unmapped.
      - ``BUILD``
      - RO
      - see fields
-     - [7:0] channels, [15:8] banks, [23:16] spares, [31:24] version 1
+     - [7:0] channels, [15:8] banks, [23:16] spares, [31:24] version
+       (major in [31:28], minor in [27:24], 0x10 for version 1.0)
    * - 0x008
      - ``STATUS``
      - RO

@@ -85,7 +85,7 @@ module pcs_regs_view
   localparam int unsigned BankIndexWidth = $clog2(NumBanks);
 
   localparam logic [31:0] IdValue = 32'h5043_5331;
-  localparam logic [7:0] VersionValue = 8'd1;
+  localparam logic [7:0] VersionValue = 8'h10;
 
   // the read view selects by its own copy of the index, which keeps the wide read muxes off the
   // write and command decode; kept, or synthesis joins the two

@@ -14,7 +14,8 @@
 #define PCS_BUILD_SPARES_WIDTH 8u
 #define PCS_BUILD_VERSION_SHIFT 24u
 #define PCS_BUILD_VERSION_WIDTH 8u
-#define PCS_BUILD_VERSION 1u
+/* version 1.0: major in the upper four bits, minor in the lower four */
+#define PCS_BUILD_VERSION 0x10u
 
 /* status */
 #define PCS_STATUS_OFFSET 0x008u

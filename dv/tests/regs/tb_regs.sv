@@ -737,7 +737,7 @@ module tb_regs #(
     names.push_back("PCS_BUILD_OFFSET");
     values.push_back(RegBuild);
     names.push_back("PCS_BUILD_VERSION");
-    values.push_back(1);
+    values.push_back(BuildVersion);
     names.push_back("PCS_STATUS_OFFSET");
     values.push_back(RegStatus);
     names.push_back("PCS_STATUS_TESTING_SHIFT");

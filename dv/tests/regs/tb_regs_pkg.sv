@@ -117,8 +117,11 @@ package tb_regs_pkg;
     endcase
   endfunction
 
+  // version 1.0, major and minor in one nibble each
+  localparam logic [7:0] BuildVersion = 8'h10;
+
   function automatic logic [31:0] build_value(int unsigned channels, int unsigned spares);
-    return {8'd1, 8'(spares), 8'(2 * channels + spares), 8'(channels)};
+    return {BuildVersion, 8'(spares), 8'(2 * channels + spares), 8'(channels)};
   endfunction
 
   function automatic reg_desc_t make_reg(
