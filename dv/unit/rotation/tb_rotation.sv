@@ -1,5 +1,6 @@
 module tb_rotation;
   import pcs_pkg::*;
+  import pcs_sram_fault_pkg::*;
 
   localparam int unsigned NumChannels = 16;
   localparam int unsigned NumBanks = 2 * NumChannels + NumSpares;
@@ -19,6 +20,7 @@ module tb_rotation;
   longint unsigned cycle_limit;
   string test_name;
   bit trace;
+  int retire_bank;
 
   initial clk = 1'b0;
   always #1 clk = ~clk;
@@ -243,6 +245,13 @@ module tb_rotation;
   int unsigned both_under_test;
   int unsigned tests_total;
 
+  // one spare: the faulty bank's failed tests and reports, and what follows its retirement
+  longint retired_at;
+  int unsigned failed_tests;
+  int unsigned fail_reports;
+  int unsigned retire_reports;
+  int unsigned two_tests_after;
+
   logic [NumSpares-1:0] engine_done;
   logic [NumSpares-1:0] engine_pass;
   bank_id_t [NumSpares-1:0] engine_bank;
@@ -272,8 +281,12 @@ module tb_rotation;
         if (engine_done[engine]) begin
           int bank;
           bank = int'(engine_bank[engine]);
-          if (!engine_pass[engine]) begin
+          if (!engine_pass[engine] && bank == retire_bank && retired_at < 0) begin
+            failed_tests++;
+          end else if (!engine_pass[engine]) begin
             fail($sformatf("bank %0d failed its test on engine %0d without a fault", bank, engine));
+          end else if (bank == retire_bank) begin
+            fail($sformatf("faulty bank %0d passed its test on engine %0d", bank, engine));
           end else begin
             if (last_pass[bank] >= 0 && now - last_pass[bank] > interval_max) begin
               interval_max  = now - last_pass[bank];
@@ -299,26 +312,49 @@ module tb_rotation;
         end
       end
       if ($countones(role_bus.under_test) == NumSpares) both_under_test++;
-      if (map_err_bus.valid || repair_err_bus.valid) begin
+      if (map_err_bus.valid && map_err_bus.err_class == ErrRetire
+          && int'(map_err_bus.mem) == retire_bank && retire_reports == 0) begin
+        retire_reports++;
+      end else if (map_err_bus.valid || repair_err_bus.valid) begin
         fail($sformatf(
              "unexpected report of class %0d",
              map_err_bus.valid ? map_err_bus.err_class : repair_err_bus.err_class
              ));
       end
       for (int engine = 0; engine < NumSpares; engine++) begin
-        if (engine_report[engine]) begin
+        if (engine_report[engine] && int'(engine_report_mem[engine]) == retire_bank) begin
+          fail_reports++;
+        end else if (engine_report[engine]) begin
           fail($sformatf("march_fail on bank %0d", engine_report_mem[engine]));
         end
       end
       if (role_bus.no_spare) fail("rotation stopped");
+
+      // the measurement with one spare starts afresh at the retirement
+      if (retire_bank >= 0 && retired_at < 0 && role_bus.role[retire_bank] == RoleRetired) begin
+        retired_at = now;
+        interval_max = 0;
+        interval_bank = -1;
+        for (int bank = 0; bank < NumBanks; bank++) begin
+          last_pass[bank] = -1;
+          passes[bank] = 0;
+        end
+        if (trace) $display("trace %0d: bank %0d retired", now, retire_bank);
+      end
+      if (retired_at >= 0) begin
+        if (role_bus.role[retire_bank] != RoleRetired) begin
+          fail($sformatf("retired bank %0d left retirement", retire_bank));
+        end
+        if ($countones(role_bus.under_test) > 1) two_tests_after++;
+      end
     end
   end
 
   function automatic int unsigned fewest_passes();
     int unsigned fewest;
-    fewest = passes[0];
-    for (int bank = 1; bank < NumBanks; bank++) begin
-      if (passes[bank] < fewest) fewest = passes[bank];
+    fewest = '1;
+    for (int bank = 0; bank < NumBanks; bank++) begin
+      if (bank != retire_bank && passes[bank] < fewest) fewest = passes[bank];
     end
     return fewest;
   endfunction
@@ -327,6 +363,7 @@ module tb_rotation;
 
   initial begin
     real slots;
+    bit over_target;
     longint open_max;
     int open_bank;
     errors = 0;
@@ -339,6 +376,11 @@ module tb_rotation;
     exchanges = 0;
     both_under_test = 0;
     tests_total = 0;
+    retired_at = -1;
+    failed_tests = 0;
+    fail_reports = 0;
+    retire_reports = 0;
+    two_tests_after = 0;
     for (int bank = 0; bank < NumBanks; bank++) begin
       last_pass[bank] = -1;
       passes[bank] = 0;
@@ -348,10 +390,28 @@ module tb_rotation;
     if (!$value$plusargs("slot_cycles=%d", slot_cycles)) slot_cycles = 85_000;
     if (!$value$plusargs("tests=%d", tests_wanted)) tests_wanted = 2;
     if (!$value$plusargs("exchanges=%d", exchanges_wanted)) exchanges_wanted = 0;
+    if (!$value$plusargs("retire_bank=%d", retire_bank)) retire_bank = -1;
     cycle_limit = longint'(slot_cycles) * 200;
+    if (retire_bank >= 0) cycle_limit = longint'(slot_cycles) * 400;
     if (exchanges_wanted != 0) cycle_limit = 800_000;
 
-    repeat (4) @(posedge clk);
+    // one more stuck word than the fail log holds, so the bank cannot be repaired
+    @(posedge clk);
+    if (retire_bank >= int'(NumBanks)) begin
+      $fatal(1, "retire_bank %0d beyond the %0d banks", retire_bank, NumBanks);
+    end
+    if (retire_bank >= 0) begin
+      for (int unsigned word = 0; word <= MaxFails; word++) begin
+        sram_fault_t fault;
+        fault = sram_fault(FaultStuckAt, word * 61, 7);
+        fault.value = 1'b1;
+        if (!sram_add_fault(mem_id_t'(retire_bank), fault)) begin
+          $fatal(1, "fault refused by the memory model");
+        end
+      end
+    end
+
+    repeat (3) @(posedge clk);
     rst_n <= 1'b1;
     wait (init_done);
     @(posedge clk);
@@ -368,7 +428,7 @@ module tb_rotation;
     open_max  = 0;
     open_bank = -1;
     for (int bank = 0; bank < NumBanks; bank++) begin
-      if (last_pass[bank] >= 0 && now - last_pass[bank] > open_max) begin
+      if (bank != retire_bank && last_pass[bank] >= 0 && now - last_pass[bank] > open_max) begin
         open_max  = now - last_pass[bank];
         open_bank = bank;
       end
@@ -384,6 +444,19 @@ module tb_rotation;
         interval_max, slots, interval_bank);
     $display("rotation: longest open interval at the end %0d cycles, %0.2f slots (bank %0d)",
              open_max, real'(open_max) / real'(slot_cycles), open_bank);
+    if (retire_bank >= 0) begin
+      $display("rotation: bank %0d retired at cycle %0d after %0d failed tests, %0d march_fail",
+               retire_bank, retired_at, failed_tests, fail_reports);
+      $display(
+          "rotation: intervals counted from the retirement, two tests in flight after it in %0d cycles",
+          two_tests_after);
+      if (retired_at < 0) fail($sformatf("bank %0d was not retired", retire_bank));
+      if (failed_tests != 1)
+        fail($sformatf("%0d failed tests of bank %0d", failed_tests, retire_bank));
+      if (fail_reports == 0) fail("no march_fail of the faulty bank");
+      if (retire_reports != 1) fail($sformatf("%0d retire reports", retire_reports));
+      if (two_tests_after != 0) fail("two tests in flight with one spare");
+    end
     if (u_map.u_checker.failures != 0)
       fail($sformatf("%0d bank map assertions failed", u_map.u_checker.failures));
     if (u_router.u_checker.failures != 0)
@@ -398,8 +471,14 @@ module tb_rotation;
         fail($sformatf("a bank completed %0d tests within %0d cycles", fewest_passes(), cycle_limit
              ));
       end
-      if (interval_max > longint'(RotationTarget) * longint'(slot_cycles)
-          || open_max > longint'(RotationTarget) * longint'(slot_cycles)) begin
+      over_target = interval_max > longint'(RotationTarget) * longint'(slot_cycles)
+          || open_max > longint'(RotationTarget) * longint'(slot_cycles);
+      if (retire_bank >= 0) begin
+        // a miss with one spare is a figure, not a failure of the bench
+        $display(
+            "rotation period with one spare %0.2f slots at %0d-cycle slots: %s against %0d slots",
+            slots, slot_cycles, over_target ? "MISS" : "MET", RotationTarget);
+      end else if (over_target) begin
         $display("rotation period %0.2f slots at %0d-cycle slots: FAIL against %0d slots", slots,
                  slot_cycles, RotationTarget);
         fail("rotation period over the target");
