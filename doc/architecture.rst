@@ -390,23 +390,39 @@ program, 16 enabled channels whose slot starts are spread evenly over the
 slot, and a testbench readout that reads and clears every readout bank. It
 stops once every bank has completed two tests and reports the longest
 interval between two completed tests of one bank, and the longest interval
-still open at the end. A short run of the same bench, up to the first two
-tests and two exchanges, is in the test list.
+still open at the end. The one-spare runs give bank 33, a spare at reset, 17
+stuck words, one more than the fail log holds, so its first test fails and
+it is retired. One spare is then left, and the intervals are counted from
+the retirement over the 33 remaining banks. A short run of the same bench, up
+to the first two tests and two exchanges, is in the test list.
 
 .. list-table::
    :header-rows: 1
 
-   * - slot
+   * - spares
+     - slot
      - cycles run
      - longest interval
      - target
-   * - 85,000 cycles (200 us)
+   * - two
+     - 85,000 cycles (200 us)
      - 5,837,190
      - 34.82 slots
      - 40 slots, met
-   * - 170,000 cycles (400 us)
+   * - two
+     - 170,000 cycles (400 us)
      - 6,460,417
      - 19.26 slots
+     - 40 slots, met
+   * - one
+     - 85,000 cycles (200 us)
+     - 11,349,908
+     - 67.06 slots
+     - 40 slots, missed
+   * - one
+     - 170,000 cycles (400 us)
+     - 11,356,885
+     - 33.88 slots
      - 40 slots, met
 
 Both spares start their tests at reset, pass in the same cycle and are
@@ -419,6 +435,16 @@ pairs in a row and measured 44.53 slots. Arming the oldest bank in service and
 holding the arming until the bank is an idle readout bank removes that skip.
 The measured 34.82 slots are close to the 31.6 slots that 34 banks take
 through the two engines at one pair of tests per 1.86 slots.
+
+With one spare, tests run one at a time on one engine. The 33 banks then take
+at least 33 x 157,716 cycles, 61.2 slots of 200 us, whatever the exchange rule,
+and each exchange adds its wait for the armed bank to become an idle readout
+bank. The two runs measured 5.70 and 5.76 million cycles (172,700 and
+174,500 cycles per test), so the period stays near 13.5 ms whatever the slot
+length, and 40 slots hold only for slots of about 340 us or more, an estimate
+from these two runs. Nearly all of the period is the test itself, so only a
+shorter program would bring it within 40 slots of 200 us, and shorter
+retention pauses would miss retention faults.
 
 Timing
 ------

@@ -147,7 +147,8 @@ marked "not in the suite" is planned and does not exist yet.
      - serious
      - None in this design: the period with one spare is a listed miss of
        the 40-slot target. Shorter pauses would lose retention detection.
-     - listed in the known issues of the README
+     - ``make rotation-period`` (67.06 slots at 200 us, 33.88 at 400 us),
+       listed in the known issues of the README
    * - TR-3
      - Two banks pass in one cycle. The first is exchanged in, and an arming
        based on ages four cycles old names it as the oldest bank and pulls it

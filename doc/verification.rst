@@ -94,7 +94,11 @@ Tests
        the default program, channels driven by the testbench: a few
        exchanges in the test list, and the longest interval between two
        completed tests of one bank at 85,000 and 170,000-cycle slots, every
-       bank tested at least twice, outside CI
+       bank tested at least twice, outside CI, with two spares and again with
+       one spare after bank 33 fails its first test with 17 stuck words and is
+       retired (one ``march_fail`` and one ``retire``, no repair, no
+       ``no_spare``, never two tests in flight after it); a miss with one
+       spare is printed, not failed
    * - ``tb_router``
      - unit
      - ownership, latencies of 3 and 1 cycles, dropped illegal requests,
@@ -605,9 +609,11 @@ Not verified
   No test covers it.
 * A W1C clear in the same cycle as a new cause is covered in the logger's
   unit test only.
-* The rotation period with one spare left after a retirement is not
-  measured. The review estimates about 62 slots of 200 us, above the
-  40-slot target.
+* The rotation period with one spare left is measured only on the rotation
+  bench, with channels that take no events, one retirement of a spare at its
+  first test and one seed. It misses the 40-slot target at 200 us slots
+  (67.06 slots) and meets it at 400 us slots (33.88 slots), as listed in the
+  known issues. No top-level test measures it.
 * The arming entry window (no arming within five cycles of an exchange into
   service) is checked in the bank map checker, proof and testbench, but the
   search already sees roles and ages of one cycle, so those checks cannot

@@ -102,7 +102,7 @@ and their versions are listed in `tools/README.rst`.
 | `make formal` | SymbiYosys proofs of `formal/` |
 | `make campaign-march` | the 2,000-fault campaign of the default march program (`campaign-march-ci`: 40 faults, in CI) |
 | `make campaign-tte` | the 2,000-fault campaign of the transparent test (`campaign-tte-ci`: 40 faults, in CI) |
-| `make rotation-period` | the rotation period on the real bank map, march engines, router and 34 banks at two slot lengths (outside CI) |
+| `make rotation-period` | the rotation period on the real bank map, march engines, router and 34 banks at two slot lengths, with two spares and with one left after a retirement (outside CI; `make -j4 rotation-period` runs the four at once) |
 | `make model` | the Murphi models (outside CI) |
 | `make synth` | synthesis and timing of the full size at 425 MHz (`synth-pcs_mbist.4` for the layout size, `synth-units` for each unit) |
 | `make pnr` | synthesis, place and route, equivalence and the layout report at four channels and two spares (outside CI) |
@@ -128,6 +128,7 @@ names the make target that printed it.
 | events lost or miscounted, full rate with rotation only | none | none in 224 packets (16 channels) | `make test TESTS=full_rate` |
 | default march program with clear, one bank | | 157,714 cycles (1.86 slots of 200 us), two 42,500-cycle pauses included | `make test TESTS=tb_march` |
 | longest interval between two completed tests of one bank, real bank map, two march engines, router and 34 banks, default program | 40 slots | 34.82 slots at 200 us slots, 19.26 slots at 400 us slots | `make rotation-period` |
+| the same with one spare left, counted from the retirement of bank 33 at its first test (17 stuck words) | 40 slots | 67.06 slots at 200 us slots (missed), 33.88 slots at 400 us slots | `make rotation-period` |
 | the same on the bank map bench, 0.85-slot tests | 40 slots | 34.55 slots | `make test TESTS=tb_bank_map` |
 | detection of the default program, 2,000 single faults | 99% | 100% (2,000 of 2,000) | `make campaign-march` |
 | detection of the transparent test, 2,000 single faults | 95% | 99.9% (1,998 of 2,000), every reader and store check passed | `make campaign-tte` |
@@ -153,7 +154,7 @@ names the make target that printed it.
 | item | reason |
 |---|---|
 | the layout does not route clean | 78 of the 210 signal pins of the register-file macro lie within M4's end-of-line keep-out of the macro's own supply rails, and the router leaves 6,209 violations there; three attempts (utilization, grid snapping, halo) did not clear them. A rerun on the current RTL stopped in the detailed route with 5,605 violations and unrouted nets, so its slack and equivalence figures are missing |
-| the 40-slot rotation target with one spare left | with one spare after a retirement, tests run one at a time and the review estimates about 62 slots of 200 us; not measured |
+| the 40-slot rotation target with one spare left | measured 67.06 slots at 200 us slots (33.88 at 400 us). With one spare, tests run one at a time, and 33 tests of 157,716 cycles take 61.2 slots of 200 us before any exchange waits, so only a shorter program could meet the target, and shorter retention pauses would miss retention faults |
 | two transparent-test campaign misses | an inter-word coupling fault whose victim lies in the segment tested just before, and a retention fault in segment 0 that leaks the content's own value after the copy read; the 95% target is met |
 | reads at a faulty address under a decoder fault | while the partner word's segment is under test such a read reaches the partner's cell and can return test data; the campaign counts these reads and does not fail on them |
 | an APB write under a decoder fault | with a decoder fault from word A onto word B in another segment, an APB write to B while A's segment is locked can be undone by A's write-back; not tested |
