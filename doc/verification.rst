@@ -91,11 +91,12 @@ Tests
        exchanged after its boundary, two passes in one cycle, two tests in
        flight on two engines, disable and enable, retirement, no spare,
        longest test interval with 0.85-slot tests
-   * - ``tb_rotation_short``, ``make rotation-period``
+   * - ``tb_rotation_short``, ``tb_rotation_retire``, ``make rotation-period``
      - unit
      - the real bank map, both march engines, the router and 34 banks with
        the default program, channels driven by the testbench: a few
-       exchanges in the test list, and the longest interval between two
+       exchanges in the test list (``tb_rotation_retire`` after the
+       retirement below), and the longest interval between two
        completed tests of one bank at 85,000 and 170,000-cycle slots, every
        bank tested at least twice, outside CI, with two spares and again with
        one spare after bank 33 fails its first test with 17 stuck words and is
