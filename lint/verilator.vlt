@@ -4,11 +4,11 @@
 lint_off -rule UNUSEDPARAM -file "*rtl/pcs_pkg.sv"
 
 // the macro stub is named apart from its module so that it is never mistaken for a model of the macro
-lint_off -rule DECLFILENAME -file "*syn/fakeregfile_128x64_stub.sv"
+lint_off -rule DECLFILENAME -file "*syn/fakeregfile_64x64_stub.sv"
 
 // the macro stub declares ports only, its behavior comes from the library view
-lint_off -rule UNUSEDSIGNAL -file "*syn/fakeregfile_128x64_stub.sv"
-lint_off -rule UNDRIVEN -file "*syn/fakeregfile_128x64_stub.sv"
+lint_off -rule UNUSEDSIGNAL -file "*syn/fakeregfile_64x64_stub.sv"
+lint_off -rule UNDRIVEN -file "*syn/fakeregfile_64x64_stub.sv"
 
 // the raw reference word and the transparent test and scrub configuration serve the
 // transparent test engine and the scrubber, which are not built yet

@@ -1,1 +1,1 @@
-syn/fakeregfile_128x64_stub.sv
+syn/fakeregfile_64x64_stub.sv

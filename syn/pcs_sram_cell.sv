@@ -16,9 +16,9 @@ module pcs_sram_cell #(
 );
 
   // macro geometry
-  localparam int unsigned MacroWords = 128;
+  localparam int unsigned MacroWords = 64;
   localparam int unsigned MacroWidth = 64;
-  localparam int unsigned MacroAddrWidth = 7;
+  localparam int unsigned MacroAddrWidth = 6;
   localparam int unsigned Rows = (Words + MacroWords - 1) / MacroWords;
   localparam int unsigned Columns = (Width + MacroWidth - 1) / MacroWidth;
   localparam int unsigned RowWidth = (Rows > 1) ? $clog2(Rows) : 1;
@@ -31,7 +31,7 @@ module pcs_sram_cell #(
   logic [PaddedWidth-1:0] wr_padded;
   logic [Rows-1:0][PaddedWidth-1:0] row_data;
 
-  // the upper address bits pick the row, the lower seven the macro word
+  // the upper address bits pick the row, the lower six the macro word
   if (Rows > 1) begin : g_rows
     assign rd_row = rd_addr_i[AddrWidth-1:MacroAddrWidth];
     assign wr_row = wr_addr_i[AddrWidth-1:MacroAddrWidth];
@@ -53,7 +53,7 @@ module pcs_sram_cell #(
   // macro array, one read and one write port each
   for (genvar row = 0; row < Rows; row++) begin : g_row
     for (genvar column = 0; column < Columns; column++) begin : g_column
-      fakeregfile_128x64 u_macro (
+      fakeregfile_64x64 u_macro (
           .rclk     (clk_i),
           .ren_in   (rd_en_i && (rd_row == RowWidth'(row))),
           .raddr_in (rd_word),

@@ -1,4 +1,4 @@
 rtl/pcs_pkg.sv
-dv/unit/sram_tiling/fakeregfile_128x64_model.sv
+dv/unit/sram_tiling/fakeregfile_64x64_model.sv
 syn/pcs_sram_cell.sv
 dv/unit/sram_tiling/tb_sram_tiling.sv

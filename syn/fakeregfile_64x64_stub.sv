@@ -1,12 +1,12 @@
 // port view of the register-file macro for lint and elaboration; synthesis takes its liberty view instead
-module fakeregfile_128x64 (
+module fakeregfile_64x64 (
     input  logic        rclk,
     input  logic        ren_in,
-    input  logic [ 6:0] raddr_in,
+    input  logic [ 5:0] raddr_in,
     output logic [63:0] rdata_out,
     input  logic        wclk,
     input  logic        wen_in,
-    input  logic [ 6:0] waddr_in,
+    input  logic [ 5:0] waddr_in,
     input  logic [63:0] wdata_in,
     input  logic [63:0] wmask_in
 );
