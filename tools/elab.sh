@@ -20,7 +20,7 @@ done
 
 status=0
 gatesyn lint --top "$top" "${params[@]}" --rules chip --no-latches \
-  --blackbox fakeregfile_128x64 "${lists[@]}" >"$log" 2>&1 || status=$?
+  --blackbox fakeregfile_64x64 "${lists[@]}" >"$log" 2>&1 || status=$?
 
 findings=$(grep -c '^ERROR' "$log" || true)
 warnings=$(grep -c '^Warning' "$log" || true)

@@ -19,7 +19,7 @@ grep -q '^module pcs_mbist_netlist(' "$out/netlist.v" || { echo "gate $test: no 
 
 design=(
   "$root/rtl/pcs_pkg.sv"
-  "$root/dv/unit/sram_tiling/fakeregfile_128x64_model.sv"
+  "$root/dv/unit/sram_tiling/fakeregfile_64x64_model.sv"
   "$root/syn/layout/pcs_mbist_gate.sv"
   "$out/netlist.v"
 )

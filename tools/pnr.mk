@@ -14,14 +14,14 @@ PNR_CELL_LIBS = AO_RVT_@_nldm_211120.lib.gz INVBUF_RVT_@_nldm_220122.lib.gz OA_R
   SEQ_RVT_@_nldm_220123.lib SIMPLE_RVT_@_nldm_211120.lib.gz
 # the macro's library goes last, as the first sets the units
 pnr_corner_libs = $(addprefix $(PNR_LIB_DIR)/asap7sc7p5t_,$(subst @,$(1),$(PNR_CELL_LIBS))) \
-  $(PNR_LIB_DIR)/fakeregfile_128x64.lib
+  $(PNR_LIB_DIR)/fakeregfile_64x64.lib
 
 PNR_ENV = PNR_TOP=pcs_mbist PNR_PARAMS="NumChannels=4 NumSpares=2" \
   PNR_LISTS="$(DESIGN_LIST) $(CELL_LIST) $(MACRO_LIST)" \
   PNR_SDC=syn/layout/constraints.sdc PNR_CONFIG=syn/layout/config.mk PNR_CORES=$(PNR_CORES) \
   PNR_SLOW_LIBS="$(call pnr_corner_libs,SS)" \
-  PNR_LEFS="$(PNR_PLATFORM)/lef/asap7_tech_1x_201209.lef $(PNR_PLATFORM)/lef/asap7sc7p5t_28_R_1x_220121a.lef $(PNR_PLATFORM)/lef/fakeregfile_128x64.lef" \
-  PNR_DONT_USE="*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*" PNR_BLACKBOX=fakeregfile_128x64 PNR_EQ_BUDGET_S=3000 \
+  PNR_LEFS="$(PNR_PLATFORM)/lef/asap7_tech_1x_201209.lef $(PNR_PLATFORM)/lef/asap7sc7p5t_28_R_1x_220121a.lef $(PNR_PLATFORM)/lef/fakeregfile_64x64.lef" \
+  PNR_DONT_USE="*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*" PNR_BLACKBOX=fakeregfile_64x64 PNR_EQ_BUDGET_S=3000 \
   PNR_ROUTE_ARGS="$(PNR_ROUTE_ARGS)"
 
 # the router's own options: wires may leave the tracks to reach the macros' pins, and a route that does not

@@ -12,14 +12,14 @@ SYNTH_LIB_DIR = $(SYNTH_PLATFORM)/lib/NLDM
 SYNTH_CELL_LIBS = AO_RVT_@_nldm_211120.lib.gz INVBUF_RVT_@_nldm_220122.lib.gz OA_RVT_@_nldm_211120.lib.gz \
   SEQ_RVT_@_nldm_220123.lib SIMPLE_RVT_@_nldm_211120.lib.gz
 synth_corner_libs = $(addprefix $(SYNTH_LIB_DIR)/asap7sc7p5t_,$(subst @,$(1),$(SYNTH_CELL_LIBS))) \
-  $(SYNTH_LIB_DIR)/fakeregfile_128x64.lib
+  $(SYNTH_LIB_DIR)/fakeregfile_64x64.lib
 SYNTH_LEFS = $(SYNTH_PLATFORM)/lef/asap7_tech_1x_201209.lef $(SYNTH_PLATFORM)/lef/asap7sc7p5t_28_R_1x_220121a.lef \
-  $(SYNTH_PLATFORM)/lef/fakeregfile_128x64.lef
+  $(SYNTH_PLATFORM)/lef/fakeregfile_64x64.lef
 SYNTH_DONT_USE = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 
 SYNTH_ENV = SYNTH_LIBS="$(call synth_corner_libs,SS)" SYNTH_FAST_LIBS="$(call synth_corner_libs,FF)" \
   SYNTH_LEFS="$(SYNTH_LEFS)" SYNTH_SDC=syn/constraints.sdc SYNTH_DONT_USE="$(SYNTH_DONT_USE)" \
-  SYNTH_BLACKBOX=fakeregfile_128x64 SYNTH_THREADS=$(JOBS) SYNTH_CHECK_IDEAL=$(SYNTH_CHECK_IDEAL)
+  SYNTH_BLACKBOX=fakeregfile_64x64 SYNTH_THREADS=$(JOBS) SYNTH_CHECK_IDEAL=$(SYNTH_CHECK_IDEAL)
 
 # the full size must also meet the clock with ideal clocks before buffering
 SYNTH_CHECK_IDEAL = 0

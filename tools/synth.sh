@@ -59,8 +59,8 @@ area=$(sed -nE 's/.*\] ([0-9]+) cells, ([0-9]+) of them registers, area ([0-9.]+
 estimate=$(sed -nE 's/.* is met with ([0-9.]+) ps to spare.*/\1/p; s/.* is missed by ([0-9.]+) ps.*/-\1/p' <<<"$result")
 ideal=$(sed -nE 's/^worst slack (-?[0-9.]+)$/\1/p' "$out/results.txt" 2>/dev/null || true)
 sta_hold=$(cat "$out/sta_min_fast.slack" 2>/dev/null || true)
-macros=$(awk '$NF == "fakeregfile_128x64" { print $1 }' "$out/cells.txt" 2>/dev/null | head -1)
-macro_area=$(awk '$NF == "fakeregfile_128x64" { print $2 }' "$out/cells.txt" 2>/dev/null | head -1)
+macros=$(awk '$NF == "fakeregfile_64x64" { print $1 }' "$out/cells.txt" 2>/dev/null | head -1)
+macro_area=$(awk '$NF == "fakeregfile_64x64" { print $2 }' "$out/cells.txt" 2>/dev/null | head -1)
 
 for figure in cells registers area estimate ideal sta_hold; do
   [[ "${!figure}" =~ ^-?[0-9]+(\.[0-9]+)?$ ]] || failures+=("no $figure in the reports")
