@@ -71,9 +71,14 @@ module pcs_bank_router_port
     end
   end
 
+  // the macros get their own copy of the write address, so its fan-out to every macro's pins stays off
+  // the repair and injection compares that gate the write data; kept, or synthesis joins the two
+  (* keep *) bank_addr_t macro_wr_addr_q;
+
   always_ff @(posedge clk_i) begin
     rd_addr_q <= rd_addr_i;
     wr_addr_q <= wr_addr_i;
+    macro_wr_addr_q <= wr_addr_i;
     wr_data_q <= wr_data_i;
   end
 
@@ -99,7 +104,7 @@ module pcs_bank_router_port
   assign store_rd_en   = (|rd_source_q) && !(|cam_rd_hit);
   assign store_rd_addr = rd_addr_q;
   assign store_wr_en   = wr_en_q && !(|cam_wr_hit_o);
-  assign store_wr_addr = wr_addr_q;
+  assign store_wr_addr = macro_wr_addr_q;
   assign store_wr_data = wr_data_q ^ (wr_inject_o ? wr_inject_mask_i : '0);
 
   pcs_ram_1r1w #(
