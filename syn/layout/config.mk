@@ -11,8 +11,7 @@ export SDC_FILE = $(LAYOUT_DIR)/constraints.sdc
 # the reset port is timed from the clock tree on, see the constraints
 export PRE_CTS_TCL = $(LAYOUT_DIR)/constraints.sdc
 
-# figures of the routed design for the report reader, on estimated and on extracted parasitics
-export PRE_FINAL_REPORT_TCL = $(LAYOUT_DIR)/figures.tcl
+# figures of the routed design for the report reader, on the extracted parasitics
 export POST_FINAL_REPORT_TCL = $(LAYOUT_DIR)/figures.tcl
 
 # corners: slow for setup, fast for hold, both for every report
@@ -22,16 +21,16 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # banks and reference store on the register-file macro, which has one library for both corners
-export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
-export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_64x64.lef
+export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_64x64.lib
 export GDS_ALLOW_EMPTY = fakeregfile.*
 export MACRO_PLACE_HALO = 4 4
 
-# macros onto the grid on which the router reaches their pins, see the script
+# macro pins onto the M4 tracks, see the script
 export POST_MACRO_PLACE_TCL = $(LAYOUT_DIR)/macro_tracks.tcl
 
 # floorplan
-export CORE_UTILIZATION = 40
+export CORE_UTILIZATION = 30
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.60

@@ -1,23 +1,30 @@
 # figures of the routed design for the report reader, one name and value a line
-# The final report step runs this before and after its extraction. The first run times the design on
-# parasitics estimated from the placement, so that a layout whose extraction is refused (shorts) still
-# reports its figures; the second writes those of the extracted design.
-if {[info exists ::layout_figures_estimated]} {
-  set figures_file $::env(REPORTS_DIR)/6_figures.txt
+# The final report step runs this after its extraction. Where the extraction did not run, the step times
+# the design on estimated parasitics instead, and the file says so, which the reader refuses.
+set results $::env(RESULTS_DIR)
+set spef $results/6_final.spef
+if {[file exists $spef] && [file mtime $spef] >= [file mtime $results/6_final.def]} {
+  set parasitics extracted
 } else {
-  set ::layout_figures_estimated 1
-  set_propagated_clock [all_clocks]
-  estimate_parasitics -placement
-  set figures_file $::env(REPORTS_DIR)/6_figures_estimated.txt
+  set parasitics estimated
 }
+
+# drivers that the extracted parasitics leave without a wire
+with_output_to_variable annotation { report_parasitic_annotation }
+if {![regexp {Found ([0-9]+) unannotated drivers} $annotation -> unannotated]} {
+  set unannotated unknown
+}
+
+set figures_file $::env(REPORTS_DIR)/6_figures.txt
 set figures [open $figures_file w]
+puts $figures "parasitics $parasitics"
+puts $figures "unannotated_drivers $unannotated"
 
 # worst slack at each corner, in picoseconds
 foreach corner $::env(CORNERS) {
   puts $figures "setup_slack_$corner [format %.1f [worst_slack -corner $corner -max]]"
   puts $figures "hold_slack_$corner [format %.1f [worst_slack -corner $corner -min]]"
 }
-
 # area of the logic and of the macros, and the share of the core that they fill; fillers and taps count as neither
 set block [ord::get_db_block]
 set dbu [$block getDbUnitsPerMicron]

@@ -1,49 +1,48 @@
-# The register-file macro has its pins on M4 along one side edge, each 24 nm long beside a supply rail of
-# its own. The router reaches such a pin cleanly only with a horizontal wire from outside, which it does
-# when the outer edge of the pins lies halfway between two M5 tracks and the pins sit on M4 tracks, and
-# where the macro is not flipped upside down. Every macro keeps its place within the halo and is moved by
-# less than half a track pitch to that grid.
+# The macro has its signal pins on M4 at the pitch of the M4 tracks, but its height is not a whole number
+# of track pitches, so where the placer leaves it (and in every flipped orientation) its pins can fall
+# between two tracks, which M4's on-grid rule leaves the router no way to reach. Every macro is moved up
+# or down by less than half a pitch so that its pins lie on the M4 tracks.
 set block [ord::get_db_block]
 set dbu [$block getDbUnitsPerMicron]
+set layer [[ord::get_db_tech] findLayer M4]
+set tracks [$block findTrackGrid $layer]
+set track_y [$tracks getGridY]
+set origin [lindex $track_y 0]
+set pitch [expr {[lindex $track_y 1] - $origin}]
 
-# track grids of the platform, in database units
-set m4_pitch [expr {round(0.048 * $dbu)}]
-set m5_pitch [expr {round(0.048 * $dbu)}]
-set m5_offset [expr {round(0.012 * $dbu)}]
-
-proc snap {value grid phase} {
-  return [expr {$phase + round(double($value - $phase) / $grid) * $grid}]
-}
-
+set macros 0
+set moved 0
 foreach inst [$block getInsts] {
   set master [$inst getMaster]
   if {![$master isBlock]} {
     continue
   }
-  set box [$inst getBBox]
-  set width [$master getWidth]
-  set orient [$inst getOrient]
+  incr macros
 
-  # pins on the left edge as drawn, or on the right edge when mirrored about the y axis
-  switch -- $orient {
-    R0 - MX {
-      set orient R0
-      set left [snap [$box xMin] $m5_pitch [expr {$m5_offset + $m5_pitch / 2}]]
+  # centre of the first signal pin on M4
+  set centre ""
+  foreach iterm [$inst getITerms] {
+    if {[[$iterm getMTerm] getSigType] ne "SIGNAL"} {
+      continue
     }
-    MY - R180 {
-      set orient MY
-      set right [snap [$box xMax] $m5_pitch [expr {$m5_offset + $m5_pitch / 2}]]
-      set left [expr {$right - $width}]
-    }
-    default {
-      error "macro [$inst getName] has orientation $orient, which the grid does not cover"
-    }
+    set box [$iterm getBBox]
+    set centre [expr {([$box yMin] + [$box yMax]) / 2}]
+    break
   }
-  set bottom [snap [$box yMin] $m4_pitch 0]
+  if {$centre eq ""} {
+    error "macro [$inst getName] has no signal pin"
+  }
+  set shift [expr {$origin + round(double($centre - $origin) / $pitch) * $pitch - $centre}]
+  if {$shift == 0} {
+    continue
+  }
+  incr moved
 
+  set box [$inst getBBox]
   set status [$inst getPlacementStatus]
   $inst setPlacementStatus PLACED
-  place_macro -macro_name [$inst getName] -location [list [expr {double($left) / $dbu}] \
-    [expr {double($bottom) / $dbu}]] -orientation $orient -exact
+  place_macro -macro_name [$inst getName] -location [list [expr {double([$box xMin]) / $dbu}] \
+    [expr {double([$box yMin] + $shift) / $dbu}]] -orientation [$inst getOrient] -exact
   $inst setPlacementStatus $status
 }
+puts "macro tracks: $moved of $macros macros moved onto the M4 tracks"

@@ -63,7 +63,6 @@ def main():
     base = Path(PLATFORM, DESIGN, "base")
     synth_path = build / "syn" / "summary.txt"
     figures_path = build / "flow" / "reports" / base / "6_figures.txt"
-    estimated_path = build / "flow" / "reports" / base / "6_figures_estimated.txt"
     route_path = build / "flow" / "logs" / base / "5_2_route.json"
     verdict_path = build / "eq" / "verdict.txt"
 
@@ -77,22 +76,22 @@ def main():
         rows.append(("synthesis area (um2)", f"{number(synth, 'area', synth_path):.1f}", "", None))
 
     def layout():
-        # the figures on extracted parasitics, or else those on parasitics estimated from the placement
-        path = figures_path
-        if not figures_path.is_file() and estimated_path.is_file():
-            path = estimated_path
-            errors.append(f"missing report {figures_path}: the slacks are on estimated parasitics")
-        figures = read_figures(path)
+        # every slack must come from the parasitics extracted from the routed layout
+        figures = read_figures(figures_path)
+        parasitics = figures.get("parasitics")
+        rows.append(("parasitics of the slacks", str(parasitics), "extracted", parasitics == "extracted"))
+        unannotated = number(figures, "unannotated_drivers", figures_path)
+        rows.append(("drivers without extracted wires", f"{unannotated:.0f}", "0", unannotated == 0))
         for name, key in (("layout cells", "cells"), ("macros", "macros")):
-            rows.append((name, f"{number(figures, key, path):.0f}", "", None))
+            rows.append((name, f"{number(figures, key, figures_path):.0f}", "", None))
         for name, key in (("cell area (um2)", "cell_area_um2"), ("macro area (um2)", "macro_area_um2"),
                           ("core area (um2)", "core_area_um2"), ("utilization (%)", "utilization_percent")):
-            rows.append((name, f"{number(figures, key, path):.1f}", "", None))
+            rows.append((name, f"{number(figures, key, figures_path):.1f}", "", None))
         for corner in CORNERS:
             for check in ("setup", "hold"):
-                slack = number(figures, f"{check}_slack_{corner}", path)
+                slack = number(figures, f"{check}_slack_{corner}", figures_path)
                 rows.append((f"worst {check} slack {corner} (ps)", f"{slack:.1f}", ">= 0", slack >= 0))
-        unrouted = number(figures, "unrouted_nets", path)
+        unrouted = number(figures, "unrouted_nets", figures_path)
         rows.append(("unrouted nets", f"{unrouted:.0f}", "0", unrouted == 0))
 
     def route():
