@@ -26,9 +26,6 @@ export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_64x64.lib
 export GDS_ALLOW_EMPTY = fakeregfile.*
 export MACRO_PLACE_HALO = 4 4
 
-# macro pins onto the M4 tracks, see the script
-export POST_MACRO_PLACE_TCL = $(LAYOUT_DIR)/macro_tracks.tcl
-
 # floorplan
 export CORE_UTILIZATION = 30
 export CORE_ASPECT_RATIO = 1

@@ -9,9 +9,27 @@ if {[file exists $spef] && [file mtime $spef] >= [file mtime $results/6_final.de
   set parasitics estimated
 }
 
-# drivers that the extracted parasitics leave without a wire
-with_output_to_variable annotation { report_parasitic_annotation }
-if {![regexp {Found ([0-9]+) unannotated drivers} $annotation -> unannotated]} {
+# drivers of a net with a load that the extracted parasitics leave without a wire; a driver whose net has
+# no load (an unused macro output or carry) has no wire to extract
+with_output_to_variable annotation { report_parasitic_annotation -report_unannotated }
+if {[regexp {Found ([0-9]+) unannotated drivers} $annotation]} {
+  set unannotated 0
+  foreach line [split $annotation "\n"] {
+    set name [string trim $line]
+    if {$name eq "" || [string match "Found *" $name]} {
+      continue
+    }
+    set pins [get_pins -quiet $name]
+    if {[llength $pins] == 1} {
+      set net [get_nets -quiet -of_objects $pins]
+      if {$net ne "" && [llength [get_pins -quiet -of_objects $net]]
+          + [llength [get_ports -quiet -of_objects $net]] < 2} {
+        continue
+      }
+    }
+    incr unannotated
+  }
+} else {
   set unannotated unknown
 }
 
@@ -70,10 +88,12 @@ foreach net [$block getNets] {
 }
 puts $figures "unrouted_nets $unrouted"
 
-# markers that the router left
+# markers that the detailed router left; those of the global route mark congestion only
 set markers 0
 foreach category [$block getMarkerCategories] {
-  incr markers [$category getMarkerCount]
+  if {![string match "Global route*" [$category getName]]} {
+    incr markers [$category getMarkerCount]
+  }
 }
 puts $figures "router_markers $markers"
 
