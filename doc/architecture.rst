@@ -441,20 +441,21 @@ ideal clocks. The last runs gave:
      - full size (16 channels)
      - layout size (4 channels)
    * - cells
-     - 287,720
-     - 120,555
+     - 300,135
+     - 124,699
    * - registers
-     - 51,764
-     - 27,427
+     - 52,139
+     - 27,538
    * - macros
-     - 400
-     - 112
+     - 800
+     - 224
    * - worst setup slack, ideal clocks, slow corner
-     - +139 ps
-     - +257 ps
+     - +67 ps
+     - -55 ps, at the write address pins of the 64 store macros, which one
+       unbuffered inverter drives
    * - worst setup slack, layout estimate, slow corner
-     - +159 ps
-     - +137 ps
+     - +172 ps
+     - +143 ps
    * - worst hold slack, ideal clocks, fast corner
      - +2.1 ps, before any hold repair
      - +2.1 ps, before any hold repair
@@ -469,19 +470,24 @@ more. With ideal clocks the thinnest at the full size are:
    * - path
      - slack
      - cause
+   * - transparent test element to its own element register
+     - +67 ps to +74 ps
+     - the element's operation count and pause length decide whether the walk
+       moves on, and that decision loads one of the 16 program entries
+   * - error logger's lost-entry flags to its lost count
+     - +144 ps to +152 ps
+     - a population count of the flags, then the 32-bit saturating add
+   * - transparent test element to the reference store's write word
+     - +176 ps
+     - the test engine's request, decoded from its program, goes through the
+       arbiter to the write grant
+   * - register block word index to its transfer flag
+     - +179 ps
+     - the decode of the access checks
    * - accumulate engine's initialization flag to the bank map's overrun
        counters
-     - +139 ps
+     - +220 ps
      - the flag gates each channel's overrun increment, a 32-bit add
-   * - transparent test element to the segment buffer words and to its own
-       element register
-     - +160 ps to +181 ps
-     - the test engine's request, decoded from its program, goes through the
-       arbiter to the APB write grant, and the buffer's write enables fan out
-       to every word
-   * - error counter to itself
-     - +187 ps
-     - the 32-bit saturating add
 
 Longer paths were shortened as follows:
 
@@ -508,6 +514,11 @@ Longer paths were shortened as follows:
   register of their own, apart from the access address that selects the
   segment buffer word and feeds the injection compare. Without it the layout
   size missed the clock by 640 ps with ideal clocks.
+* Every bank port drives the write address pins of its 16 macros from a
+  register of its own, apart from the address that the repair CAM and the
+  write injection compare. Without it the full size missed the clock by
+  390 ps with ideal clocks, as the 16 macro pins of each address bit slowed
+  the compares that select the write data.
 * The drain state of every job head is looked up in parallel. The repair CAM
   registers the write hit and data of every bank port and updates its entry
   one cycle later, and its data output forwards the pending write, so a read
@@ -523,29 +534,52 @@ Physical design
 ---------------
 
 The memory cell behind ``pcs_ram_1r1w`` is built from ASAP7's 1R1W
-register-file macro (``fakeregfile_128x64``, 128 x 64 with a write mask),
-one macro per 128 words, with both clocks on ``clk_i`` and the mask held
-high. A bank takes eight macros and leaves nine bits of each word unused, and
-the reference store takes one macro per 128 words. Arrays of 4,096 bits or
-less, such as the segment buffer and the FIFOs, stay in flops.
+register-file macro (``fakeregfile_64x64``, 64 x 64 with a write mask,
+8.36 x 28.0 um), one macro per 64 words, with both clocks on ``clk_i`` and
+the mask held high. The upper address bits select the macro and the lower six
+the word in it. A bank takes 16 macros and leaves nine bits of each word
+unused, and the reference store takes one macro per 64 words. Arrays of 4,096
+bits or less, such as the segment buffer and the FIFOs, stay in flops.
+
+.. list-table::
+   :header-rows: 1
+
+   * - size
+     - banks
+     - reference words
+     - macros
+     - macro area (library)
+   * - full (16 channels)
+     - 34 x 16
+     - 16,384 (256 macros)
+     - 800
+     - 183,459 um2
+   * - layout (4 channels)
+     - 10 x 16
+     - 4,096 (64 macros)
+     - 224
+     - 51,369 um2 (52,434 um2 drawn)
+
+The macro's signal pins lie on M4 along one short edge, in groups on a
+96 nm pitch, and its M4 supply rails start 96 nm in from that edge, clear of
+M4's end-of-line keep-out. The 128 x 64 macro of the kit was used before and
+could not be routed clean, because many of its pins lie level with its own
+rails 24 nm from their ends.
 
 The layout is made at four channels and two spares, so 10 banks and a
-4,096-word reference store on 112 macros, from one configuration and one
+4,096-word reference store on 224 macros, from one configuration and one
 SDC (``syn/layout``) through the stock OpenROAD flow. It is timed at 2.353 ns
-at the slow (WC) and the fast (BC) corner. Every port
-has a maximum delay of a fifth of the period and a minimum delay of its own.
-The reset input is timed only from the clock tree on, because until
-placement it is one unbuffered net to every register. The core is 40 %
-utilized. The macros keep a 4 um halo and are moved onto the routing grid
-after macro placement, unflipped, with their pins on M4 tracks and their pin
-edge between two M5 tracks.
+at the slow (WC) and the fast (BC) corner, on the parasitics extracted from
+the routed layout. Every port has a maximum delay of a fifth of the period
+and a minimum delay of its own. The reset input is timed only from the clock
+tree on, because until placement it is one unbuffered net to every register.
+The core is 30 % utilized and the macros keep a 4 um halo. M4 wires must
+run on their tracks, so the router reaches a macro pin only where it lies on
+an M4 track. The macro placer places every macro, flipped or not, with its
+pins on the tracks, so no step of the layout's own moves them.
 
-Timing is met at both corners with a wide margin and the routed netlist is
-proved equivalent to the RTL, but the layout does not pass: the router
-leaves end-of-line and spacing violations at the macro pins. Of the 210
-signal pins of the macro, 78 lie level with one of the macro's own M4 supply
-rails, which begins 24 nm past the end of the pin and so inside the 25 nm
-end-of-line keep-out of M4. In the last run 82 % of the violations were at
-these pins and nearly all others at their neighbours. A macro abstract with
-its pins clear of the rails is needed for a clean route. The figures of the
-last run are in the tools README, section Layout build.
+The last layout met every criterion: every net routed, no router
+violation, and setup and hold slack of +611 and +41 ps at WC and +1,291 and
++13 ps at BC on the extracted parasitics, with the routed netlist proved
+equal to the RTL. The figures are in the tools README, section Layout
+results.

@@ -75,7 +75,11 @@ Tests
    * - ``fifo``, ``sram``, ``sram_tiling``
      - unit
      - FIFO order and full and empty cases, the memory model's fault classes,
-       the macro tiling's read hold
+       and the macro tiling of one bank (16 macros) and the full reference
+       store (256 macros): reads across every tile boundary in both
+       directions with a write to the neighbouring word, the held word after
+       a cycle without a read, random traffic, and the macro model's write
+       mask
    * - ``accum``
      - unit
      - bursts of 1 to 9 hits, forwarding window (7), saturation, errors under

@@ -139,11 +139,11 @@ names the make target that printed it.
 | alarm latency, transparent test signature mismatch | 16 cycles from the compare | 8 cycles from the last test read | `make test TESTS=tte` |
 | readout throughput, 1,024-word packet with `tready` high | one beat per cycle | 1,024 cycles | `make test TESTS=readout` |
 | transparent test, one segment with the default program | | 45,297 cycles locked, 42,500 of them the pause (a sweep of 256 segments takes about 11.6 million cycles) | `make test TESTS=tb_tte` |
-| full-size synthesis at the slow corner | 425 MHz | 287,720 cells (51,764 registers), 400 macros, +139 ps setup with ideal clocks, +159 ps by the layout estimate, +2.1 ps hold at the fast corner before hold repair | `make synth` |
-| layout-size synthesis at the slow corner | 425 MHz | 120,555 cells, 112 macros, +257 ps setup with ideal clocks, +137 ps by the estimate | `make synth-pcs_mbist.4` |
-| layout at four channels and two spares | every net routed, no router DRC violation, no negative slack at WC and BC | 6,209 router DRC violations at the macro pins; 0 unrouted nets, setup +497 and +1,205 ps, hold +40.9 and +12.3 ps at WC and BC on estimated parasitics (RTL before the last timing fixes) | `make pnr` |
+| full-size synthesis at the slow corner | 425 MHz | 300,135 cells (52,139 registers), 800 macros, +67 ps setup with ideal clocks, +172 ps by the layout estimate, +2.1 ps hold at the fast corner before hold repair | `make synth` |
+| layout-size synthesis at the slow corner | 425 MHz | 123,785 cells (27,550 registers), 224 macros, 69,836 um2 with the macros, +26 ps by the estimate | `make pnr` |
+| layout at four channels and two spares | every net routed, no router DRC violation, no negative slack at WC and BC | 0 router DRC violations, 0 unrouted nets, setup +611.2 and +1,291.2 ps, hold +41.4 and +12.7 ps at WC and BC on parasitics extracted from the routed layout; 168,098 cells and 224 macros at 31.5% of the core | `make pnr` |
 | equivalence of the routed netlist with the RTL | proved | proved (same run) | `make pnr` |
-| synthesized layout-size netlist | passes `smoke`, control outputs known after reset from X | both pass on the current RTL | `make gate-smoke`, `make gate-reset` |
+| synthesized layout-size netlist | passes `smoke`, control outputs known after reset from X | both pass on the netlist of the same run | `make gate-smoke`, `make gate-reset` |
 | mutants killed | 30 drawn, at most two waived | 28 killed, 2 equivalent and waived | `make mutants-enabled` |
 | formal proofs (bank roles, two-engine exclusivity and exchange, forwarding window, arbiter bound without assumptions) | proved | three unbounded proofs pass | `make formal` |
 | line and branch coverage of the RTL, every test of the list | 90% each | 99.6% lines, 99.7% branches, every cover point of the test plan hit | `make coverage` |
@@ -152,12 +152,11 @@ names the make target that printed it.
 
 | item | reason |
 |---|---|
-| the layout does not route clean | 78 of the 210 signal pins of the register-file macro lie within M4's end-of-line keep-out of the macro's own supply rails, and the router leaves 6,209 violations there; three attempts (utilization, grid snapping, halo) did not clear them. A rerun on the current RTL stopped in the detailed route with 5,605 violations and unrouted nets, so its slack and equivalence figures are missing |
 | the 40-slot rotation target with one spare left | with one spare after a retirement, tests run one at a time and the review estimates about 62 slots of 200 us; not measured |
 | two transparent-test campaign misses | an inter-word coupling fault whose victim lies in the segment tested just before, and a retention fault in segment 0 that leaks the content's own value after the copy read; the 95% target is met |
 | reads at a faulty address under a decoder fault | while the partner word's segment is under test such a read reaches the partner's cell and can return test data; the campaign counts these reads and does not fail on them |
 | an APB write under a decoder fault | with a decoder fault from word A onto word B in another segment, an APB write to B while A's segment is locked can be undone by A's write-back; not tested |
-| synthesis margin | +139 ps with ideal clocks at full size, while results move by up to about 150 ps between runs after small edits; hold is +2.1 ps before hold repair |
+| synthesis margin | +67 ps with ideal clocks at full size, while results move by up to about 150 ps between runs after small edits; hold is +2.1 ps before hold repair |
 | the campaigns run only under the simulator | they are not built under Verilator, so they add no coverage |
 | fast-row order inside a transparent-test segment | the element format defines fast row over 1,024 words; the segment order (0, 32, 1, 33, ...) is the engine's reading |
 | aliasing reference addresses in other segments are not checked by the transparent test | only addresses that differ in one to three bits are guaranteed to decode uncorrectable |
