@@ -425,7 +425,7 @@ other cell or multiple cells in equal shares, with the partner address one
 bit away. A coupling fault is an inversion, idempotent or state fault in equal
 shares, with a uniform trigger and value, and its victim is a neighbouring
 bit of the word (intra-word) or the same bit of a neighbouring word in the
-128-word tile (inter-word). A retention fault loses a uniform value.
+64-word tile (inter-word). A retention fault loses a uniform value.
 
 .. list-table::
    :header-rows: 1
@@ -467,7 +467,7 @@ stuck-at and transition faults have 334 faults and the other classes 333.
 Within a class the address, bit, trigger, value and kind (no cell, other cell
 or two cells for the decoder, inversion, idempotent or state for coupling) are
 drawn uniformly, with a decoder partner one address bit away and a coupling
-partner in the next bit or the next word of the same 128-word tile.
+partner in the next bit or the next word of the same 64-word tile.
 
 For each fault the testbench resets both units and waits for the clear, fills
 the store with random data encoded at its own address by the C reference code,

@@ -1,7 +1,7 @@
 package pcs_sram_fault_pkg;
 
   localparam int unsigned SramMaxWidth = 128;
-  localparam int unsigned TileWords = 128;
+  localparam int unsigned TileWords = 64;
 
   typedef bit [SramMaxWidth-1:0] sram_word_t;
 
