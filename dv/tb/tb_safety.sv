@@ -14,6 +14,9 @@ module tb_safety #(
   longint change_cycle[$];
   logic [1:0] change_value[$];
   logic [1:0] last_value;
+  longint irq_change_cycle[$];
+  logic irq_change_value[$];
+  logic last_irq;
   int reset_run;
   longint release_cycle = -1;
   longint init_faults;
@@ -64,6 +67,15 @@ module tb_safety #(
         void'(change_value.pop_front());
       end
     end
+    if (irq !== last_irq) begin
+      irq_change_cycle.push_back(cycle);
+      irq_change_value.push_back(irq);
+      last_irq = irq;
+      if (irq_change_cycle.size() > 4096) begin
+        void'(irq_change_cycle.pop_front());
+        void'(irq_change_value.pop_front());
+      end
+    end
   end
 
   // the fault code seen at the rising edge that closes cycle at
@@ -88,6 +100,47 @@ module tb_safety #(
       end
     end
     return -1;
+  endfunction
+
+  // first stretch at or after from with the fault code (irq_line 0) or irq_o high (irq_line 1):
+  // its first cycle and its length, -1 for a stretch still running; start -1 if none
+  function automatic void stretch_after(input longint from, input bit irq_line,
+                                        output longint start, output longint length);
+    longint times[$];
+    bit active[$];
+    bit active_from = 1'b0;
+    start  = -1;
+    length = -1;
+    if (irq_line) begin
+      foreach (irq_change_cycle[index]) begin
+        times.push_back(irq_change_cycle[index]);
+        active.push_back(irq_change_value[index] === 1'b1);
+      end
+    end else begin
+      foreach (change_cycle[index]) begin
+        times.push_back(change_cycle[index]);
+        active.push_back(change_value[index] === CodeFault);
+      end
+    end
+    foreach (times[index]) begin
+      if (times[index] <= from) begin
+        active_from = active[index];
+      end
+    end
+    if (active_from) begin
+      start = from;
+    end
+    foreach (times[index]) begin
+      if (times[index] <= from) begin
+        continue;
+      end
+      if (start < 0 && active[index]) begin
+        start = times[index];
+      end else if (start >= 0 && !active[index]) begin
+        length = times[index] - start;
+        return;
+      end
+    end
   endfunction
 
   function automatic bit shows_fault();
