@@ -143,6 +143,9 @@ typedef struct {
   int tte_seen;
   int scrub_seen;
   int cam_open;
+  int ref_alias_on;
+  int ref_alias_addr;
+  int ref_alias_partner;
 } model_t;
 
 static model_t model;
@@ -340,6 +343,47 @@ static uint64_t ref_read_delivered(int addr, uint64_t word) {
   }
   return word;
 }
+
+/* transparent test patterns: march background k with bit 54 inverted where its weight is odd,
+   and its inverse, which leaves check bit (k + 1) mod 7 uninverted */
+long long pcs_model_tte_pattern(int background, int inverse) {
+  uint64_t pattern = 0;
+  int bit_index;
+  if (background < 0 || background >= (int)PCS_TTE_CTRL_BG_MASK_WIDTH) {
+    pcs_model_fail("transparent pattern of background %d", background);
+    return 0;
+  }
+  for (bit_index = 0; bit_index < SECDED_DATA_BITS + SECDED_CHECK_BITS; bit_index++) {
+    if (background != 0 && ((bit_index >> (background - 1)) & 1)) {
+      pattern |= 1ull << bit_index;
+    }
+  }
+  if (__builtin_popcountll(pattern) & 1) {
+    pattern ^= 1ull << 54;
+  }
+  if (inverse) {
+    pattern = ~pattern & SECDED_WORD_MASK;
+    pattern ^= 1ull << (SECDED_DATA_BITS + (unsigned)(background + 1) % SECDED_CHECK_BITS);
+  }
+  return (long long)pattern;
+}
+
+/* a decoder fault in the store: reads and writes of addr reach the cell of partner */
+void pcs_model_ref_alias(int addr, int partner) {
+  if (partner < 0) {
+    model.ref_alias_on = 0;
+    return;
+  }
+  if (addr < 0 || (unsigned)addr >= ref_words() || (unsigned)partner >= ref_words() || addr == partner) {
+    pcs_model_fail("reference alias of %d onto %d", addr, partner);
+    return;
+  }
+  model.ref_alias_on = 1;
+  model.ref_alias_addr = addr;
+  model.ref_alias_partner = partner;
+}
+
+static int ref_aliased(int addr) { return model.ref_alias_on && model.ref_alias_addr == addr; }
 
 /* slots */
 
@@ -943,26 +987,72 @@ static int ref_candidate_match(int addr, long long from, long long to, unsigned 
   return 0;
 }
 
-/* reference bins of packets: beats checked, wrong, and wrong in the way an inverted word reads */
+/* a read through the alias reaches the partner's cell, which holds its word or, under the
+   transparent test, the word XOR a test pattern */
+static int ref_alias_match(int addr, long long from, long long to, unsigned bins_lo, unsigned bins_hi,
+                           unsigned state, secded_result_t *matched) {
+  uint64_t bins = (uint64_t)bins_lo | ((uint64_t)bins_hi << 32);
+  int partner = model.ref_alias_partner;
+  uint64_t words[16];
+  int count = 0;
+  int index;
+  int background;
+  int inverse;
+  size_t change;
+  words[count++] = ref_at(partner, from);
+  for (change = 0; change < model.ref_change_count && count < 16; change++) {
+    if (model.ref_changes[change].addr == partner && model.ref_changes[change].cycle > from &&
+        model.ref_changes[change].cycle <= to) {
+      words[count++] = model.ref_changes[change].after;
+    }
+  }
+  *matched = secded_decode(words[0], (unsigned)addr);
+  for (index = 0; index < count; index++) {
+    for (background = 0; background < (int)PCS_TTE_CTRL_BG_MASK_WIDTH; background++) {
+      for (inverse = 0; inverse < 2; inverse++) {
+        uint64_t pattern = (uint64_t)pcs_model_tte_pattern(background, inverse);
+        secded_result_t decoded = secded_decode(words[index] ^ pattern, (unsigned)addr);
+        if (decoded.data == bins && decoded.state == state) {
+          *matched = decoded;
+          return 1;
+        }
+      }
+    }
+  }
+  return 0;
+}
+
+/* reference bins of packets: beats checked, wrong, and wrong in the way a transparent test state
+   reads */
 static long long ref_beats_checked;
 static long long ref_beats_wrong;
 static long long ref_beats_inverted;
 
+static int test_state_match(uint64_t word, int addr, uint64_t bins) {
+  int background;
+  int inverse;
+  for (background = 0; background < (int)PCS_TTE_CTRL_BG_MASK_WIDTH; background++) {
+    for (inverse = 0; inverse < 2; inverse++) {
+      uint64_t state = word ^ (uint64_t)pcs_model_tte_pattern(background, inverse);
+      if ((background != 0 || inverse) &&
+          (secded_decode(state, (unsigned)addr).data == bins || (state & SECDED_DATA_MASK) == bins)) {
+        return 1;
+      }
+    }
+  }
+  return 0;
+}
+
 static int ref_inverted_match(int addr, long long from, long long to, unsigned bins_lo, unsigned bins_hi) {
   uint64_t bins = (uint64_t)bins_lo | ((uint64_t)bins_hi << 32);
-  uint64_t data_mask = (1ull << 48) - 1u;
   size_t change;
-  uint64_t word = ref_at(addr, from);
-  if (secded_decode(word ^ SECDED_WORD_MASK, (unsigned)addr).data == bins || ((~word & data_mask) == bins)) {
+  if (test_state_match(ref_at(addr, from), addr, bins)) {
     return 1;
   }
   for (change = 0; change < model.ref_change_count; change++) {
     if (model.ref_changes[change].addr == addr && model.ref_changes[change].cycle > from &&
-        model.ref_changes[change].cycle <= to) {
-      word = model.ref_changes[change].after;
-      if (secded_decode(word ^ SECDED_WORD_MASK, (unsigned)addr).data == bins || ((~word & data_mask) == bins)) {
-        return 1;
-      }
+        model.ref_changes[change].cycle <= to && test_state_match(model.ref_changes[change].after, addr, bins)) {
+      return 1;
     }
   }
   return 0;
@@ -1059,7 +1149,21 @@ int pcs_model_beat(int tid, int tuser, int tlast, int data0, int data1, int data
 
   ref_addr = slot->channel * REF_WORDS_PER_CHANNEL + (int)expected_word;
   ref_beats_checked++;
-  if (!ref_candidate_match(ref_addr, slot->end, cycle, ref_lo, ref_hi, ref_state, &ref)) {
+  if (ref_aliased(ref_addr)) {
+    /* every read through a one-bit decoder fault decodes uncorrectable; the testbench expects
+       the report of each read of the address at the memory */
+    if (!ref_alias_match(ref_addr, slot->end, cycle, ref_lo, ref_hi, ref_state, &ref)) {
+      ref_beats_wrong++;
+      pcs_model_fail("%lld: channel %d seq %u word %u: reference %04x%08x state %u through the decoder fault onto word %d, neither its word nor a test state",
+                     cycle, slot->channel, slot->seq, expected_word, ref_hi, ref_lo, ref_state,
+                     model.ref_alias_partner);
+    }
+    if (ref_state != PCS_STATE_UNCORRECTABLE) {
+      pcs_model_fail("%lld: channel %d seq %u word %u: read through the decoder fault onto word %d has state %u, not uncorrectable",
+                     cycle, slot->channel, slot->seq, expected_word, model.ref_alias_partner, ref_state);
+    }
+    model.invalid = 1;
+  } else if (!ref_candidate_match(ref_addr, slot->end, cycle, ref_lo, ref_hi, ref_state, &ref)) {
     ref_beats_wrong++;
     ref_beats_inverted += ref_inverted_match(ref_addr, slot->end, cycle, ref_lo, ref_hi);
     pcs_model_fail("%lld: channel %d seq %u word %u: reference %04x%08x state %u, expected %012llx state %u",
@@ -1067,14 +1171,15 @@ int pcs_model_beat(int tid, int tuser, int tlast, int data0, int data1, int data
                    (unsigned long long)ref.data, ref.state);
   }
   /* reference words are never poisoned by the design, so a poisoned one is an uncorrectable report */
-  if (ref.state == PCS_STATE_CORRECTED) {
+  if (ref_aliased(ref_addr)) {
+  } else if (ref.state == PCS_STATE_CORRECTED) {
     slot->reports_ref_ce++;
     add_report(PCS_CLASS_REF_CE, (int)PCS_MEMORY_REF, ref_addr, (int)ref.syndrome, slot);
   } else if (ref.state >= PCS_STATE_UNCORRECTABLE) {
     slot->reports_ref_ue++;
     add_report(PCS_CLASS_REF_UE, (int)PCS_MEMORY_REF, ref_addr, (int)ref.syndrome, slot);
   }
-  model.invalid |= ref.state >= PCS_STATE_UNCORRECTABLE;
+  model.invalid |= !ref_aliased(ref_addr) && ref.state >= PCS_STATE_UNCORRECTABLE;
 
   if ((unsigned)tlast != (expected_word + 1 == slot->words)) {
     pcs_model_fail("%lld: channel %d seq %u word %u of %u: tlast %d", cycle, slot->channel, slot->seq,
@@ -1365,6 +1470,7 @@ static int recent(long long change, long long cycle) { return cycle - change <= 
 
 static void ref_command(unsigned command, long long cycle) {
   unsigned addr = model.ref_addr;
+  unsigned cell = ref_aliased((int)addr) ? (unsigned)model.ref_alias_partner : addr;
   if (command & (1u << PCS_REF_CMD_WRITE_SHIFT)) {
     uint64_t data = (uint64_t)model.ref_wdata0 | ((uint64_t)(model.ref_wdata1 & 0xFFFFu) << 32);
     uint64_t word = secded_encode(data, addr);
@@ -1372,9 +1478,9 @@ static void ref_command(unsigned command, long long cycle) {
       word ^= model.ref_write_flip.mask;
       model.ref_write_flip.armed = 0;
     }
-    ref_set((int)addr, word, cycle);
+    ref_set((int)cell, word, cycle);
   } else {
-    uint64_t raw = ref_read_delivered((int)addr, model.ref[addr]);
+    uint64_t raw = ref_read_delivered((int)addr, model.ref[cell]);
     secded_result_t decoded = secded_decode(raw, addr);
     model.ref_rdata0 = (unsigned)decoded.data;
     model.ref_rdata1 = (unsigned)(decoded.data >> 32) | ((unsigned)(raw >> 48) << PCS_REF_RDATA1_CHECK_SHIFT);

@@ -50,6 +50,7 @@ long long pcs_model_poison(long long data, int addr);
 int pcs_model_decode_state(long long word, int addr);
 int pcs_model_decode_syndrome(long long word, int addr);
 long long pcs_model_decode_data(long long word, int addr);
+long long pcs_model_tte_pattern(int background, int inverse);
 
 /* block model, inputs in cycle order */
 void pcs_model_configure(int channels, int spares, int drop_slack);
@@ -65,6 +66,7 @@ int pcs_model_hist_flip(int channel, int word, long long mask, long long cycle);
 int pcs_model_hist_inject(int channel, int word, long long mask, int read, long long cycle);
 int pcs_model_ref_flip(int addr, long long mask, long long cycle);
 int pcs_model_ref_poke(int addr, long long word, long long cycle);
+void pcs_model_ref_alias(int addr, int partner);
 void pcs_model_slot_bank(int channel, int bank);
 void pcs_model_cam_open(int open);
 

@@ -130,6 +130,54 @@ static void apb_write(int addr, unsigned data, long long cycle) {
   pcs_model_apb(1, addr, (int)data, 0xF, 0, 0, cycle);
 }
 
+/* transparent test patterns against the table of the interface specification */
+static void check_tte_patterns(void) {
+  static const uint64_t background[7] = {0x00000000000000ull, 0x6AAAAAAAAAAAAAull, 0x0CCCCCCCCCCCCCull,
+                                         0x30F0F0F0F0F0F0ull, 0x00FF00FF00FF00ull, 0x3F0000FFFF0000ull,
+                                         0x3FFFFF00000000ull};
+  static const uint64_t inverse[7] = {0x7DFFFFFFFFFFFFull, 0x11555555555555ull, 0x7B333333333333ull,
+                                      0x5F0F0F0F0F0F0Full, 0x5F00FF00FF00FFull, 0x00FFFF0000FFFFull,
+                                      0x410000FFFFFFFFull};
+  static const unsigned background_syndrome[7] = {0x00, 0x4E, 0x3C, 0x74, 0x72, 0x71, 0x03};
+  static const unsigned inverse_syndrome[7] = {0x7E, 0x36, 0x48, 0x18, 0x2E, 0x4D, 0x7E};
+  uint64_t state = 0x5eed7e57ull;
+  int index;
+  int sample;
+  int bit;
+  for (index = 0; index < 7; index++) {
+    uint64_t patterns[2];
+    unsigned syndromes[2];
+    int kind;
+    patterns[0] = (uint64_t)pcs_model_tte_pattern(index, 0);
+    patterns[1] = (uint64_t)pcs_model_tte_pattern(index, 1);
+    syndromes[0] = background_syndrome[index];
+    syndromes[1] = inverse_syndrome[index];
+    EXPECT(patterns[0] == background[index], "transparent background %d is %014llx", index,
+           (unsigned long long)patterns[0]);
+    EXPECT(patterns[1] == inverse[index], "transparent inverse %d is %014llx", index,
+           (unsigned long long)patterns[1]);
+    for (kind = 0; kind < 2; kind++) {
+      if (index == 0 && kind == 0) {
+        continue;
+      }
+      /* a test state of a clean word, at its own address and through one wrong address bit */
+      for (sample = 0; sample < 64; sample++) {
+        uint64_t data = next_random(&state) & SECDED_DATA_MASK;
+        unsigned addr = (unsigned)next_random(&state) & 0x3FFFu;
+        uint64_t word = secded_encode(data, addr) ^ patterns[kind];
+        EXPECT(secded_decode(word, addr).syndrome == syndromes[kind],
+               "pattern %d.%d gives syndrome 0x%02x", index, kind, secded_decode(word, addr).syndrome);
+        EXPECT(secded_decode(word, addr).state == PCS_STATE_UNCORRECTABLE, "pattern %d.%d at its own address",
+               index, kind);
+        for (bit = 0; bit < SECDED_ADDR_BITS; bit++) {
+          EXPECT(secded_decode(word, addr ^ (1u << bit)).state == PCS_STATE_UNCORRECTABLE,
+                 "pattern %d.%d through address bit %d", index, kind, bit);
+        }
+      }
+    }
+  }
+}
+
 static void check_histograms(void) {
   long long cycle = 2000;
   int event;
@@ -339,6 +387,7 @@ int pcs_model_selftest(void) {
   checks = 0;
   pcs_model_clear_errors();
   check_code();
+  check_tte_patterns();
   check_histograms();
   check_march();
   failures += pcs_model_rotation_selftest();

@@ -22,6 +22,10 @@ package tb_pkg;
     input longint word,
     input int addr
   );
+  import "DPI-C" function longint pcs_model_tte_pattern(
+    input int background,
+    input int inverse
+  );
 
   // block model
   import "DPI-C" function void pcs_model_configure(
@@ -81,6 +85,10 @@ package tb_pkg;
     input int addr,
     input longint word,
     input longint cycle
+  );
+  import "DPI-C" function void pcs_model_ref_alias(
+    input int addr,
+    input int partner
   );
   import "DPI-C" function void pcs_model_cam_open(input int open);
   import "DPI-C" function void pcs_model_slot_bank(
