@@ -11,7 +11,7 @@ int stress_apb_gap = 250;
 longint stress_inverted_served;
 bit stress_beat_watch;
 
-// beats whose reference word the memory held inverted at the time
+// beats whose reference word the memory held in a transparent test state at the time
 task automatic stress_watch_beats();
   stress_beat_watch = 1'b1;
   fork
@@ -19,7 +19,7 @@ task automatic stress_watch_beats();
       @(posedge clk);
       if (m_axis_tvalid === 1'b1 && m_axis_tready === 1'b1) begin
         int addr = int'(m_axis_tid) * 1024 + int'(m_axis_tdata[109:100]);
-        if (ref_peek(addr) == (~pcs_model_ref_word(addr) & WordMask55)) begin
+        if (ref_peek(addr) == (pcs_model_ref_word(addr) ^ pcs_model_tte_pattern(0, 1))) begin
           stress_inverted_served++;
         end
       end
@@ -359,7 +359,7 @@ task automatic test_stress();
            stress_ref_writes, stress_write_wait_max);
   $display("stress: longest readout wait inside a packet with tready high %0d cycles (limit 64), scrubber and transparent test waits not visible at the ports",
            axis.max_ready_run);
-  $display("stress: reference bins checked %0d beats, wrong %0d, inverted %0d; %0d beats read a word that the memory held inverted",
+  $display("stress: reference bins checked %0d beats, wrong %0d, in a test state %0d; %0d beats read a word that the memory held in its inverse state",
            pcs_model_ref_beat_stat(RefBeatsChecked), pcs_model_ref_beat_stat(RefBeatsWrong),
            pcs_model_ref_beat_stat(RefBeatsInverted), stress_inverted_served);
   $display("stress: transparent test %0d segments (%0d sweeps of %0d), scrubber %0d words, %0d errors planted, %0d write-backs",

@@ -1,25 +1,14 @@
-// writes to the segments under watch, classified by the value they leave in memory
+// writes to the segments under watch, classified by the test state they leave in memory
 bit default_watch_on;
 int default_writes[string];
 int default_odd_writes;
 int default_background1_writes[4];
 
-function automatic longint default_background(int index);
-  longint pattern = 0;
-  for (int bit_index = 0; bit_index < 55; bit_index++) begin
-    if (index != 0 && ((bit_index >> (index - 1)) & 1)) begin
-      pattern |= longint'(1) << bit_index;
-    end
-  end
-  return pattern;
-endfunction
-
 function automatic string default_write_kind(longint stored, longint content);
-  longint pattern = default_background(1);
   if (stored == content) return "content";
-  if (stored == (~content & WordMask55)) return "complement";
-  if (stored == (content ^ pattern)) return "background 1";
-  if (stored == (~(content ^ pattern) & WordMask55)) return "background 1 inverse";
+  if (stored == (content ^ pcs_model_tte_pattern(0, 1))) return "inverse";
+  if (stored == (content ^ pcs_model_tte_pattern(1, 0))) return "background 1";
+  if (stored == (content ^ pcs_model_tte_pattern(1, 1))) return "background 1 inverse";
   return "other";
 endfunction
 
@@ -54,8 +43,8 @@ task automatic default_watch_writes(input int skip[$]);
   join_none
 endtask
 
-// longest stretch in which every word of the segment held its complement in memory
-task automatic default_complement_hold(input int segment, input longint limit,
+// longest stretch in which every word of the segment held its inverse state in memory
+task automatic default_inverse_hold(input int segment, input longint limit,
                                        output longint longest);
   longint since = -1;
   longint deadline = cycle + limit;
@@ -63,17 +52,17 @@ task automatic default_complement_hold(input int segment, input longint limit,
   bit locked;
   longest = 0;
   do begin
-    bit all_inverted = 1'b1;
+    bit all_held = 1'b1;
     for (int word = 0; word < SegmentWords; word++) begin
       int addr = segment * SegmentWords + word;
-      if (ref_peek(addr) != (~pcs_model_ref_word(addr) & WordMask55)) begin
-        all_inverted = 1'b0;
+      if (ref_peek(addr) != (pcs_model_ref_word(addr) ^ pcs_model_tte_pattern(0, 1))) begin
+        all_held = 1'b0;
         break;
       end
     end
-    if (all_inverted && since < 0) begin
+    if (all_held && since < 0) begin
       since = cycle;
-    end else if (!all_inverted && since >= 0) begin
+    end else if (!all_held && since >= 0) begin
       if (cycle - since > longest) begin
         longest = cycle - since;
       end
@@ -86,7 +75,7 @@ task automatic default_complement_hold(input int segment, input longint limit,
   end while (!(position > segment) && cycle < deadline);
 endtask
 
-// an intra-word coupling fault that the content and its complement never sensitize: the
+// an intra-word coupling fault that the content and its inverse never sensitize: the
 // stored aggressor and victim bits satisfy aggressor XOR victim = trigger XOR value
 function automatic pcs_sram_fault_pkg::sram_fault_t default_masked_coupling(
     pcs_sram_fault_pkg::sram_fault_kind_e kind, int addr, int aggressor);
@@ -167,7 +156,7 @@ task automatic test_tte_default();
   trace_start(MemRef, 0, 4 * SegmentWords - 1);
   default_watch_writes(skip);
 
-  // segment 0: the complement held through the pause, APB reads of the locked words
+  // segment 0: the inverse state held through the pause, APB reads of the locked words
   tte_wait_locked(0, 20_000, seen);
   lock_at[0] = apb.last_done;
   if (!seen) begin
@@ -175,7 +164,7 @@ task automatic test_tte_default();
     return;
   end
   fork
-    default_complement_hold(0, 120_000, hold);
+    default_inverse_hold(0, 120_000, hold);
     begin
       for (int sample = 0; sample < 40; sample++) begin
         wait_cycles(1000);
@@ -184,10 +173,10 @@ task automatic test_tte_default();
       end
     end
   join
-  $display("tte_default: every word of segment 0 held its complement for at least %0d cycles (pause %0d)",
+  $display("tte_default: every word of segment 0 held its inverse state for at least %0d cycles (pause %0d)",
            hold, hdr("PCS_MARCH_RETENTION_PAUSE"));
   if (hold < hdr("PCS_MARCH_RETENTION_PAUSE") - 100) begin
-    tb_error($sformatf("segment 0 held its complement for %0d cycles, the pause is %0d", hold,
+    tb_error($sformatf("segment 0 held its inverse state for %0d cycles, the pause is %0d", hold,
                        hdr("PCS_MARCH_RETENTION_PAUSE")));
   end
 
@@ -253,8 +242,8 @@ task automatic test_tte_default();
     $display("tte_default: %0d test writes left the %s", default_writes[kind], kind);
   end
   if (!default_writes.exists("background 1") || !default_writes.exists("background 1 inverse") ||
-      !default_writes.exists("complement")) begin
-    tb_error("no write of background 1, its inverse or the complement seen");
+      !default_writes.exists("inverse")) begin
+    tb_error("no write of background 1, its inverse or the inverse of background 0 seen");
   end
   $display("tte_default: background 1 writes in segments 0 to 3: %0d %0d %0d %0d",
            default_background1_writes[0], default_background1_writes[1],
@@ -274,7 +263,7 @@ task automatic test_tte_default();
   end
   $display("tte_default: store compared, %0d of %0d words differ, %0d APB reads of locked words",
            mismatches, RefWords, reads);
-  $display("tte_default: reference bins checked %0d beats, wrong %0d, inverted %0d",
+  $display("tte_default: reference bins checked %0d beats, wrong %0d, in a test state %0d",
            pcs_model_ref_beat_stat(RefBeatsChecked), pcs_model_ref_beat_stat(RefBeatsWrong),
            pcs_model_ref_beat_stat(RefBeatsInverted));
   if (pcs_model_ref_beat_stat(RefBeatsWrong) != 0 || pcs_model_ref_beat_stat(RefBeatsChecked) == 0

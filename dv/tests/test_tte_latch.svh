@@ -55,10 +55,15 @@ task automatic test_tte_latch();
 
   quiet_channel0_setup();
 
-  // a stuck-at cell holding its value in each segment: found by a write of the inverse only
+  // a stuck-at cell holding its value in each segment: found by a write of the inverse only,
+  // which leaves check bit 1 as it is
   for (int index = 0; index < 4; index++) begin
     pcs_sram_fault_pkg::sram_fault_t fault;
+    longint inverse = pcs_model_tte_pattern(0, 1);
     int bit_index = $urandom_range(54);
+    while (!inverse[bit_index]) begin
+      bit_index = $urandom_range(54);
+    end
     fault_word[index] = segments[index] * SegmentWords + $urandom_range(SegmentWords - 1);
     fault = pcs_sram_fault_pkg::sram_fault(pcs_sram_fault_pkg::FaultStuckAt, fault_word[index],
                                            bit_index);
