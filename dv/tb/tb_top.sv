@@ -169,6 +169,7 @@ module tb_top #(
   `include "../tests/test_two_tests_repair.svh"
   `include "../tests/test_two_tests_retire.svh"
   `include "../tests/test_w1c_cause.svh"
+  `include "../tests/test_tte_read_through.svh"
 
   // cycle watchdog
   always @(posedge clk) begin
@@ -198,7 +199,8 @@ module tb_top #(
         "smoke", "full_rate", "rotation", "backpressure", "commit", "dr1_drain", "dr2_disable",
         "dr4_ref_race", "dr5_poison", "ecc_errors", "reset_traffic", "random_init",
         "dr8_ref_wait", "tte", "scrub", "repair", "stress", "scrub_lock", "tte_latch",
-        "tte_default", "two_tests", "two_tests_repair", "two_tests_retire", "w1c_cause"
+        "tte_default", "two_tests", "two_tests_repair", "two_tests_retire", "w1c_cause",
+        "tte_read_through"
     })) begin
       tb_error($sformatf("unknown test %s", test_name));
     end
@@ -227,6 +229,7 @@ module tb_top #(
       if (test_name == "two_tests_repair") test_two_tests_repair();
       if (test_name == "two_tests_retire") test_two_tests_retire();
       if (test_name == "w1c_cause") test_w1c_cause();
+      if (test_name == "tte_read_through") test_tte_read_through();
     join
     end_test();
   end
