@@ -9,6 +9,7 @@
 #include "../../sw/pcs_regs.h"
 
 #define MAX_CHANNELS 16
+#define MAX_REF_ALIASES 8
 #define BANK_WORDS 1024
 #define REF_WORDS_PER_CHANNEL 1024
 #define SEQ_MASK 0xFFFFu
@@ -143,9 +144,9 @@ typedef struct {
   int tte_seen;
   int scrub_seen;
   int cam_open;
-  int ref_alias_on;
-  int ref_alias_addr;
-  int ref_alias_partner;
+  int ref_aliases;
+  int ref_alias_addr[MAX_REF_ALIASES];
+  int ref_alias_partner[MAX_REF_ALIASES];
 } model_t;
 
 static model_t model;
@@ -368,22 +369,35 @@ long long pcs_model_tte_pattern(int background, int inverse) {
   return (long long)pattern;
 }
 
-/* a decoder fault in the store: reads and writes of addr reach the cell of partner */
+/* decoder faults in the store: reads and writes of addr reach the cell of partner; a negative
+   partner removes them all */
 void pcs_model_ref_alias(int addr, int partner) {
   if (partner < 0) {
-    model.ref_alias_on = 0;
+    model.ref_aliases = 0;
     return;
   }
-  if (addr < 0 || (unsigned)addr >= ref_words() || (unsigned)partner >= ref_words() || addr == partner) {
+  if (addr < 0 || (unsigned)addr >= ref_words() || (unsigned)partner >= ref_words() || addr == partner ||
+      model.ref_aliases >= MAX_REF_ALIASES) {
     pcs_model_fail("reference alias of %d onto %d", addr, partner);
     return;
   }
-  model.ref_alias_on = 1;
-  model.ref_alias_addr = addr;
-  model.ref_alias_partner = partner;
+  model.ref_alias_addr[model.ref_aliases] = addr;
+  model.ref_alias_partner[model.ref_aliases] = partner;
+  model.ref_aliases++;
 }
 
-static int ref_aliased(int addr) { return model.ref_alias_on && model.ref_alias_addr == addr; }
+/* the cell that a read or write of addr reaches */
+static int ref_cell(int addr) {
+  int index;
+  for (index = 0; index < model.ref_aliases; index++) {
+    if (model.ref_alias_addr[index] == addr) {
+      return model.ref_alias_partner[index];
+    }
+  }
+  return addr;
+}
+
+static int ref_aliased(int addr) { return ref_cell(addr) != addr; }
 
 /* slots */
 
@@ -992,7 +1006,7 @@ static int ref_candidate_match(int addr, long long from, long long to, unsigned 
 static int ref_alias_match(int addr, long long from, long long to, unsigned bins_lo, unsigned bins_hi,
                            unsigned state, secded_result_t *matched) {
   uint64_t bins = (uint64_t)bins_lo | ((uint64_t)bins_hi << 32);
-  int partner = model.ref_alias_partner;
+  int partner = ref_cell(addr);
   uint64_t words[16];
   int count = 0;
   int index;
@@ -1156,11 +1170,11 @@ int pcs_model_beat(int tid, int tuser, int tlast, int data0, int data1, int data
       ref_beats_wrong++;
       pcs_model_fail("%lld: channel %d seq %u word %u: reference %04x%08x state %u through the decoder fault onto word %d, neither its word nor a test state",
                      cycle, slot->channel, slot->seq, expected_word, ref_hi, ref_lo, ref_state,
-                     model.ref_alias_partner);
+                     ref_cell(ref_addr));
     }
     if (ref_state != PCS_STATE_UNCORRECTABLE) {
       pcs_model_fail("%lld: channel %d seq %u word %u: read through the decoder fault onto word %d has state %u, not uncorrectable",
-                     cycle, slot->channel, slot->seq, expected_word, model.ref_alias_partner, ref_state);
+                     cycle, slot->channel, slot->seq, expected_word, ref_cell(ref_addr), ref_state);
     }
     model.invalid = 1;
   } else if (!ref_candidate_match(ref_addr, slot->end, cycle, ref_lo, ref_hi, ref_state, &ref)) {
@@ -1470,7 +1484,7 @@ static int recent(long long change, long long cycle) { return cycle - change <= 
 
 static void ref_command(unsigned command, long long cycle) {
   unsigned addr = model.ref_addr;
-  unsigned cell = ref_aliased((int)addr) ? (unsigned)model.ref_alias_partner : addr;
+  unsigned cell = (unsigned)ref_cell((int)addr);
   if (command & (1u << PCS_REF_CMD_WRITE_SHIFT)) {
     uint64_t data = (uint64_t)model.ref_wdata0 | ((uint64_t)(model.ref_wdata1 & 0xFFFFu) << 32);
     uint64_t word = secded_encode(data, addr);
