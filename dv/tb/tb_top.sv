@@ -170,6 +170,7 @@ module tb_top #(
   `include "../tests/test_two_tests_retire.svh"
   `include "../tests/test_w1c_cause.svh"
   `include "../tests/test_tte_read_through.svh"
+  `include "../tests/test_tte_apb_undo.svh"
 
   // cycle watchdog
   always @(posedge clk) begin
@@ -200,7 +201,7 @@ module tb_top #(
         "dr4_ref_race", "dr5_poison", "ecc_errors", "reset_traffic", "random_init",
         "dr8_ref_wait", "tte", "scrub", "repair", "stress", "scrub_lock", "tte_latch",
         "tte_default", "two_tests", "two_tests_repair", "two_tests_retire", "w1c_cause",
-        "tte_read_through"
+        "tte_read_through", "tte_apb_undo"
     })) begin
       tb_error($sformatf("unknown test %s", test_name));
     end
@@ -230,6 +231,7 @@ module tb_top #(
       if (test_name == "two_tests_retire") test_two_tests_retire();
       if (test_name == "w1c_cause") test_w1c_cause();
       if (test_name == "tte_read_through") test_tte_read_through();
+      if (test_name == "tte_apb_undo") test_tte_apb_undo();
     join
     end_test();
   end
