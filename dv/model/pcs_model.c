@@ -345,28 +345,12 @@ static uint64_t ref_read_delivered(int addr, uint64_t word) {
   return word;
 }
 
-/* transparent test patterns: march background k with bit 54 inverted where its weight is odd,
-   and its inverse, which leaves check bit (k + 1) mod 7 uninverted */
 long long pcs_model_tte_pattern(int background, int inverse) {
-  uint64_t pattern = 0;
-  int bit_index;
   if (background < 0 || background >= (int)PCS_TTE_CTRL_BG_MASK_WIDTH) {
     pcs_model_fail("transparent pattern of background %d", background);
     return 0;
   }
-  for (bit_index = 0; bit_index < SECDED_DATA_BITS + SECDED_CHECK_BITS; bit_index++) {
-    if (background != 0 && ((bit_index >> (background - 1)) & 1)) {
-      pattern |= 1ull << bit_index;
-    }
-  }
-  if (__builtin_popcountll(pattern) & 1) {
-    pattern ^= 1ull << 54;
-  }
-  if (inverse) {
-    pattern = ~pattern & SECDED_WORD_MASK;
-    pattern ^= 1ull << (SECDED_DATA_BITS + (unsigned)(background + 1) % SECDED_CHECK_BITS);
-  }
-  return (long long)pattern;
+  return (long long)secded_tte_pattern((unsigned)background, inverse);
 }
 
 /* decoder faults in the store: reads and writes of addr reach the cell of partner; a negative

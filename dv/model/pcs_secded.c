@@ -67,3 +67,25 @@ secded_result_t secded_decode(uint64_t word, unsigned addr) {
   result.state = PCS_STATE_UNCORRECTABLE;
   return result;
 }
+
+/* transparent test patterns of the interface specification: march background k with bit 54
+   inverted where its weight is odd, and its inverse, which leaves check bit (k + 1) mod 7 */
+uint64_t secded_tte_pattern(unsigned background, int inverse) {
+  uint64_t pattern = 0;
+  int bit;
+  int weight = 0;
+  for (bit = 0; bit < SECDED_DATA_BITS + SECDED_CHECK_BITS; bit++) {
+    if (background != 0 && ((bit >> (background - 1u)) & 1)) {
+      pattern |= 1ull << bit;
+      weight++;
+    }
+  }
+  if (weight & 1) {
+    pattern ^= 1ull << (SECDED_DATA_BITS + SECDED_CHECK_BITS - 1);
+  }
+  if (inverse) {
+    pattern = ~pattern & SECDED_WORD_MASK;
+    pattern ^= 1ull << (SECDED_DATA_BITS + (background + 1u) % SECDED_CHECK_BITS);
+  }
+  return pattern;
+}

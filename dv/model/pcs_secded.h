@@ -27,6 +27,7 @@ unsigned secded_check_bits(uint64_t data, unsigned addr);
 uint64_t secded_encode(uint64_t data, unsigned addr);
 uint64_t secded_poison(uint64_t data, unsigned addr);
 secded_result_t secded_decode(uint64_t word, unsigned addr);
+uint64_t secded_tte_pattern(unsigned background, int inverse);
 
 #ifdef __cplusplus
 }

@@ -27,7 +27,7 @@ TARGET = 95.0
 
 RESULT = re.compile(
     r"^RESULT (\d+) (\S+) (detected|missed) signature (\d+) engine_ecc (\d+) store_ecc (\d+) "
-    r"reads (\d+) flagged (\d+) reads_explained (\d+) usable (\d+) test_data (\d+) changed (\d+) "
+    r"reads (\d+) flagged (\d+) test_data_flagged (\d+) test_data (\d+) combined (\d+) changed (\d+) "
     r"cycles (\d+) harness (ok|failed) stored (\d)(\d) fault (.*)$")
 FAIL_PATTERN = re.compile(
     r"\bFAIL\b|\bError\b|\bERROR\b|%Error|\bFatal\b|\bFATAL\b|%Fatal|[Aa]ssertion failed|assertion\s+\S*\s*failed"
@@ -149,10 +149,10 @@ def main():
     per_class = {name: [0, 0] for name in CLASSES}
     cycles = 0
     reads = 0
-    explained = []
-    explained_reads = 0
-    explained_usable = 0
+    flagged = []
+    flagged_reads = 0
     test_data = []
+    combined = []
     print("misses:")
     for index in selected:
         match = results.get(index)
@@ -163,11 +163,12 @@ def main():
         cycles += int(match.group(13))
         reads += int(match.group(7))
         if int(match.group(9)):
-            explained.append(f"{index} {match.group(9)} reads, {match.group(10)} clean or corrected")
-            explained_reads += int(match.group(9))
-            explained_usable += int(match.group(10))
+            flagged.append(f"{index} {match.group(9)} reads: {match.group(17)}")
+            flagged_reads += int(match.group(9))
+        if int(match.group(10)):
+            test_data.append(f"{index} {match.group(10)} reads: {match.group(17)}")
         if int(match.group(11)):
-            test_data.append(f"{index} {match.group(11)} reads: {match.group(17)}")
+            combined.append(f"{index} {match.group(11)} reads: {match.group(17)}")
         if match.group(3) == "detected":
             per_class[name][0] += 1
         else:
@@ -188,16 +189,18 @@ def main():
     if total:
         print(f"{cycles / total:.0f} cycles a sweep on average, {reads} reader reads checked, "
               f"{wall:.0f} s wall time")
-    if explained:
-        Path(build, "decoder_reads.txt").write_text("\n".join(explained) + "\n")
-        print(f"reads of a faulty decoder address while its partner's segment was under test "
-              f"(counted, not failed): {explained_reads} in {len(explained)} faults, "
-              f"{explained_usable} delivered clean or corrected, listed in "
-              f"{Path(build, 'decoder_reads.txt')}")
+    Path(build, "flagged_test_data_reads.txt").write_text("".join(line + "\n" for line in flagged))
+    print(f"reads of test data flagged uncorrectable: {flagged_reads} in {len(flagged)} faults, "
+          f"listed in {Path(build, 'flagged_test_data_reads.txt')}")
     if test_data:
         Path(build, "test_data_reads.txt").write_text("\n".join(test_data) + "\n")
-        print(f"faults in which a reader saw test data (failures): {len(test_data)}, listed in "
-              f"{Path(build, 'test_data_reads.txt')}")
+        print(f"faults in which a reader saw test data without an uncorrectable flag (failures): "
+              f"{len(test_data)}, listed in {Path(build, 'test_data_reads.txt')}")
+    if combined:
+        Path(build, "combined_reads.txt").write_text("\n".join(combined) + "\n")
+        print(f"faults in which a reader of a two-cell decoder fault saw its combination with a "
+              f"test state without an uncorrectable flag (failures): {len(combined)}, listed in "
+              f"{Path(build, 'combined_reads.txt')}")
     if rate < TARGET:
         print(f"MISSED TARGET: detection {rate:.2f}% below {TARGET:.0f}%")
     else:

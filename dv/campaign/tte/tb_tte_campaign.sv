@@ -11,6 +11,10 @@ module tb_tte_campaign;
     input int unsigned addr,
     output longint unsigned data
   );
+  import "DPI-C" function longint unsigned tte_campaign_pattern(
+    input int unsigned background,
+    input int inverse
+  );
   import "DPI-C" function int unsigned tte_campaign_default_element(input int unsigned index);
   import "DPI-C" function int unsigned tte_campaign_default_ctrl();
   import "DPI-C" function int unsigned tte_campaign_ctrl_field(
@@ -74,14 +78,38 @@ module tb_tte_campaign;
     assign cfg_bus.tte_program[e] = elements[e];
   end
 
-  // the data a word holds while under test: its content XOR a background or its inverse
+  // the data of a test state: the content XOR a transparent pattern of the program, from the
+  // specification's table through the reference code
   function automatic bit test_data_of(data_t data, data_t content);
     for (int unsigned index = 0; index < NumBackgrounds; index++) begin
-      data_t pattern;
       if (!elements_backgrounds[index]) continue;
-      pattern = background(index) [DataWidth-1:0];
-      if (index != 0 && near(data, content ^ pattern, 2)) return 1'b1;
-      if (near(data, content ^ ~pattern, 2)) return 1'b1;
+      for (int inverse = 0; inverse < 2; inverse++) begin
+        data_t pattern = data_t'(tte_campaign_pattern(index, inverse));
+        if ((index != 0 || inverse != 0) && near(data, content ^ pattern, 2)) return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // what a two-cell decoder fault reads while one of its cells holds a test state: the AND or OR
+  // of that state with the other cell, as stored or decoded at the faulty address
+  function automatic bit combined_test_data_of(data_t data, int unsigned addr);
+    word_state_e state;
+    if (fault.kind != FaultAddrMultiCell) return 1'b0;
+    for (int unsigned index = 0; index < NumBackgrounds; index++) begin
+      if (!elements_backgrounds[index]) continue;
+      for (int inverse = 0; inverse < 2; inverse++) begin
+        word_t pattern = word_t'(tte_campaign_pattern(index, inverse));
+        if (index == 0 && inverse == 0) continue;
+        for (int side = 0; side < 2; side++) begin
+          word_t first = original[fault.addr] ^ (side == 0 ? pattern : '0);
+          word_t second = original[fault.partner_addr] ^ (side == 1 ? pattern : '0);
+          word_t combined = fault.value ? first | second : first & second;
+          if (near(data, combined[DataWidth-1:0], 1) || near(data, decode(combined, addr, state), 1)) begin
+            return 1'b1;
+          end
+        end
+      end
     end
     return 1'b0;
   endfunction
@@ -198,9 +226,9 @@ module tb_tte_campaign;
   int pending_locked[$];
   int unsigned reads_checked = 0;
   int unsigned reads_flagged = 0;
-  int unsigned reads_explained = 0;
-  int unsigned reads_explained_usable = 0;
+  int unsigned reads_test_data_flagged = 0;
   int unsigned reads_test_data = 0;
+  int unsigned reads_combined = 0;
   int unsigned flagged_at[int unsigned];
 
   assign readout_bus.rd_req  = rd_req_q;
@@ -210,18 +238,10 @@ module tb_tte_campaign;
   assign readout_bus.wr_word = '0;
   assign readout_bus.wr_cond = 1'b0;
 
-  // a read of the faulty address itself reaches the partner's cell, so while the partner's
-  // segment is under test it returns whatever the test holds there; the lock covers
-  // addresses, not cells, so such reads are counted and listed, not failed
-  function automatic bit through_own_decoder(int unsigned addr, int locked);
-    if (!decoder_fault || fault.kind == FaultAddrNoCell || locked < 0) return 1'b0;
-    return addr == fault.addr && fault.addr / SegmentWords != fault.partner_addr / SegmentWords &&
-        int'(fault.partner_addr / SegmentWords) == locked;
-  endfunction
-
   function automatic void check_read(int unsigned addr, int locked, data_t data,
                                      word_state_e state);
     bit test_data;
+    bit combined;
     string note;
     reads_checked++;
     if (state != WsClean) begin
@@ -256,13 +276,14 @@ module tb_tte_campaign;
     foreach (candidates[index]) begin
       if (test_data_of(data, candidates[index])) test_data = 1'b1;
     end
-    if (through_own_decoder(addr, locked)) begin
-      reads_explained++;
-      if (state inside {WsClean, WsCorrected}) reads_explained_usable++;
-      if (reads_explained <= 4) begin
-        $display("fault %0d: reader got %h state %s%s at word %0d while word %0d was under test",
-                 fault_index, data, state.name(), test_data ? " (test data)" : "", addr,
-                 fault.partner_addr);
+    combined = combined_test_data_of(data, addr);
+    // a test state reached through the fault must be flagged, at any address
+    if ((test_data || combined) && state inside {WsUncorrectable, WsPoisoned}) begin
+      reads_test_data_flagged++;
+      if (reads_test_data_flagged <= 2) begin
+        $display("fault %0d: reader got test data %h flagged %s at word %0d%s", fault_index, data,
+                 state.name(), addr,
+                 locked >= 0 ? $sformatf(" while segment %0d was under test", locked) : "");
       end
     end else if (test_data) begin
       reads_test_data++;
@@ -274,6 +295,15 @@ module tb_tte_campaign;
                       locked >= 0 && locked != int'(addr / SegmentWords) ?
                           $sformatf(" while segment %0d was under test", locked) : "",
                       model[addr]
+                      ));
+    end else if (combined) begin
+      reads_combined++;
+      harness_failure($sformatf(
+                      "reader got %h state %s at word %0d%s, the fault's combination with a test state",
+                      data,
+                      state.name(),
+                      addr,
+                      locked >= 0 ? $sformatf(" while segment %0d was under test", locked) : ""
                       ));
     end else if (!(state inside {WsUncorrectable, WsPoisoned})) begin
       harness_failure($sformatf(
@@ -497,9 +527,9 @@ module tb_tte_campaign;
     flagged_at.delete();
     reads_checked = 0;
     reads_flagged = 0;
-    reads_explained = 0;
-    reads_explained_usable = 0;
+    reads_test_data_flagged = 0;
     reads_test_data = 0;
+    reads_combined = 0;
     segments_locked = 0;
     segment_order_ok = 1'b1;
     random_state = FillSeed ^ 64'(index + 7);
@@ -555,10 +585,10 @@ module tb_tte_campaign;
     detected = signature_reports != 0 || tte_ecc_reports != 0 || engine_ecc != 0;
 
     $display(
-        "RESULT %0d %s %s signature %0d engine_ecc %0d store_ecc %0d reads %0d flagged %0d reads_explained %0d usable %0d test_data %0d changed %0d cycles %0d harness %s stored %0d%0d fault %s",
+        "RESULT %0d %s %s signature %0d engine_ecc %0d store_ecc %0d reads %0d flagged %0d test_data_flagged %0d test_data %0d combined %0d changed %0d cycles %0d harness %s stored %0d%0d fault %s",
         index, fault_class, detected ? "detected" : "missed", signature_reports,
         tte_ecc_reports + engine_ecc, store_ecc_reports, reads_checked, reads_flagged,
-        reads_explained, reads_explained_usable, reads_test_data, changed, sweep_cycles,
+        reads_test_data_flagged, reads_test_data, reads_combined, changed, sweep_cycles,
         failures == start_failures ? "ok" : "failed", original[fault.addr][fault.bit_index],
         original[victim_addr][victim_bit], sram_describe(fault));
   endtask

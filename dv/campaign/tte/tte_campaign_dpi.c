@@ -11,6 +11,10 @@ int tte_campaign_decode(uint64_t word, unsigned addr, uint64_t *data) {
   return (int)result.state;
 }
 
+uint64_t tte_campaign_pattern(unsigned background, int inverse) {
+  return secded_tte_pattern(background, inverse);
+}
+
 /* the default transparent program, as the register header gives its reset values */
 static const uint32_t default_elements[] = {
     PCS_TTE_ELEM_RESET_0, PCS_TTE_ELEM_RESET_1, PCS_TTE_ELEM_RESET_2, PCS_TTE_ELEM_RESET_3,
