@@ -205,7 +205,7 @@ marked "not in the suite" is planned and does not exist yet.
      - ``secded`` (every pattern on random words at its own address and
        through each one-bit address difference), ``tb_tte`` (every test
        write is a specified pattern), transparent test engine checker,
-       ``make campaign-tte``
+       ``tte_read_through``, ``make campaign-tte``
    * - TR-8
      - Under a decoder fault from word A onto word B of another segment, A's
        copy read is uncorrectable and A is passed over, but the write-back of
@@ -217,5 +217,5 @@ marked "not in the suite" is planned and does not exist yet.
        word, so the memory word is left as it was read. A word that is written
        back through the fault carries A's fold and reads uncorrectable at B.
      - ``tb_tte`` (APB writes to the partner of a decoder fault while the
-       faulty word's segment is locked), segment buffer checker, top-level
-       decoder fault test (not in the suite)
+       faulty word's segment is locked), segment buffer checker,
+       ``tte_apb_undo``

@@ -220,12 +220,12 @@ Tests
      - top
      - the default transparent program from its reset values over four
        segments streamed by readout packets: every word of a segment holding
-       its complement through the 42,500-cycle pause, test writes of the
-       content, its complement and background 1 and its inverse, APB reads of
-       locked words, intra-word state and idempotent coupling faults that the
-       content and its complement leave masked found in two segments, the
-       same faults missed in a segment committed to background 0 alone, the
-       store unchanged
+       its inverse state through the 42,500-cycle pause, every test write
+       leaving the content XOR one of the specified even-weight patterns of
+       backgrounds 0 and 1, APB reads of locked words, intra-word state and
+       idempotent coupling faults that the content and its inverse leave
+       masked found in two segments, the same faults missed in a segment
+       committed to background 0 alone, the store unchanged
    * - ``two_tests``
      - top
      - both spares under test at reset on engines 0 and 1, a repaired spare
@@ -249,6 +249,36 @@ Tests
      - top
      - both spares failing together, retired in engine order, no-spare
        report once, histogramming with no spare
+   * - ``w1c_cause``
+     - top
+     - an uncorrectable bank word hit by an event at 23 offsets, one cycle
+       apart, around a W1C clear of the ``bank_ue`` alarm bit, and again
+       around a clear of the FIFO interrupt bit: every cause reaches
+       ``fault_o`` or ``irq_o`` within 16 cycles, a cause cleared leaves a
+       stretch at the output one cycle shorter than the one before, down to
+       one cycle, and every later cause, the one in the cycle of the clear
+       first, leaves the bit set
+   * - ``tte_read_through``
+     - top
+     - a decoder fault from word 261 onto word 5 (segments 4 and 0, address
+       bit 8, through which the complement of a word would decode as
+       corrected) under the default transparent program: readout and scrubber
+       reads of word 261 while word 5 holds its inverse state decode
+       uncorrectable on the stream (word state, invalid-point flag) and in the
+       logger, alarm latency of both, no scrub write-back, every read of the
+       word reaching its partner's content or a specified test state, the
+       faulty word's copy read reported and the word never written, the store
+       unchanged
+   * - ``tte_apb_undo``
+     - top
+     - five decoder faults from words of segment 0 onto words of segments 1
+       to 8 under the default transparent program, with APB writes to the
+       partners as the lock is seen, in the retention pause, near the end of
+       the test pass and after the unlock, and to one faulty word in the
+       pause: every partner reads its written data clean afterwards (or
+       uncorrectable, which the specification also allows), never its old
+       content, the written faulty word reaches its partner's cell with its
+       own fold, and no passed-over word is written back
 
 The ``stress`` test runs 1,000,000 cycles of traffic (``+run_cycles=``
 changes the length) with the default march program, retention pauses
@@ -257,16 +287,26 @@ printed on one line that begins with ``stress:``. The scrubber and the
 transparent test read the store without a trace at the ports, so their read
 waits are not measured there. The readout's wait is bounded by the longest run
 of cycles inside a packet with ``tready`` high and no beat, and the count of
-beats whose reference word the memory held inverted at that moment shows that
-the segment buffer was exercised.
+beats whose reference word the memory held in its inverse state at that
+moment shows that the segment buffer was exercised.
 
 The tests that time segments or need a sweep within their run (``tte``,
 ``tte_latch``, ``scrub_lock`` and ``stress``) commit the default transparent
 program without its retention pause, over background 0 alone (``TTE_ELEM``
 0x090, 0x620, 0x320, 0x621, 0x321 and 0x010, ``TTE_CTRL`` 0x105). With it a
 segment takes 1,420 to 1,560 cycles under light traffic, against about 45,500
-with the default program. ``tte_default`` runs the default program from its reset
-values. The other tests leave the transparent test off.
+with the default program. ``tte_default``, ``tte_read_through`` and
+``tte_apb_undo`` run the default program from its reset values, whose
+retention pause holds every word of a segment in its inverse state long
+enough to place readout, scrubber and APB accesses inside it. The other tests
+leave the transparent test off.
+
+``tte_read_through`` and ``tte_apb_undo`` give the C model the decoder faults
+they add to the memory model: a read of the faulty address reaches the
+partner's cell, whose word or a specified test state of it the model accepts
+on the stream, and must then be uncorrectable. The testbench follows every
+read of a faulty address at the memory with the partner's cell as it stood in
+that cycle, and expects one ``ref_ue`` report with the syndrome of that read.
 
 Cover points
 ------------
@@ -302,6 +342,8 @@ Each point is counted by the test named and printed in its log.
      - ``ref_store`` (65 of 1,719 dropped)
    * - FIFO full and reports lost
      - ``ecc_errors``, ``err_log``
+   * - W1C clear and new cause in one cycle
+     - ``w1c_cause`` (once for each register)
 
 Coverage and formal proofs
 --------------------------
@@ -480,7 +522,7 @@ anywhere), and the following is checked:
    * - read of either word of a decoder fault
      - within one bit of the written data of either word, of the value the
        fault makes of both, or of the fault's constant, or flagged
-       uncorrectable, and never test data
+       uncorrectable; test data only flagged uncorrectable
    * - store word the fault does not touch, after the sweep
      - bit-identical to the written word
    * - faulty word after the sweep
@@ -490,17 +532,21 @@ anywhere), and the following is checked:
    * - report of the engine or the store
      - in a segment that holds a word of the fault
 
-Test data is the written data of either word of the fault XOR a background of
-the program or the inverse of one, within two bits. A read that returns test
-data fails the run, also when a decoder fault carried the engine's writes
-from the segment under test into a word of another segment, which the
-specification means to prevent by leaving out every word whose copy read was
-uncorrectable. One kind of read is counted and listed instead: a read of the
-faulty address itself, while its partner's segment is under test, reaches the
-partner's cell, which holds test data. The segment lock works on addresses,
-so no engine can serve such a read from its buffer. Note that the complement
-of a codeword decodes as corrected (syndrome 0x7c, the column of data bit 47),
-so such reads often return wrong data marked clean or corrected.
+Test data is the written data of either word of the fault XOR one of the
+transparent test patterns of the program, as the interface specification lists
+them for each background and its inverse, within two bits. The bench takes the
+patterns from the C reference code, whose model self test checks them against
+that table. A read that returns test data without an uncorrectable flag fails
+the run, at any address and in any segment. This includes a read of the
+faulty address itself while its partner's segment is under test, which
+reaches the partner's cell in its test state because the lock works on
+addresses. The specification makes every such read-through uncorrectable by
+the code alone, since every pattern has even weight. Reads of test data
+flagged uncorrectable are counted and listed. A two-cell fault reads the AND
+or OR of both cells, and while one cell holds a test state that combination
+is no test state. It is checked separately, within one bit of the
+combination as stored or decoded, and fails the run unless it is flagged
+uncorrectable.
 
 A harness failure, a simulator that exits with an error, or a fault without
 a result fails the target. A detection rate below 95% is printed as a missed
@@ -526,7 +572,9 @@ loaded machine. ``TTE_OPTIONS`` passes options to the runner (``--first``,
 ``--step``, ``--count``, ``--plusargs``).
 
 Results of the last ``make campaign-tte`` with the default transparent
-program:
+program, run on the engine before the even-weight patterns and before the
+rule that counted reads of a faulty address instead of failing them was
+removed. The full campaign has not been run on the present engine:
 
 .. list-table::
    :header-rows: 1
@@ -577,8 +625,22 @@ not locked, and a reader of the partner's word saw test data. The engine now
 leaves out every word whose copy did not read clean, and the last run, with
 five processes in 43 minutes on a loaded machine, passed every reader and
 store check with the figures above. Reads of a faulty address while its
-partner's segment was under test are counted, not failed: 70,632 reads in 104
-faults, 38,667 of them clean or corrected.
+partner's segment was under test were then counted, not failed: 70,632 reads
+in 104 faults, 38,667 of them clean or corrected, because the complement of a
+codeword decodes as corrected (syndrome 0x7c).
+
+``make campaign-tte-ci`` on the present engine, with the even-weight patterns
+and the reader rule above, detected all 40 faults (every class at 100%) in
+191 s with ``JOBS=3``, and saw 691 reads of test data flagged uncorrectable in
+three decoder faults. It fails on two two-cell decoder faults, 392 (AND of
+words 6,334 and 6,590) and 980 (OR of words 12,159 and 12,095): 645 and 634
+reads of the faulty address while the partner's segment was under test
+returned the combination of the faulty word with the partner's inverse state,
+decoded as corrected. The interface specification promises an uncorrectable
+read for every read that a decoder fault sends into the locked segment, which
+holds for a read that reaches one cell and not for the AND or OR of a word
+and a test state, so the target stays failing and is listed in
+``dv/known_issues.list``.
 
 Mutants
 -------
@@ -595,16 +657,17 @@ Not verified
 * The fault campaigns run only under the simulator, not under Verilator, and
   the full transparent-test campaign takes about 40 minutes on four
   processes, so CI runs a fixed subset of each.
-* Under an address-decoder fault, a read of the faulty address while its
-  partner's segment is under test reaches the partner's cell and can return
-  test data. The lock works on addresses, so no engine can serve such a read
-  from its buffer. The transparent campaign counts these reads and does not
-  fail on them.
-* Under a decoder fault from word A onto word B in another segment, an APB
-  write to B while A's segment is locked can be undone by A's write-back.
-  No test covers it.
-* A W1C clear in the same cycle as a new cause is covered in the logger's
-  unit test only.
+* The full transparent-test campaign has not been run on the engine with
+  the even-weight patterns. Its CI subset fails on reads of two-cell decoder
+  faults, whose AND or OR of a word and a test state can decode as corrected.
+* The top-level tests of reads through a decoder fault use one-cell faults
+  (reads reach the partner's cell alone) at one address bit. A fault two or
+  more address bits away can alias, as the ECC document states, and is not
+  tested.
+* The same-cycle case of a W1C clear and a new cause is inferred at the top
+  level from the stretches at ``fault_o`` and ``irq_o``, which the
+  specification ties to the sticky bits. It is seen cycle by cycle only in the
+  logger's unit test.
 * The rotation period with one spare left after a retirement is not
   measured. The review estimates about 62 slots of 200 us, above the
   40-slot target.

@@ -68,6 +68,7 @@ COVER_COUNTS = [
     ("scrub write-back racing a write", "ref_store", r"(\d+) of \d+ write-backs dropped"),
     ("FIFO full and reports lost", "ecc_errors", r"FIFO_LOST (\d+)"),
     ("FIFO full and reports lost", "err_log", r"popped, (\d+) lost"),
+    ("W1C clear and new cause in one cycle", "w1c_cause", r"same-cycle cases (\d+)"),
 ]
 
 

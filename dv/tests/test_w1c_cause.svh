@@ -92,6 +92,8 @@ task automatic w1c_sweep(input int bank, input bit irq_line, inout int word, out
   if (first_kept > 0 && stretch[first_kept-1] != 1) begin
     tb_error($sformatf("%s: the last cause cleared lasted %0d cycles at the output, the next was kept; a cause in the cycle of the clear was lost",
                        what, stretch[first_kept-1]));
+  end else if (first_kept > 0) begin
+    $display("w1c_cause: %s: same-cycle cases 1, at offset %0d", what, offsets[first_kept]);
   end
   for (int index = 1; index < first_kept; index++) begin
     if (stretch[index] != stretch[index-1] - 1) begin
