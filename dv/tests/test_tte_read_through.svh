@@ -68,24 +68,24 @@ task automatic through_monitor();
         held = ref_peek(through_partner);
       end
     end
+    // beats of the faulty word on the stream, and the invalid-point flag of every packet of
+    // its channel, which reads it in every packet
+    while (through_on) begin
+      @(posedge clk);
+      if (m_axis_tvalid === 1'b1 && m_axis_tready === 1'b1 && m_axis_tid ==
+          4'(through_addr / 1024)) begin
+        if (int'(m_axis_tdata[109:100]) == through_addr % 1024) begin
+          through_beats.push_back(cycle);
+          through_beat_states.push_back(int'(m_axis_tdata[99:98]));
+        end
+        if (m_axis_tlast) begin
+          through_packets++;
+          through_flagged_packets += m_axis_tuser[16];
+        end
+      end
+    end
   join_none
 endtask
-
-// beats of the faulty word on the stream, and the invalid-point flag of every packet of its
-// channel, which reads it in every packet
-always @(posedge clk) begin
-  if (through_on && m_axis_tvalid === 1'b1 && m_axis_tready === 1'b1 && m_axis_tid ==
-      4'(through_addr / 1024)) begin
-    if (int'(m_axis_tdata[109:100]) == through_addr % 1024) begin
-      through_beats.push_back(cycle);
-      through_beat_states.push_back(int'(m_axis_tdata[99:98]));
-    end
-    if (m_axis_tlast) begin
-      through_packets++;
-      through_flagged_packets += m_axis_tuser[16];
-    end
-  end
-end
 
 // the readout's read of each beat is the last read of the word before it
 function automatic void through_mark_readout();
