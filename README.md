@@ -120,10 +120,10 @@ names the make target that printed it.
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| events lost or miscounted, 16 channels at one event per cycle with same-word bursts, rotation, scrubber at its shortest interval, transparent test, APB reference traffic and backpressure | none | 0 of 16,395,435 accepted events in 636 packets over 1,000,000 cycles | `make test TESTS=stress` |
+| events lost or miscounted, 16 channels at one event per cycle with same-word bursts, rotation, scrubber at its shortest interval, transparent test, APB reference traffic and backpressure | none | 0 of 16,575,901 accepted events in 643 packets over 1,000,000 cycles | `make test TESTS=stress` |
 | accept cycles lost at boundaries and exchanges, same run | none | 0, with 12 exchanges | `make test TESTS=stress` |
-| longest APB reference read wait, same run | 64 cycles | 8 cycles | `make test TESTS=stress` |
-| reference bins wrong or inverted in any packet, same run | none | 0 of 325,632 beats (330 beats read a word that the memory held inverted) | `make test TESTS=stress` |
+| longest APB reference read wait, same run | 64 cycles | 9 cycles | `make test TESTS=stress` |
+| reference bins wrong or in a transparent test state in any packet, same run | none | 0 of 329,472 beats (357 beats read a word that the memory held in its inverse state) | `make test TESTS=stress` |
 | reference store against the model after the run | every word equal | 16,384 of 16,384 | `make test TESTS=stress` |
 | events lost or miscounted, full rate with rotation only | none | none in 224 packets (16 channels) | `make test TESTS=full_rate` |
 | default march program with clear, one bank | | 157,714 cycles (1.86 slots of 200 us), two 42,500-cycle pauses included | `make test TESTS=tb_march` |
