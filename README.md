@@ -120,10 +120,10 @@ names the make target that printed it.
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| events lost or miscounted, 16 channels at one event per cycle with same-word bursts, rotation, scrubber at its shortest interval, transparent test, APB reference traffic and backpressure | none | 0 of 16,395,435 accepted events in 636 packets over 1,000,000 cycles | `make test TESTS=stress` |
+| events lost or miscounted, 16 channels at one event per cycle with same-word bursts, rotation, scrubber at its shortest interval, transparent test, APB reference traffic and backpressure | none | 0 of 16,575,901 accepted events in 643 packets over 1,000,000 cycles | `make test TESTS=stress` |
 | accept cycles lost at boundaries and exchanges, same run | none | 0, with 12 exchanges | `make test TESTS=stress` |
-| longest APB reference read wait, same run | 64 cycles | 8 cycles | `make test TESTS=stress` |
-| reference bins wrong or inverted in any packet, same run | none | 0 of 325,632 beats (330 beats read a word that the memory held inverted) | `make test TESTS=stress` |
+| longest APB reference read wait, same run | 64 cycles | 9 cycles | `make test TESTS=stress` |
+| reference bins wrong or in a transparent test state in any packet, same run | none | 0 of 329,472 beats (357 beats read a word that the memory held in its inverse state) | `make test TESTS=stress` |
 | reference store against the model after the run | every word equal | 16,384 of 16,384 | `make test TESTS=stress` |
 | events lost or miscounted, full rate with rotation only | none | none in 224 packets (16 channels) | `make test TESTS=full_rate` |
 | default march program with clear, one bank | | 157,714 cycles (1.86 slots of 200 us), two 42,500-cycle pauses included | `make test TESTS=tb_march` |
@@ -155,8 +155,8 @@ names the make target that printed it.
 |---|---|
 | the 40-slot rotation target with one spare left | measured 67.06 slots at 200 us slots (33.88 at 400 us). With one spare, tests run one at a time, and 33 tests of 157,716 cycles take 61.2 slots of 200 us before any exchange waits, so only a shorter program could meet the target, and shorter retention pauses would miss retention faults |
 | two transparent-test campaign misses | an inter-word coupling fault whose victim lies in the segment tested just before, and a retention fault in segment 0 that leaks the content's own value after the copy read; the 95% target is met |
-| reads at a faulty address under a decoder fault | while the partner word's segment is under test such a read reaches the partner's cell, which can hold a test state; every transparent pattern now has even weight, so the read decodes uncorrectable through a one-bit address difference (checked by `secded`), but the transparent campaign has not been rerun with these patterns and still counts such reads instead of failing on them |
-| synthesis margin | +67 ps with ideal clocks at full size, while results move by up to about 150 ps between runs after small edits; hold is +2.1 ps before hold repair |
+| reads at a faulty address under a decoder fault | while the partner word's segment is under test such a read reaches the partner's cell, which can hold a test state; every transparent pattern has even weight, so a read that reaches one cell through a one-bit address difference decodes uncorrectable (`secded`, `tte_read_through`, and the campaign, which now fails on any unflagged read of test data). A two-cell decoder fault reads the AND or OR of the word and the test state, which can decode as corrected: `make campaign-tte-ci` fails on faults 392 and 980 for this, and the full campaign has not been rerun with these patterns |
+| synthesis margin | +147 ps with ideal clocks at full size, while results move by up to about 150 ps between runs after small edits; hold is +2.1 ps before hold repair |
 | the campaigns run only under the simulator | they are not built under Verilator, so they add no coverage |
 | fast-row order inside a transparent-test segment | the element format defines fast row over 1,024 words; the segment order (0, 32, 1, 33, ...) is the engine's reading |
 | aliasing reference addresses in other segments are not checked by the transparent test | only addresses that differ in one to three bits are guaranteed to decode uncorrectable |
