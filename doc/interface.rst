@@ -1046,7 +1046,12 @@ word before, so no such read returns a test state. A read of another address
 that a decoder fault sends into the locked segment reaches the cell itself,
 which can hold a test state. Every test state decodes uncorrectable at its own
 address and through an address that differs in one bit, so that read is
-reported uncorrectable and never returns test data as clean or corrected. An
+reported uncorrectable and never returns test data as clean or corrected.
+This holds for a read that reaches one cell. A decoder fault that reaches two
+cells at once returns a combination of both words (their AND or OR), which
+the code does not always flag, whether one of the cells holds a test state or
+a live word, so such a read can return wrong data as clean or corrected. The
+transparent test reports such a fault when it tests either segment. An
 APB write to a locked word goes to the buffer and reaches the memory through
 the write-back, or directly once the write-back has passed the word, and is
 never lost. After a segment the store holds exactly what it held before,

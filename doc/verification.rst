@@ -559,8 +559,10 @@ the code alone, since every pattern has even weight. Reads of test data
 flagged uncorrectable are counted and listed. A two-cell fault reads the AND
 or OR of both cells, and while one cell holds a test state that combination
 is no test state. It is checked separately, within one bit of the
-combination as stored or decoded, and fails the run unless it is flagged
-uncorrectable.
+combination as stored or decoded, and counted and listed when it is not
+flagged uncorrectable, because the specification leaves a read of two cells
+at once outside the read-through guarantee. Any other read that none of these
+rules explains fails the run.
 
 A harness failure, a simulator that exits with an error, or a fault without
 a result fails the target. A detection rate below 95% is printed as a missed

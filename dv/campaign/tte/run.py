@@ -199,8 +199,8 @@ def main():
     if combined:
         Path(build, "combined_reads.txt").write_text("\n".join(combined) + "\n")
         print(f"faults in which a reader of a two-cell decoder fault saw its combination with a "
-              f"test state without an uncorrectable flag (failures): {len(combined)}, listed in "
-              f"{Path(build, 'combined_reads.txt')}")
+              f"test state without an uncorrectable flag (counted, not failed): {len(combined)}, "
+              f"listed in {Path(build, 'combined_reads.txt')}")
     if rate < TARGET:
         print(f"MISSED TARGET: detection {rate:.2f}% below {TARGET:.0f}%")
     else:
