@@ -67,12 +67,30 @@ task automatic fail_next_test(input int fault_addr, input int fault_bit, output 
   end
 endtask
 
+task automatic sweep_roles(output int bank_role[NumBanks], output longint read_cycle[NumBanks]);
+  int unsigned data;
+  for (int bank = 0; bank < NumBanks; bank++) begin
+    rd(bank_state_reg(bank), data);
+    bank_role[bank]  = get_field(data, "PCS_BANK_STATE_ROLE");
+    read_cycle[bank] = cycle;
+  end
+endtask
+
 task automatic suspect_first();
   int unsigned data;
   int bank[NumChannels];
   int suspect;
-  int armed_first = -1;
-  int armed;
+  int last_role[NumBanks];
+  int now_role[NumBanks];
+  longint last_read[NumBanks];
+  longint now_read[NumBanks];
+  longint left_at[int];
+  longint suspect_in_service;
+  int ahead[$];
+  int armed_then;
+  bit suspect_left;
+  int readout = hdr("PCS_ROLE_READOUT");
+  int testing = hdr("PCS_ROLE_TESTING");
   int seq_before;
   longint deadline;
   longint mask;
@@ -98,28 +116,50 @@ task automatic suspect_first();
              "bank %0d not marked suspect after an uncorrectable word, 0x%08x", suspect, data));
   end
 
-  // once it is a readout bank, the next new arming picks it
-  deadline = cycle + 60_000;
-  do begin
-    rd(bank_state_reg(suspect), data);
-  end while (get_field(
-      data, "PCS_BANK_STATE_ROLE"
-  ) != hdr(
-      "PCS_ROLE_READOUT"
-  ) && cycle < deadline);
+  // an arming can last a single cycle, too short for a register read, so the armings are
+  // followed by the banks that leave service for testing. Four cycles after the flag is seen,
+  // only the bank armed then may still leave service ahead of the suspect bank. A bank counts
+  // as ahead only if it was read in testing before the suspect bank was last read in service.
+  wait_cycles(4);
   rd(hdr("PCS_ROT_STATUS_OFFSET"), data);
-  if (get_field(data, "PCS_ROT_STATUS_ARMED", 1)) begin
-    armed_first = get_field(data, "PCS_ROT_STATUS_ARMED_BANK");
+  armed_then = get_field(data, "PCS_ROT_STATUS_ARMED", 1) ?
+      get_field(data, "PCS_ROT_STATUS_ARMED_BANK") : -1;
+  sweep_roles(last_role, last_read);
+  if (last_role[suspect] > readout) begin
+    tb_error($sformatf("bank %0d left service before its arming could be checked", suspect));
+    return;
   end
-  armed = armed_first;
-  while ((armed == armed_first || armed < 0) && armed != suspect && cycle < deadline) begin
-    rd(hdr("PCS_ROT_STATUS_OFFSET"), data);
-    armed = get_field(data, "PCS_ROT_STATUS_ARMED", 1) ?
-        get_field(data, "PCS_ROT_STATUS_ARMED_BANK") : -1;
+  deadline = cycle + 60_000;
+  while (!suspect_left && cycle < deadline) begin
+    sweep_roles(now_role, now_read);
+    for (int bank = 0; bank < NumBanks; bank++) begin
+      if (last_role[bank] <= readout && now_role[bank] == testing) begin
+        if (bank == suspect) begin
+          suspect_left = 1'b1;
+          suspect_in_service = last_read[bank];
+        end else if (!left_at.exists(bank)) begin
+          left_at[bank] = now_read[bank];
+        end
+      end
+    end
+    last_role = now_role;
+    last_read = now_read;
   end
-  $display("suspect bank %0d: armed first %0d, next armed %0d", suspect, armed_first, armed);
-  if (armed != suspect) begin
-    tb_error($sformatf("bank %0d armed before the suspect bank %0d", armed, suspect));
+  foreach (left_at[other]) begin
+    if (left_at[other] < suspect_in_service) begin
+      ahead.push_back(other);
+    end
+  end
+  $display("suspect bank %0d: left service between %0d and %0d, armed before %0d, ahead %p",
+           suspect, suspect_in_service, cycle, armed_then, ahead);
+  if (!suspect_left) begin
+    tb_error($sformatf("suspect bank %0d never left service for testing", suspect));
+  end
+  foreach (ahead[index]) begin
+    if (ahead[index] != armed_then) begin
+      tb_error($sformatf(
+               "bank %0d left service ahead of the suspect bank %0d", ahead[index], suspect));
+    end
   end
   do begin
     wait_cycles(50);
