@@ -373,8 +373,12 @@ test_seq`` modulo 65,536, then lowest bank number), except that a bank that
 has had an uncorrectable error since its last test (``BANK_STATE.suspect``)
 goes first. The ages and roles are taken as they stood up to four cycles
 earlier. A bank that enters service by an exchange in cycle t is not armed
-before cycle t+6, the first cycle in which ``ROT_STATUS`` can show it armed. The armed bank stays armed across the boundaries of its channel.
-Turning rotation off drops the arming.
+before cycle t+6, the first cycle in which ``ROT_STATUS`` can show it armed.
+The armed bank stays armed, across the boundaries of its channel too, until
+it is exchanged. A bank that becomes suspect meanwhile does not take its
+place, and goes first at the next arming that sees it suspect. Turning
+rotation off drops the arming. An idle armed bank can be exchanged in its
+first armed cycle, so ``ROT_STATUS`` may show it armed for one cycle only.
 
 The armed bank is exchanged in the first cycle in which all of the following
 hold:
