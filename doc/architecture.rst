@@ -470,53 +470,33 @@ ideal clocks. The last runs gave:
      - full size (16 channels)
      - layout size (4 channels)
    * - cells
-     - 300,135
-     - 124,699
+     - 304,532
+     - 125,698
    * - registers
-     - 52,139
-     - 27,538
+     - 52,254
+     - 27,653
    * - macros
      - 800
      - 224
    * - worst setup slack, ideal clocks, slow corner
-     - +67 ps
-     - -55 ps, at the write address pins of the 64 store macros, which one
+     - +147 ps
+     - -65 ps, at the write address pins of the 64 store macros, which one
        unbuffered inverter drives
    * - worst setup slack, layout estimate, slow corner
-     - +172 ps
-     - +143 ps
+     - +124 ps
+     - +146 ps
    * - worst hold slack, ideal clocks, fast corner
      - +2.1 ps, before any hold repair
      - +2.1 ps, before any hold repair
 
 Synthesis trades spare time for area, so the thinnest paths are long but not
 deep in logic, and small edits of the text move single paths by 200 ps and
-more. With ideal clocks the thinnest at the full size are:
-
-.. list-table::
-   :header-rows: 1
-
-   * - path
-     - slack
-     - cause
-   * - transparent test element to its own element register
-     - +67 ps to +74 ps
-     - the element's operation count and pause length decide whether the walk
-       moves on, and that decision loads one of the 16 program entries
-   * - error logger's lost-entry flags to its lost count
-     - +144 ps to +152 ps
-     - a population count of the flags, then the 32-bit saturating add
-   * - transparent test element to the reference store's write word
-     - +176 ps
-     - the test engine's request, decoded from its program, goes through the
-       arbiter to the write grant
-   * - register block word index to its transfer flag
-     - +179 ps
-     - the decode of the access checks
-   * - accumulate engine's initialization flag to the bank map's overrun
-       counters
-     - +220 ps
-     - the flag gates each channel's overrun increment, a 32-bit add
+more. In the last full-size run the 20 worst endpoints with ideal clocks are
+all on one path, the error logger's lost-entry flags to its lost count
+(+147 ps), a population count of the flags followed by the 32-bit saturating
+add. The report of the run lists no other path, so the slack of the next
+thinnest groups is not known from it. Earlier runs had the transparent test
+engine's element register to itself as their thinnest path, at +67 ps.
 
 Longer paths were shortened as follows:
 
@@ -608,7 +588,7 @@ an M4 track. The macro placer places every macro, flipped or not, with its
 pins on the tracks, so no step of the layout's own moves them.
 
 The last layout met every criterion: every net routed, no router
-violation, and setup and hold slack of +611 and +41 ps at WC and +1,291 and
+violation, and setup and hold slack of +331 and +42 ps at WC and +1,161 and
 +13 ps at BC on the extracted parasitics, with the routed netlist proved
 equal to the RTL. The figures are in the tools README, section Layout
 results.

@@ -140,9 +140,9 @@ names the make target that printed it.
 | alarm latency, transparent test signature mismatch | 16 cycles from the compare | 8 cycles from the last test read | `make test TESTS=tte` |
 | readout throughput, 1,024-word packet with `tready` high | one beat per cycle | 1,024 cycles | `make test TESTS=readout` |
 | transparent test, one segment with the default program | | 45,297 cycles locked, 42,500 of them the pause (a sweep of 256 segments takes about 11.6 million cycles) | `make test TESTS=tb_tte` |
-| full-size synthesis at the slow corner | 425 MHz | 300,135 cells (52,139 registers), 800 macros, +67 ps setup with ideal clocks, +172 ps by the layout estimate, +2.1 ps hold at the fast corner before hold repair | `make synth` |
-| layout-size synthesis at the slow corner | 425 MHz | 123,785 cells (27,550 registers), 224 macros, 69,836 um2 with the macros, +26 ps by the estimate | `make pnr` |
-| layout at four channels and two spares | every net routed, no router DRC violation, no negative slack at WC and BC | 0 router DRC violations, 0 unrouted nets, setup +611.2 and +1,291.2 ps, hold +41.4 and +12.7 ps at WC and BC on parasitics extracted from the routed layout; 168,098 cells and 224 macros at 31.5% of the core | `make pnr` |
+| full-size synthesis at the slow corner | 425 MHz | 304,532 cells (52,254 registers), 800 macros, +147 ps setup with ideal clocks, +124 ps by the layout estimate, +2.1 ps hold at the fast corner before hold repair | `make synth` |
+| layout-size synthesis at the slow corner | 425 MHz | 124,471 cells (27,665 registers), 224 macros, 69,934 um2 with the macros, +29 ps by the estimate | `make pnr` |
+| layout at four channels and two spares | every net routed, no router DRC violation, no negative slack at WC and BC | 0 router DRC violations, 0 unrouted nets, setup +331.3 and +1,160.7 ps, hold +42.4 and +12.6 ps at WC and BC on parasitics extracted from the routed layout; 166,636 cells and 224 macros at 31.4% of the core | `make pnr` |
 | equivalence of the routed netlist with the RTL | proved | proved (same run) | `make pnr` |
 | synthesized layout-size netlist | passes `smoke`, control outputs known after reset from X | both pass on the netlist of the same run | `make gate-smoke`, `make gate-reset` |
 | mutants killed | 30 drawn, at most two waived | 28 killed, 2 equivalent and waived | `make mutants-enabled` |
