@@ -689,6 +689,13 @@ Not verified
   first test and one seed. It misses the 40-slot target at 200 us slots
   (67.06 slots) and meets it at 400 us slots (33.88 slots), as listed in the
   known issues. No top-level test measures it.
+* The spare that takes an exchange is the lowest-numbered ready bank. With a
+  program much shorter than a slot, tests end before exchanges fall due, and
+  the other spare can stay ready without a new test for longer than 40
+  slots. A run of ``rotation`` at seed 37 with its 6,000-cycle slots showed
+  bank 9 ready through about 55 slots. No test in the list covers it, and
+  the default program at 200 us slots or longer meets the period with every
+  bank counted (``make rotation-period``).
 * The arming entry window (no arming within five cycles of an exchange into
   service) is checked in the bank map checker, proof and testbench, but the
   search already sees roles and ages of one cycle, so those checks cannot

@@ -8,6 +8,8 @@ pool so that every bank is march-tested while the receiver runs. Single-bit
 errors are corrected in line, uncorrectable words are poisoned and flag the
 point as invalid, and every error reaches a logger, a dual-rail fault output
 and an interrupt. The design is SystemVerilog for one clock of 425 MHz.
+This is version 1.0, which the version field of the `BUILD` register reads
+as 0x10.
 
 ```
  evt_*_i ──► pcs_accum x16 ──┐                     ┌──► 34 banks
@@ -155,10 +157,11 @@ names the make target that printed it.
 |---|---|
 | the 40-slot rotation target with one spare left | measured 67.06 slots at 200 us slots (33.88 at 400 us). With one spare, tests run one at a time, and 33 tests of 157,716 cycles take 61.2 slots of 200 us before any exchange waits, so only a shorter program could meet the target, and shorter retention pauses would miss retention faults |
 | two transparent-test campaign misses | an inter-word coupling fault whose victim lies in the segment tested just before, and a retention fault in segment 0 that leaks the content's own value after the copy read; the 95% target is met |
-| reads at a faulty address under a decoder fault | while the partner word's segment is under test such a read reaches the partner's cell, which can hold a test state; every transparent pattern has even weight, so a read that reaches one cell through a one-bit address difference decodes uncorrectable (`secded`, `tte_read_through`, and the campaign, which now fails on any unflagged read of test data). A two-cell decoder fault reads the AND or OR of the word and the test state, which can decode as corrected: `make campaign-tte-ci` fails on faults 392 and 980 for this, and the full campaign has not been rerun with these patterns |
+| reads through a two-cell decoder fault | a decoder fault that reads two cells at once returns their AND or OR, which the code does not always flag, whether one of the cells holds a transparent test state or live data, so such a read can return wrong data as clean or corrected; the specification states this limit. A read that reaches one cell through a one-bit address difference decodes uncorrectable, also in a test state (`secded`, `tte_read_through`, and the transparent campaign, which fails on any unflagged read of test data) |
 | synthesis margin | +147 ps with ideal clocks at full size, while results move by up to about 150 ps between runs after small edits; hold is +2.1 ps before hold repair |
 | the campaigns run only under the simulator | they are not built under Verilator, so they add no coverage |
 | fast-row order inside a transparent-test segment | the element format defines fast row over 1,024 words; the segment order (0, 32, 1, 33, ...) is the engine's reading |
 | aliasing reference addresses in other segments are not checked by the transparent test | only addresses that differ in one to three bits are guaranteed to decode uncorrectable |
 | router ownership changes other than testing are enforced one cycle after the role table changes | the testing guard uses the live table, and the checker flags any request to a bank the engine does not own |
 | Verilator's gate optimization is off for the top-level testbench | it cut the build from over 30 minutes to about 6, and Verilator warns that it may cause ordering problems; every test gives the same result under both simulators |
+| a ready spare can wait untested | the lowest-numbered ready bank takes every exchange, so with a program much shorter than a slot the other spare can stay ready, without a new test, for longer than 40 slots; a probe of `rotation` at seed 37 (6,000-cycle slots, a short program) showed it. The default program at 200 us slots or longer keeps every bank within the target (`make rotation-period` counts every bank, spares included) |
