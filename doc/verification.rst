@@ -485,9 +485,10 @@ bit of the word (intra-word) or the same bit of a neighbouring word in the
      - the same
 
 A detection below the 99% target is printed as a missed target and does not
-fail either target. In the last run of ``make campaign-march`` (four jobs, 40
-seconds) the default program detected all 2,000 faults, every class at 100%,
-with no disagreement. The retention pauses hold the zeros of each word for
+fail either target. In the last run of ``make campaign-march`` (three jobs,
+139 seconds on a loaded machine, on the final RTL of release 1.0 with
+inter-word partners inside the 64-word tile) the default program detected
+all 2,000 faults, every class at 100%, with no disagreement. The retention pauses hold the zeros of each word for
 43,524 to 44,547 cycles and the ones for 44,547, longer than the longest
 retention time drawn, and the alternating background sensitizes the
 intra-word coupling faults that solid data cannot. ``make campaign-march-ci``
