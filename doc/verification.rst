@@ -701,6 +701,11 @@ Not verified
   service) is checked in the bank map checker, proof and testbench, but the
   search already sees roles and ages of one cycle, so those checks cannot
   fail with the present search.
+* ``rotation`` checks that a suspect bank goes first by the order in which
+  banks leave service, because an arming can show in ``ROT_STATUS`` for one
+  cycle only. It cannot see a wrong arming that begins and ends between its
+  read of the suspect flag and its first read of the roles, and it relies on
+  a test lasting longer than one pass over the role registers.
 * The ``stress`` thresholds assume its default length of 1,000,000 cycles.
 * Verilator builds the top-level testbench with its gate optimization off,
   which it warns may cause ordering problems. Every test gives the same
