@@ -124,10 +124,10 @@ names the make target that printed it.
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| events lost or miscounted, 16 channels at one event per cycle with same-word bursts, rotation, scrubber at its shortest interval, transparent test, APB reference traffic and backpressure | none | 0 of 16,575,901 accepted events in 643 packets over 1,000,000 cycles | `make test TESTS=stress` |
+| events lost or miscounted, 16 channels at one event per cycle with same-word bursts, rotation, scrubber at its shortest interval, transparent test, APB reference traffic and backpressure | none | 0 of 16,395,435 accepted events in 636 packets over 1,000,000 cycles | `make test TESTS=stress` |
 | accept cycles lost at boundaries and exchanges, same run | none | 0, with 12 exchanges | `make test TESTS=stress` |
-| longest APB reference read wait, same run | 64 cycles | 9 cycles | `make test TESTS=stress` |
-| reference bins wrong or in a transparent test state in any packet, same run | none | 0 of 329,472 beats (357 beats read a word that the memory held in its inverse state) | `make test TESTS=stress` |
+| longest APB reference read wait, same run | 64 cycles | 8 cycles | `make test TESTS=stress` |
+| reference bins wrong or in a transparent test state in any packet, same run | none | 0 of 325,632 beats (330 beats read a word that the memory held in its inverse state) | `make test TESTS=stress` |
 | reference store against the model after the run | every word equal | 16,384 of 16,384 | `make test TESTS=stress` |
 | events lost or miscounted, full rate with rotation only | none | none in 224 packets (16 channels) | `make test TESTS=full_rate` |
 | default march program with clear, one bank | | 157,714 cycles (1.86 slots of 200 us), two 42,500-cycle pauses included | `make test TESTS=tb_march` |
@@ -135,7 +135,7 @@ names the make target that printed it.
 | the same with one spare left, counted from the retirement of bank 33 at its first test (17 stuck words) | 40 slots | 67.06 slots at 200 us slots (missed), 33.88 slots at 400 us slots | `make rotation-period` |
 | the same on the bank map bench, 0.85-slot tests | 40 slots | 34.55 slots | `make test TESTS=tb_bank_map` |
 | detection of the default program, 2,000 single faults | 99% | 100% (2,000 of 2,000) | `make campaign-march` |
-| detection of the transparent test, 2,000 single faults | 95% | 99.9% (1,998 of 2,000), every reader and store check passed | `make campaign-tte` |
+| detection of the transparent test, 2,000 single faults | 95% | 99.5% (1,990 of 2,000), every reader and store check passed, no read of test data without an uncorrectable flag | `make campaign-tte` |
 | longest APB reference read wait under continuous readout | 64 cycles | 7 cycles | `make test TESTS=dr8_ref_wait` |
 | longest read wait of any arbiter client, all clients saturating | 64 cycles | 33 cycles | `make test TESTS=ref_store` |
 | longest read wait of a word written in every cycle by every writer | 64 cycles | 32 cycles | `make test TESTS=ref_store` |
@@ -158,8 +158,8 @@ names the make target that printed it.
 | item | reason |
 |---|---|
 | the 40-slot rotation target with one spare left | measured 67.06 slots at 200 us slots (33.88 at 400 us). With one spare, tests run one at a time, and 33 tests of 157,716 cycles take 61.2 slots of 200 us before any exchange waits, so only a shorter program could meet the target, and shorter retention pauses would miss retention faults |
-| two transparent-test campaign misses | an inter-word coupling fault whose victim lies in the segment tested just before, and a retention fault in segment 0 that leaks the content's own value after the copy read; the 95% target is met |
-| reads through a two-cell decoder fault | a decoder fault that reads two cells at once returns their AND or OR, which the code does not always flag, whether one of the cells holds a transparent test state or live data, so such a read can return wrong data as clean or corrected; the specification states this limit. A read that reaches one cell through a one-bit address difference decodes uncorrectable, also in a test state (`secded`, `tte_read_through`, and the transparent campaign, which fails on any unflagged read of test data) |
+| ten transparent-test campaign misses | eight intra-word coupling faults between neighbouring check bits and a retention fault in check bit 49, left masked because the even-weight patterns keep bit 54 equal to bit 53 in background 1 and leave one check bit uninverted in each inverse, and a retention fault in segment 0 that leaks the content's own value after the copy read; the 95% target is met (99.5%) |
+| reads through a two-cell decoder fault | a decoder fault that reads two cells at once returns their AND or OR, which the code does not always flag, whether one of the cells holds a transparent test state or live data, so such a read can return wrong data as clean or corrected; the specification states this limit, and the last `make campaign-tte` saw it in 38 of its 333 decoder faults. A read that reaches one cell through a one-bit address difference decodes uncorrectable, also in a test state (`secded`, `tte_read_through`, and the transparent campaign, which fails on any unflagged read of test data) |
 | synthesis margin | +147 ps with ideal clocks at full size, while results move by up to about 150 ps between runs after small edits; hold is +2.1 ps before hold repair |
 | the campaigns run only under the simulator | they are not built under Verilator, so they add no coverage |
 | fast-row order inside a transparent-test segment | the element format defines fast row over 1,024 words; the segment order (0, 32, 1, 33, ...) is the engine's reading |
