@@ -151,6 +151,7 @@ names the make target that printed it.
 | synthesized layout-size netlist | passes `smoke`, control outputs known after reset from X | both pass on the netlist of the same run | `make gate-smoke`, `make gate-reset` |
 | mutants killed | 30 drawn, at most two waived | 28 killed, 2 equivalent and waived | `make mutants-enabled` |
 | formal proofs (bank roles, two-engine exclusivity and exchange, forwarding window, arbiter bound without assumptions) | proved | three unbounded proofs pass | `make formal` |
+| Murphi models of the bank handover and the accumulate pipeline | no error; the naive exchange rule fails | no error in 49,450 and 3,710,085 states; the naive rule gives its counterexample | `make model` |
 | line and branch coverage of the RTL, every test of the list | 90% each | 99.6% lines, 99.7% branches, every cover point of the test plan hit | `make coverage` |
 
 ## Known issues
