@@ -122,37 +122,37 @@ reported without failing the target.
 Figures of the simulator come from the tests' own summary lines, and each
 names the make target that printed it.
 
-| figure | target | measured | make target |
-|---|---|---|---|
-| events lost or miscounted, 16 channels at one event per cycle with same-word bursts, rotation, scrubber at its shortest interval, transparent test, APB reference traffic and backpressure | none | 0 of 16,395,435 accepted events in 636 packets over 1,000,000 cycles | `make test TESTS=stress` |
-| accept cycles lost at boundaries and exchanges, same run | none | 0, with 12 exchanges | `make test TESTS=stress` |
-| longest APB reference read wait, same run | 64 cycles | 8 cycles | `make test TESTS=stress` |
-| reference bins wrong or in a transparent test state in any packet, same run | none | 0 of 325,632 beats (330 beats read a word that the memory held in its inverse state) | `make test TESTS=stress` |
-| reference store against the model after the run | every word equal | 16,384 of 16,384 | `make test TESTS=stress` |
-| events lost or miscounted, full rate with rotation only | none | none in 224 packets (16 channels) | `make test TESTS=full_rate` |
-| default march program with clear, one bank | | 157,714 cycles (1.86 slots of 200 us), two 42,500-cycle pauses included | `make test TESTS=tb_march` |
-| longest interval between two completed tests of one bank, real bank map, two march engines, router and 34 banks, default program | 40 slots | 34.82 slots at 200 us slots, 19.26 slots at 400 us slots | `make rotation-period` |
-| the same with one spare left, counted from the retirement of bank 33 at its first test (17 stuck words) | 40 slots | 67.06 slots at 200 us slots (missed), 33.88 slots at 400 us slots | `make rotation-period` |
-| the same on the bank map bench, 0.85-slot tests | 40 slots | 34.55 slots | `make test TESTS=tb_bank_map` |
-| detection of the default program, 2,000 single faults | 99% | 100% (2,000 of 2,000) | `make campaign-march` |
-| detection of the transparent test, 2,000 single faults | 95% | 99.5% (1,990 of 2,000), every reader and store check passed, no read of test data without an uncorrectable flag | `make campaign-tte` |
-| longest APB reference read wait under continuous readout | 64 cycles | 7 cycles | `make test TESTS=dr8_ref_wait` |
-| longest read wait of any arbiter client, all clients saturating | 64 cycles | 33 cycles | `make test TESTS=ref_store` |
-| longest read wait of a word written in every cycle by every writer | 64 cycles | 32 cycles | `make test TESTS=ref_store` |
-| alarm latency, uncorrectable bank word under a burst | 16 cycles | 6 cycles | `make test TESTS=dr5_poison` |
-| alarm latency, march failure | 16 cycles | 5 cycles | `make test TESTS=rotation` |
-| alarm latency, transparent test signature mismatch | 16 cycles from the compare | 8 cycles from the last test read | `make test TESTS=tte` |
-| readout throughput, 1,024-word packet with `tready` high | one beat per cycle | 1,024 cycles | `make test TESTS=readout` |
-| transparent test, one segment with the default program | | 45,297 cycles locked, 42,500 of them the pause (a sweep of 256 segments takes about 11.6 million cycles) | `make test TESTS=tb_tte` |
-| full-size synthesis at the slow corner | 425 MHz | 304,532 cells (52,254 registers), 800 macros, +147 ps setup with ideal clocks, +124 ps by the layout estimate, +2.1 ps hold at the fast corner before hold repair | `make synth` |
-| layout-size synthesis at the slow corner | 425 MHz | 124,471 cells (27,665 registers), 224 macros, 69,934 um2 with the macros, +29 ps by the estimate | `make pnr` |
-| layout at four channels and two spares | every net routed, no router DRC violation, no negative slack at WC and BC | 0 router DRC violations, 0 unrouted nets, setup +331.3 and +1,160.7 ps, hold +42.4 and +12.6 ps at WC and BC on parasitics extracted from the routed layout; 166,636 cells and 224 macros at 31.4% of the core | `make pnr` |
-| equivalence of the routed netlist with the RTL | proved | proved (same run) | `make pnr` |
-| synthesized layout-size netlist | passes `smoke`, control outputs known after reset from X | both pass on the netlist of the same run | `make gate-smoke`, `make gate-reset` |
-| mutants killed | 30 drawn, at most two waived | 28 killed, 2 equivalent and waived | `make mutants-enabled` |
-| formal proofs (bank roles, two-engine exclusivity and exchange, forwarding window, arbiter bound without assumptions) | proved | three unbounded proofs pass | `make formal` |
-| Murphi models of the bank handover and the accumulate pipeline | no error; the naive exchange rule fails | no error in 49,450 and 3,710,085 states; the naive rule gives its counterexample | `make model` |
-| line and branch coverage of the RTL, every test of the list | 90% each | 99.6% lines, 99.7% branches, every cover point of the test plan hit | `make coverage` |
+| figure | target | measured | result | make target |
+|---|---|---|---|---|
+| events lost or miscounted, 16 channels at one event per cycle with same-word bursts, rotation, scrubber at its shortest interval, transparent test, APB reference traffic and backpressure | none | 0 of 16,395,435 accepted events in 636 packets over 1,000,000 cycles | met | `make test TESTS=stress` |
+| accept cycles lost at boundaries and exchanges, same run | none | 0, with 12 exchanges | met | `make test TESTS=stress` |
+| longest APB reference read wait, same run | 64 cycles | 8 cycles | met | `make test TESTS=stress` |
+| reference bins wrong or in a transparent test state in any packet, same run | none | 0 of 325,632 beats (330 beats read a word that the memory held in its inverse state) | met | `make test TESTS=stress` |
+| reference store against the model after the run | every word equal | 16,384 of 16,384 | met | `make test TESTS=stress` |
+| events lost or miscounted, full rate with rotation only | none | none in 224 packets (16 channels) | met | `make test TESTS=full_rate` |
+| default march program with clear, one bank | | 157,714 cycles (1.86 slots of 200 us), two 42,500-cycle pauses included |  | `make test TESTS=tb_march` |
+| longest interval between two completed tests of one bank, real bank map, two march engines, router and 34 banks, default program | 40 slots | 34.82 slots at 200 us slots, 19.26 slots at 400 us slots | met | `make rotation-period` |
+| the same with one spare left, counted from the retirement of bank 33 at its first test (17 stuck words) | 40 slots | 67.06 slots at 200 us slots (missed), 33.88 slots at 400 us slots | missed at 200 us, met at 400 us | `make rotation-period` |
+| the same on the bank map bench, 0.85-slot tests | 40 slots | 34.55 slots | met | `make test TESTS=tb_bank_map` |
+| detection of the default program, 2,000 single faults | 99% | 100% (2,000 of 2,000) | met | `make campaign-march` |
+| detection of the transparent test, 2,000 single faults | 95% | 99.5% (1,990 of 2,000), every reader and store check passed, no read of test data without an uncorrectable flag | met | `make campaign-tte` |
+| longest APB reference read wait under continuous readout | 64 cycles | 7 cycles | met | `make test TESTS=dr8_ref_wait` |
+| longest read wait of any arbiter client, all clients saturating | 64 cycles | 33 cycles | met | `make test TESTS=ref_store` |
+| longest read wait of a word written in every cycle by every writer | 64 cycles | 32 cycles | met | `make test TESTS=ref_store` |
+| alarm latency, uncorrectable bank word under a burst | 16 cycles | 6 cycles | met | `make test TESTS=dr5_poison` |
+| alarm latency, march failure | 16 cycles | 5 cycles | met | `make test TESTS=rotation` |
+| alarm latency, transparent test signature mismatch | 16 cycles from the compare | 8 cycles from the last test read | met | `make test TESTS=tte` |
+| readout throughput, 1,024-word packet with `tready` high | one beat per cycle | 1,024 cycles | met | `make test TESTS=readout` |
+| transparent test, one segment with the default program | | 45,297 cycles locked, 42,500 of them the pause (a sweep of 256 segments takes about 11.6 million cycles) |  | `make test TESTS=tb_tte` |
+| full-size synthesis at the slow corner | 425 MHz | 304,532 cells (52,254 registers), 800 macros, +147 ps setup with ideal clocks, +124 ps by the layout estimate, +2.1 ps hold at the fast corner before hold repair | met | `make synth` |
+| layout-size synthesis at the slow corner | 425 MHz | 124,471 cells (27,665 registers), 224 macros, 69,934 um2 with the macros, +29 ps by the estimate | met by the estimate | `make pnr` |
+| layout at four channels and two spares | every net routed, no router DRC violation, no negative slack at WC and BC | 0 router DRC violations, 0 unrouted nets, setup +331.3 and +1,160.7 ps, hold +42.4 and +12.6 ps at WC and BC on parasitics extracted from the routed layout; 166,636 cells and 224 macros at 31.4% of the core | met | `make pnr` |
+| equivalence of the routed netlist with the RTL | proved | proved (same run) | met | `make pnr` |
+| synthesized layout-size netlist | passes `smoke`, control outputs known after reset from X | both pass on the netlist of the same run | met | `make gate-smoke`, `make gate-reset` |
+| mutants killed | 30 drawn, at most two waived | 28 killed, 2 equivalent and waived | met | `make mutants-enabled` |
+| formal proofs (bank roles, two-engine exclusivity and exchange, forwarding window, arbiter bound without assumptions) | proved | three unbounded proofs pass | met | `make formal` |
+| Murphi models of the bank handover and the accumulate pipeline | no error; the naive exchange rule fails | no error in 49,450 and 3,710,085 states; the naive rule gives its counterexample | met | `make model` |
+| line and branch coverage of the RTL, every test of the list | 90% each | 99.6% lines, 99.7% branches, every cover point of the test plan hit | met | `make coverage` |
 
 ## Known issues
 
