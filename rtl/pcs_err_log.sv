@@ -102,6 +102,7 @@ module pcs_err_log
     alarm_set[AlarmRetire] = |class_hit[ErrRetire];
     alarm_set[AlarmNoSpare] = |class_hit[ErrNoSpare];
     alarm_set[AlarmSignature] = |class_hit[ErrSignature];
+    alarm_set[AlarmFuse] = |class_hit[ErrFuse];
     alarm_set[AlarmForced] = force_q;
   end
 

@@ -19,6 +19,8 @@ rtl/if/pcs_stat_if.sv
 rtl/if/pcs_test_if.sv
 rtl/if/pcs_repair_if.sv
 rtl/if/pcs_cam_if.sv
+rtl/if/pcs_rowmap_if.sv
+rtl/if/pcs_assign_if.sv
 rtl/pcs_regs_pkg.sv
 rtl/pcs_regs_commit.sv
 rtl/pcs_regs_view.sv

@@ -84,11 +84,12 @@ package pcs_pkg;
     ErrSignature = 4'd7,
     ErrOverrun = 4'd8,
     ErrRepair = 4'd9,
-    ErrScrubFix = 4'd10
+    ErrScrubFix = 4'd10,
+    ErrFuse = 4'd11
   } err_class_e;
 
   // sticky alarm bits
-  localparam int unsigned NumAlarms = 7;
+  localparam int unsigned NumAlarms = 8;
   localparam int unsigned AlarmBankUe = 0;
   localparam int unsigned AlarmRefUe = 1;
   localparam int unsigned AlarmMarchFail = 2;
@@ -96,6 +97,7 @@ package pcs_pkg;
   localparam int unsigned AlarmNoSpare = 4;
   localparam int unsigned AlarmSignature = 5;
   localparam int unsigned AlarmForced = 6;
+  localparam int unsigned AlarmFuse = 7;
 
   // interrupt status bits
   localparam int unsigned NumIrqs = 5;
@@ -217,6 +219,90 @@ package pcs_pkg;
   // march address: row in the upper five bits, column in the lower five
   localparam int unsigned RowWidth = 5;
   localparam int unsigned ColumnWidth = 5;
+
+  // physical bank array: 32 logical rows and two spare rows of 32 words each
+  localparam int unsigned LogicalRows = 32;
+  localparam int unsigned SpareRows = 2;
+  localparam int unsigned PhysRows = LogicalRows + SpareRows;
+  localparam int unsigned RowWords = 32;
+  localparam int unsigned PhysWords = PhysRows * RowWords;
+  localparam int unsigned PhysRowWidth = 6;
+  localparam int unsigned PhysAddrWidth = PhysRowWidth + ColumnWidth;
+
+  typedef logic [PhysAddrWidth-1:0] phys_addr_t;
+  typedef logic [RowWidth-1:0] row_t;
+  typedef logic [PhysRowWidth-1:0] phys_row_t;
+  typedef logic [PhysRows-1:0] row_set_t;
+
+  // row-repair table entry, one per spare row; a bad entry never matches
+  typedef enum logic {
+    RowSourceFuse = 1'b0,
+    RowSourceSoft = 1'b1
+  } row_source_e;
+
+  typedef struct packed {
+    logic        bad;
+    logic        valid;
+    row_source_e source;
+    row_t        row;
+  } row_entry_t;
+
+  // fuse records, one per spare row at fuse word 2 * bank + spare
+  localparam int unsigned FuseAddrWidth = 7;
+  localparam int unsigned FuseDataWidth = 16;
+  localparam int unsigned FuseCheckWidth = 9;
+  localparam int unsigned FusePayloadWidth = 7;
+  localparam int unsigned FuseTimeout = 256;
+
+  typedef logic [FuseAddrWidth-1:0] fuse_addr_t;
+  typedef logic [FuseDataWidth-1:0] fuse_word_t;
+
+  typedef enum logic [1:0] {
+    FuseKindBlank  = 2'b00,
+    FuseKindUnused = 2'b01,
+    FuseKindMap    = 2'b10,
+    FuseKindBad    = 2'b11
+  } fuse_kind_e;
+
+  // record bits 15:7 check, 6:2 row, 1:0 kind; the low check bits are the payload
+  // xor the fuse word address, the top two are its parity and the inverse
+  function automatic logic [FuseCheckWidth-1:0] fuse_check(fuse_addr_t addr, fuse_kind_e kind,
+                                                           row_t row);
+    logic [FusePayloadWidth-1:0] payload;
+    payload = {row, kind};
+    return {^payload, ~(^payload), payload ^ addr};
+  endfunction
+
+  function automatic fuse_word_t fuse_record(fuse_addr_t addr, fuse_kind_e kind, row_t row);
+    return {fuse_check(addr, kind, row), row, kind};
+  endfunction
+
+  // fuse error reasons, carried in the syndrome field of the report
+  localparam check_t FuseErrCheck = 7'd1;
+  localparam check_t FuseErrDuplicate = 7'd2;
+  localparam check_t FuseErrTimeout = 7'd3;
+
+  // boot phases in the order they run
+  typedef enum logic [2:0] {
+    BootClear  = 3'd0,
+    BootFuse   = 3'd1,
+    BootTest   = 3'd2,
+    BootAssign = 3'd3,
+    BootDone   = 3'd4
+  } boot_phase_e;
+
+  localparam int unsigned BootCountWidth = 8;
+  localparam int unsigned BootCyclesWidth = 32;
+
+  typedef struct packed {
+    boot_phase_e                phase;
+    logic                       test_run;
+    logic [BootCountWidth-1:0]  fuse_loaded;
+    logic [BootCountWidth-1:0]  fuse_refused;
+    logic [BootCountWidth-1:0]  soft_rows;
+    logic [BootCountWidth-1:0]  cam_banks;
+    logic [BootCyclesWidth-1:0] cycles;
+  } boot_status_t;
 
   // default march program, march c- over all backgrounds with a retention
   // pause after each solid data state

@@ -1,18 +1,21 @@
-interface pcs_bank_if;
+interface pcs_bank_if #(
+    parameter int unsigned AddrWidth = pcs_pkg::BankAddrWidth
+);
   import pcs_pkg::*;
 
   // request, driven from engine flops
-  logic       rd_en;
-  bank_id_t   rd_bank;
-  bank_addr_t rd_addr;
-  logic       wr_en;
-  bank_id_t   wr_bank;
-  bank_addr_t wr_addr;
-  word_t      wr_data;
+  // a march engine's port is PhysAddrWidth wide and reaches the spare rows directly
+  logic                 rd_en;
+  bank_id_t             rd_bank;
+  logic [AddrWidth-1:0] rd_addr;
+  logic                 wr_en;
+  bank_id_t             wr_bank;
+  logic [AddrWidth-1:0] wr_addr;
+  word_t                wr_data;
 
   // read return, BankReadLatency cycles after rd_en
-  logic       rd_valid;
-  word_t      rd_data;
+  logic                 rd_valid;
+  word_t                rd_data;
 
   modport engine(
       output rd_en,

@@ -4,6 +4,9 @@ interface pcs_test_if;
   // bank map to march engine
   logic                                     start;
   bank_id_t                                 bank;
+  // boot test: reset-value program without its pauses; spare_rows adds rows 32 and 33
+  logic                                     boot;
+  logic                                     spare_rows;
 
   // march engine result, done is a one-cycle pulse
   logic                                     busy;
@@ -12,26 +15,34 @@ interface pcs_test_if;
   logic [FailCountWidth-1:0]                fail_count;
   logic                                     fail_overflow;
   logic [MaxFails-1:0][BankAddrWidth-1:0]   fail_word;
+  row_set_t                                 fail_rows;
 
   modport map(
       output start,
       output bank,
+      output boot,
+      output spare_rows,
       input busy,
       input done,
       input pass,
       input fail_count,
-      input fail_overflow
+      input fail_overflow,
+      input fail_word,
+      input fail_rows
   );
 
   modport march(
       input start,
       input bank,
+      input boot,
+      input spare_rows,
       output busy,
       output done,
       output pass,
       output fail_count,
       output fail_overflow,
-      output fail_word
+      output fail_word,
+      output fail_rows
   );
 
   // the fail log stays in place until the engine's next test starts
