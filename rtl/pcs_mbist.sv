@@ -32,7 +32,15 @@ module pcs_mbist #(
 
     // safety
     output logic [1:0] fault_o,
-    output logic       irq_o
+    output logic       irq_o,
+
+    // fuse macro and boot
+    output logic                       fuse_req_o,
+    output logic [pcs_pkg::FuseAddrWidth-1:0] fuse_addr_o,
+    input  logic                       fuse_ack_i,
+    input  logic [pcs_pkg::FuseDataWidth-1:0] fuse_data_i,
+    input  logic                       boot_test_i,
+    output logic                       boot_done_o
 );
 
   import pcs_pkg::ErrBankUe;
@@ -49,18 +57,22 @@ module pcs_mbist #(
   localparam int unsigned SourceScrub = NumChannels + 4;
   localparam int unsigned SourceRepair = NumChannels + 5;
   localparam int unsigned SourceMarch = NumChannels + 6;
-  localparam int unsigned NumSources = NumChannels + 6 + NumSpares;
+  localparam int unsigned SourceBoot = NumChannels + 6 + NumSpares;
+  localparam int unsigned NumSources = NumChannels + 7 + NumSpares;
 
   logic bank_init_done;
   logic ref_init_done;
+  logic boot_done;
   logic init_done;
   logic [NumBanks-1:0] suspect;
+  pcs_pkg::boot_status_t boot_status;
+  logic [NumBanks-1:0] boot_retired;
 
   pcs_slot_if slot_bus[NumChannels] ();
   pcs_bank_if accum_bank_bus[NumChannels] ();
   pcs_stat_if stat_bus[NumChannels] ();
   pcs_bank_if readout_bank_bus ();
-  pcs_bank_if march_bank_bus[NumSpares] ();
+  pcs_bank_if #(.AddrWidth(pcs_pkg::PhysAddrWidth)) march_bank_bus[NumSpares] ();
   pcs_err_if err_bus[NumSources] ();
   pcs_role_if #(
       .NumBanks(NumBanks),
@@ -69,8 +81,18 @@ module pcs_mbist #(
   ) role_bus ();
   pcs_cfg_if #(.NumChannels(NumChannels)) cfg_bus ();
   pcs_job_if job_bus ();
+  pcs_test_if map_test_bus[NumSpares] ();
   pcs_test_if test_bus[NumSpares] ();
+  pcs_repair_if #(.NumEngines(NumSpares)) map_repair_bus ();
   pcs_repair_if #(.NumEngines(NumSpares)) repair_bus ();
+  pcs_rowmap_if #(
+      .NumBanks  (NumBanks),
+      .NumEngines(NumSpares)
+  ) rowmap_bus ();
+  pcs_assign_if #(
+      .NumBanks   (NumBanks),
+      .NumChannels(NumChannels)
+  ) assign_bus ();
   pcs_cam_if cam_bus ();
   pcs_inject_if inject_bus ();
   pcs_log_if log_bus ();
@@ -90,7 +112,7 @@ module pcs_mbist #(
     if (!rst_ni) begin
       init_done <= 1'b0;
     end else begin
-      init_done <= bank_init_done && ref_init_done;
+      init_done <= boot_done;
     end
   end
 
@@ -103,7 +125,7 @@ module pcs_mbist #(
       if (!rst_ni) begin
         accum_init_done <= 1'b0;
       end else begin
-        accum_init_done <= bank_init_done && ref_init_done;
+        accum_init_done <= boot_done;
       end
     end
 
@@ -148,7 +170,7 @@ module pcs_mbist #(
     if (!rst_ni) begin
       bank_map_init_done <= 1'b0;
     end else begin
-      bank_map_init_done <= bank_init_done && ref_init_done;
+      bank_map_init_done <= boot_done;
     end
   end
 
@@ -160,12 +182,13 @@ module pcs_mbist #(
       .rst_ni     (rst_ni),
       .init_done_i(bank_map_init_done),
       .suspect_i  (suspect),
-      .repair     (repair_bus),
+      .repair     (map_repair_bus),
       .slot       (slot_bus),
       .cfg        (cfg_bus),
       .role       (role_bus),
+      .assign     (assign_bus),
       .job        (job_bus),
-      .test       (test_bus),
+      .test       (map_test_bus),
       .err        (err_bus[SourceBankMap])
   );
 
@@ -182,8 +205,38 @@ module pcs_mbist #(
       .march      (march_bank_bus),
       .inject     (inject_bus),
       .init_done_o(bank_init_done),
-      .cam        (cam_bus)
+      .cam        (cam_bus),
+      .rowmap     (rowmap_bus)
   );
+
+  // boot: clear, fuse load, boot test, soft repair and role assignment
+  pcs_boot #(
+      .NumChannels(NumChannels),
+      .NumBanks   (NumBanks)
+  ) u_boot (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .fuse_req_o       (fuse_req_o),
+      .fuse_addr_o      (fuse_addr_o),
+      .fuse_ack_i       (fuse_ack_i),
+      .fuse_data_i      (fuse_data_i),
+      .boot_test_i      (boot_test_i),
+      .boot_done_o      (boot_done),
+      .bank_clear_done_i(bank_init_done),
+      .ref_clear_done_i (ref_init_done),
+      .map_test         (map_test_bus),
+      .engine_test      (test_bus),
+      .map_repair       (map_repair_bus),
+      .alloc_repair     (repair_bus),
+      .rowmap           (rowmap_bus),
+      .assign           (assign_bus),
+      .err              (err_bus[SourceBoot]),
+      .status_o         (boot_status),
+      .retired_o        (boot_retired)
+  );
+
+  // the port follows the registered copy that every unit sees
+  assign boot_done_o = init_done;
 
   // repair cam and allocator
   pcs_repair #(
@@ -278,6 +331,10 @@ module pcs_mbist #(
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .init_done_i   (init_done),
+      .ref_init_done_i(ref_init_done),
+      .boot_done_i   (init_done),
+      .boot_status_i (boot_status),
+      .boot_retired_i(boot_retired),
       .psel_i        (psel_i),
       .penable_i     (penable_i),
       .pwrite_i      (pwrite_i),
@@ -297,6 +354,7 @@ module pcs_mbist #(
       .inject        (inject_bus),
       .log           (log_bus),
       .role          (role_bus),
+      .rowmap        (rowmap_bus),
       .stat          (stat_bus),
       .ref_port      (apb_ref_bus)
   );
