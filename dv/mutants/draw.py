@@ -131,9 +131,11 @@ def kind_of(text):
     return None
 
 
-def candidates(root):
+def candidates(root, units=None):
     control, data = [], []
     for path in unit_files(root):
+        if units and unit_of(path, root) not in units:
+            continue
         relative = path.relative_to(root).as_posix()
         in_block = False
         for number, line in enumerate(path.read_text().splitlines(), 1):
@@ -203,6 +205,7 @@ def main():
     parser.add_argument("--tests", default="dv/tests.list")
     parser.add_argument("--count", type=int, default=30, help="rows to add")
     parser.add_argument("--seed", default="pocosin-mutants")
+    parser.add_argument("--unit", action="append", help="draw from this unit only, repeatable")
     args = parser.parse_args()
 
     table = Path(args.table)
@@ -215,7 +218,7 @@ def main():
     taken = {(row[2], row[3]) for row in rows}
     next_id = 1 + max([int(row[0][1:]) for row in rows] or [0])
 
-    control, data = candidates(args.root)
+    control, data = candidates(args.root, args.unit)
     control = [key for key in control if tuple(key.split("\t")) not in taken]
     data = [key for key in data if tuple(key.split("\t")) not in taken]
     print(f"candidate lines: {len(control)} control, {len(data)} data")
