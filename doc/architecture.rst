@@ -1,9 +1,9 @@
 Pocosin-MBIST architecture
 ==========================
 
-The block is built from eleven units around two memory systems. The
-histogram banks are 34 memories of 1,024 x 55 bits behind one bank port
-router. The reference store is one 16,384 x 55-bit memory behind an arbiter.
+The block is built from twelve units around two memory systems. The
+histogram banks are 34 memories of 1,088 x 55 bits (1,024 logical words and
+two spare rows of 32 words) behind one bank port router. The reference store is one 16,384 x 55-bit memory behind an arbiter.
 One clock and one synchronous reset serve everything. The top,
 ``pcs_mbist``, has flat ports and connects the units through SystemVerilog
 interfaces (``rtl/if``). Assertions sit in checker modules bound to each
@@ -23,6 +23,8 @@ unit (``rtl/sva``).
               └─► pcs_march[0..1] ──bank──────────┘
                    pcs_ref_store ◄── pcs_regs (APB), pcs_tte, pcs_scrub
    every unit ──err──► pcs_err_log ──► fault_o, irq_o
+   fuse macro ◄──► pcs_boot ──test, repair──► pcs_march, pcs_repair
+                     └──row map──► pcs_bank_router, assignment ──► pcs_bank_map
 
 Units
 -----
@@ -70,6 +72,10 @@ Units
    * - error logger
      - ``pcs_err_log``
      - counters, fail-address FIFO, alarms, ``fault_o``, ``irq_o``
+   * - boot controller
+     - ``pcs_boot``
+     - fuse load, boot test on both march engines, soft repair, role
+       assignment, ``boot_done_o``
 
 Shared leaf modules are the SECDED encoder, syndrome and correction stages
 (``pcs_secded_*``), the RAM wrapper ``pcs_ram_1r1w``, which places arrays
@@ -119,8 +125,35 @@ Ownership follows the role table alone:
      - nobody
    * - ready, retired
      - nobody
-   * - any bank not in testing, during initialization
+   * - every bank, during the boot clear
      - the router's clear
+   * - a bank under boot test
+     - the ``pcs_march`` engine that ``pcs_boot`` gave it to
+
+Boot and row repair
+-------------------
+
+``pcs_boot`` holds the march engines and the repair allocator from reset
+until the boot test ends, and passes the bank map's test and repair
+handshakes through after that, so neither the bank map nor the allocator
+knows about boot. It writes the row-repair table through ``pcs_rowmap_if``
+and hands the role assignment to the bank map through ``pcs_assign_if`` in
+one cycle before ``init_done`` rises. The assignment is always loaded; with
+no retirement it equals the bank map's reset state.
+
+The row-repair table sits in the router's bank ports. The row compare and
+the redirect to a spare row are made on the selected request before the
+request register, so the memory address pins are still driven straight from
+a register and the port latencies do not change. The CAM and the injection
+compares keep using the registered logical address. The march engines' bank
+ports are 11 bits wide: a row field of 32 or 33 addresses a spare row
+directly, which only a boot test with spare rows does. A runtime march
+reaches a mapped spare row through its logical row.
+
+The march engine counts rows and columns separately, so the address orders
+extend to 34 rows without a second address format. Its failing-row set is
+one flag per row, set on every failing compare, so a whole failing row is
+known even when its words overflow the 16-entry log.
 
 Reference port
 --------------
