@@ -8,6 +8,12 @@ module pcs_regs
     input logic clk_i,
     input logic rst_ni,
     input logic init_done_i,
+    input logic ref_init_done_i,
+
+    // boot results
+    input logic boot_done_i,
+    input boot_status_t boot_status_i,
+    input logic [NumBanks-1:0] boot_retired_i,
 
     // apb4 slave
     input  logic        psel_i,
@@ -37,6 +43,7 @@ module pcs_regs
     pcs_inject_if.regs inject,
     pcs_log_if.regs log,
     pcs_role_if.view role,
+    pcs_rowmap_if.view rowmap,
     pcs_stat_if.view stat[NumChannels],
     pcs_ref_if.client ref_port
 );
@@ -162,7 +169,7 @@ module pcs_regs
   assign commit_write = access_done && write_q && word_index == WordIndexWidth'(AddrCommit);
 
   always_comb begin
-    ref_command_error = !init_done_i || (command_value[1:0] == 2'b00)
+    ref_command_error = !ref_init_done_i || (command_value[1:0] == 2'b00)
         || (command_value[1:0] == 2'b11) || (32'(ref_addr_q) >= RefWords);
 
     write_invalid = 1'b0;
@@ -186,6 +193,9 @@ module pcs_regs
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .init_done_i     (init_done_i),
+      .boot_done_i     (boot_done_i),
+      .boot_status_i   (boot_status_i),
+      .boot_retired_i  (boot_retired_i),
       .capture_i       (index_capture),
       .capture_index_i (paddr_i[11:2]),
       .word_index_i    (word_index),
@@ -233,6 +243,7 @@ module pcs_regs
       .cam_bank_i      (cam_bank_i),
       .cam_word_i      (cam_word_i),
       .role            (role),
+      .rowmap          (rowmap),
       .stat            (stat)
   );
 

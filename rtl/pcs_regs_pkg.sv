@@ -16,6 +16,9 @@ package pcs_regs_pkg;
   localparam int unsigned AddrActiveMarchCtrl = 10;
   localparam int unsigned AddrTteStatus = 11;
   localparam int unsigned AddrScrubStatus = 12;
+  localparam int unsigned AddrBootStatus = 13;
+  localparam int unsigned AddrBootFuse = 14;
+  localparam int unsigned AddrBootRepair = 15;
   localparam int unsigned AddrChCfg = 16;
   localparam int unsigned AddrMarchElem = 64;
   localparam int unsigned AddrTteElem = 80;
@@ -26,6 +29,9 @@ package pcs_regs_pkg;
   localparam int unsigned AddrRefRdata0 = 100;
   localparam int unsigned AddrRefRdata1 = 101;
   localparam int unsigned AddrRefRstatus = 102;
+  localparam int unsigned AddrBootCycles = 104;
+  localparam int unsigned AddrBootRetired0 = 105;
+  localparam int unsigned AddrBootRetired1 = 106;
   localparam int unsigned AddrBankState = 128;
   localparam int unsigned AddrRotStatus = 192;
   localparam int unsigned AddrChBlock = 256;
@@ -51,5 +57,6 @@ package pcs_regs_pkg;
   localparam int unsigned AddrFiRefArm = 455;
   localparam int unsigned AddrCamEntry = 512;
   localparam int unsigned AddrCamStatus = 528;
+  localparam int unsigned AddrRowMap = 544;
 
 endpackage

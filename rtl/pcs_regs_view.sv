@@ -9,6 +9,11 @@ module pcs_regs_view
     input logic rst_ni,
     input logic init_done_i,
 
+    // boot results
+    input logic boot_done_i,
+    input boot_status_t boot_status_i,
+    input logic [NumBanks-1:0] boot_retired_i,
+
     // word index, taken with the setup phase
     input logic capture_i,
     input logic [WordIndexWidth-1:0] capture_index_i,
@@ -77,12 +82,15 @@ module pcs_regs_view
     input bank_id_t [CamEntries-1:0] cam_bank_i,
     input bank_addr_t [CamEntries-1:0] cam_word_i,
 
-    pcs_role_if.view role,
-    pcs_stat_if.view stat[NumChannels]
+    pcs_role_if.view   role,
+    pcs_rowmap_if.view rowmap,
+    pcs_stat_if.view   stat  [NumChannels]
 );
 
   localparam int unsigned ChannelIndexWidth = (NumChannels > 1) ? $clog2(NumChannels) : 1;
   localparam int unsigned BankIndexWidth = $clog2(NumBanks);
+  localparam int unsigned RowMapWords = (NumBanks + 1) / 2;
+  localparam int unsigned RowMapIndexWidth = $clog2(RowMapWords);
 
   localparam logic [31:0] IdValue = 32'h5043_5331;
   localparam logic [7:0] VersionValue = 8'h10;
@@ -95,6 +103,7 @@ module pcs_regs_view
   logic [3:0] ready_count_q;
   logic [3:0] testing_count_q;
   logic [5:0] retired_count_q;
+  logic [BootCountWidth-1:0] boot_retired_count_q;
 
   // decode results
   logic mapped;
@@ -112,6 +121,19 @@ module pcs_regs_view
     assign stat_poison[channel]   = stat[channel].poison_hits;
   end
 
+  // row-repair table, two banks a word, padded to a power of two so that every index is defined
+  logic [2**RowMapIndexWidth-1:0][31:0] row_map_table;
+
+  for (genvar word = 0; word < 2 ** RowMapIndexWidth; word++) begin : g_row_map
+    for (genvar half = 0; half < 2; half++) begin : g_half
+      if (2 * word + half < NumBanks) begin : g_bank
+        assign row_map_table[word][16*half+:16] = rowmap.entry[2*word+half];
+      end else begin : g_unused
+        assign row_map_table[word][16*half+:16] = '0;
+      end
+    end
+  end
+
   logic [ChannelIndexWidth-1:0] channel_index;
   logic [ElementIndexWidth-1:0] element_index;
   logic [ErrClassWidth-1:0] class_index;
@@ -125,13 +147,14 @@ module pcs_regs_view
   // read view
   // the address selects one region from its upper bits, and every region builds its
   // value in parallel, so the read path is a balanced mux rather than a compare chain
-  typedef enum logic [3:0] {
+  typedef enum logic [4:0] {
     RegionNone,
     RegionGlobal,
     RegionChCfg,
     RegionMarchElem,
     RegionTteElem,
     RegionRef,
+    RegionBoot,
     RegionBankState,
     RegionRot,
     RegionChannel,
@@ -140,7 +163,8 @@ module pcs_regs_view
     RegionErrThresh,
     RegionInject,
     RegionCam,
-    RegionCamStatus
+    RegionCamStatus,
+    RegionRowMap
   } region_e;
 
   region_e region;
@@ -151,6 +175,8 @@ module pcs_regs_view
   logic [31:0] ref_value;
   logic ref_mapped;
   logic ref_read_only;
+  logic [31:0] boot_value;
+  logic boot_mapped;
   logic [31:0] log_value;
   logic log_mapped;
   logic log_read_only;
@@ -165,7 +191,8 @@ module pcs_regs_view
     if (index[9:4] == 6'(AddrChCfg >> 4)) found = RegionChCfg;
     if (index[9:4] == 6'(AddrMarchElem >> 4)) found = RegionMarchElem;
     if (index[9:4] == 6'(AddrTteElem >> 4)) found = RegionTteElem;
-    if (index[9:4] == 6'(AddrRefAddr >> 4)) found = RegionRef;
+    if (index[9:3] == 7'(AddrRefAddr >> 3)) found = RegionRef;
+    if (index[9:3] == 7'(AddrBootCycles >> 3)) found = RegionBoot;
     if (index[9:6] == 4'(AddrBankState >> 6)) found = RegionBankState;
     if (index == WordIndexWidth'(AddrRotStatus)) found = RegionRot;
     if (index[9:7] == 3'(AddrChBlock >> 7)) found = RegionChannel;
@@ -175,6 +202,7 @@ module pcs_regs_view
     if (index[9:3] == 7'(AddrFiBankSel >> 3)) found = RegionInject;
     if (index[9:4] == 6'(AddrCamEntry >> 4)) found = RegionCam;
     if (index == WordIndexWidth'(AddrCamStatus)) found = RegionCamStatus;
+    if (index[9:5] == 5'(AddrRowMap >> 5)) found = RegionRowMap;
     return found;
   endfunction
 
@@ -244,6 +272,17 @@ module pcs_regs_view
       end
       4'(AddrTteStatus): global_value = tte_status_i;
       4'(AddrScrubStatus): global_value = scrub_status_i;
+      4'(AddrBootStatus): begin
+        global_value = {27'b0, boot_done_i, boot_status_i.test_run, boot_status_i.phase};
+      end
+      4'(AddrBootFuse): begin
+        global_value = {16'b0, boot_status_i.fuse_refused, boot_status_i.fuse_loaded};
+      end
+      4'(AddrBootRepair): begin
+        global_value = {
+          8'b0, boot_retired_count_q, boot_status_i.cam_banks, boot_status_i.soft_rows
+        };
+      end
       default: global_mapped = 1'b0;
     endcase
   end
@@ -253,24 +292,36 @@ module pcs_regs_view
     ref_mapped = 1'b1;
     ref_read_only = 1'b0;
     ref_value = '0;
-    case (word_index_i[3:0])
-      4'(AddrRefAddr - AddrRefAddr): ref_value = 32'(ref_addr_i);
-      4'(AddrRefWdata0 - AddrRefAddr): ref_value = ref_wdata_i[31:0];
-      4'(AddrRefWdata1 - AddrRefAddr): ref_value = {16'b0, ref_wdata_i[47:32]};
-      4'(AddrRefCmd - AddrRefAddr): ref_value = '0;
-      4'(AddrRefRdata0 - AddrRefAddr): begin
+    case (word_index_i[2:0])
+      3'(AddrRefAddr - AddrRefAddr): ref_value = 32'(ref_addr_i);
+      3'(AddrRefWdata0 - AddrRefAddr): ref_value = ref_wdata_i[31:0];
+      3'(AddrRefWdata1 - AddrRefAddr): ref_value = {16'b0, ref_wdata_i[47:32]};
+      3'(AddrRefCmd - AddrRefAddr): ref_value = '0;
+      3'(AddrRefRdata0 - AddrRefAddr): begin
         ref_value = ref_rdata_i[31:0];
         ref_read_only = 1'b1;
       end
-      4'(AddrRefRdata1 - AddrRefAddr): begin
+      3'(AddrRefRdata1 - AddrRefAddr): begin
         ref_value = {9'b0, ref_rcheck_i, ref_rdata_i[47:32]};
         ref_read_only = 1'b1;
       end
-      4'(AddrRefRstatus - AddrRefAddr): begin
+      3'(AddrRefRstatus - AddrRefAddr): begin
         ref_value = {17'b0, ref_rsyndrome_i, 6'b0, ref_rstate_i};
         ref_read_only = 1'b1;
       end
       default: ref_mapped = 1'b0;
+    endcase
+  end
+
+  // boot results beside the reference window
+  always_comb begin
+    boot_mapped = 1'b1;
+    boot_value  = '0;
+    case (word_index_i[2:0])
+      3'(AddrBootCycles - AddrBootCycles): boot_value = boot_status_i.cycles;
+      3'(AddrBootRetired0 - AddrBootCycles): boot_value = retired_word(0);
+      3'(AddrBootRetired1 - AddrBootCycles): boot_value = retired_word(1);
+      default: boot_mapped = 1'b0;
     endcase
   end
 
@@ -338,6 +389,11 @@ module pcs_regs_view
         read_only = ref_read_only;
         read_value = ref_value;
       end
+      RegionBoot: begin
+        mapped = boot_mapped;
+        read_only = 1'b1;
+        read_value = boot_value;
+      end
       RegionBankState: begin
         mapped = 32'(word_index_i[5:0]) < NumBanks;
         read_only = 1'b1;
@@ -373,6 +429,11 @@ module pcs_regs_view
         read_only  = 1'b1;
         read_value = 32'(CamEntries - $countones(cam_valid_i));
       end
+      RegionRowMap: begin
+        mapped = 32'(word_index_i[4:0]) < RowMapWords;
+        read_only = 1'b1;
+        read_value = row_map_table[RowMapIndexWidth'(read_index_q[4:0])];
+      end
       default: mapped = 1'b0;
     endcase
   end
@@ -405,6 +466,18 @@ module pcs_regs_view
     return bank_state_table[index];
   endfunction
 
+  // banks retired at boot, 32 a word
+  function automatic logic [31:0] retired_word(int unsigned word);
+    logic [31:0] value;
+    value = '0;
+    for (int bit_index = 0; bit_index < 32; bit_index++) begin
+      if (32 * word + bit_index < NumBanks) begin
+        value[bit_index] = boot_retired_i[32*word+bit_index];
+      end
+    end
+    return value;
+  endfunction
+
   function automatic logic [31:0] channel_register(logic [WordIndexWidth-1:0] offset);
     logic [ChannelIndexWidth-1:0] channel;
     logic [2:0] register_index;
@@ -435,13 +508,15 @@ module pcs_regs_view
   // bank counts
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      ready_count_q   <= '0;
+      ready_count_q <= '0;
       testing_count_q <= '0;
       retired_count_q <= '0;
+      boot_retired_count_q <= '0;
     end else begin
-      ready_count_q   <= 4'(count_role(RoleReady));
+      ready_count_q <= 4'(count_role(RoleReady));
       testing_count_q <= 4'(count_role(RoleTesting));
       retired_count_q <= 6'(count_role(RoleRetired));
+      boot_retired_count_q <= BootCountWidth'($countones(boot_retired_i));
     end
   end
 
