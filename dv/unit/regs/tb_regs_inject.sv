@@ -26,6 +26,7 @@ module tb_regs_inject;
       .NumBanks(NumBanks),
       .NumChannels(NumChannels)
   ) role_bus ();
+  pcs_rowmap_if #(.NumBanks(NumBanks)) rowmap_bus ();
   pcs_stat_if stat_bus[NumChannels] ();
   pcs_ref_if ref_bus ();
 
@@ -43,30 +44,35 @@ module tb_regs_inject;
       .NumChannels(NumChannels),
       .NumBanks   (NumBanks)
   ) u_dut (
-      .clk_i         (clk),
-      .rst_ni        (rst_n),
-      .init_done_i   (1'b1),
-      .psel_i        (psel),
-      .penable_i     (penable),
-      .pwrite_i      (pwrite),
-      .paddr_i       (paddr),
-      .pwdata_i      (pwdata),
-      .pstrb_i       (4'hf),
-      .pprot_i       (3'b0),
-      .prdata_o      (prdata),
-      .pready_o      (pready),
-      .pslverr_o     (pslverr),
-      .tte_status_i  ('0),
-      .scrub_status_i('0),
-      .cam_valid_i   ('0),
-      .cam_bank_i    ('0),
-      .cam_word_i    ('0),
-      .cfg           (cfg_bus),
-      .inject        (inject_bus),
-      .log           (log_bus),
-      .role          (role_bus),
-      .stat          (stat_bus),
-      .ref_port      (ref_bus)
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .init_done_i    (1'b1),
+      .ref_init_done_i(1'b1),
+      .boot_done_i    (1'b1),
+      .boot_status_i  ('0),
+      .boot_retired_i ('0),
+      .psel_i         (psel),
+      .penable_i      (penable),
+      .pwrite_i       (pwrite),
+      .paddr_i        (paddr),
+      .pwdata_i       (pwdata),
+      .pstrb_i        (4'hf),
+      .pprot_i        (3'b0),
+      .prdata_o       (prdata),
+      .pready_o       (pready),
+      .pslverr_o      (pslverr),
+      .tte_status_i   ('0),
+      .scrub_status_i ('0),
+      .cam_valid_i    ('0),
+      .cam_bank_i     ('0),
+      .cam_word_i     ('0),
+      .cfg            (cfg_bus),
+      .inject         (inject_bus),
+      .log            (log_bus),
+      .role           (role_bus),
+      .rowmap         (rowmap_bus),
+      .stat           (stat_bus),
+      .ref_port       (ref_bus)
   );
 
   // quiet surroundings
@@ -100,6 +106,7 @@ module tb_regs_inject;
   assign role_bus.accum_bank = '0;
   assign role_bus.slot_seq = '0;
   assign role_bus.overruns = '0;
+  assign rowmap_bus.entry = '0;
   for (genvar channel = 0; channel < NumChannels; channel++) begin : g_stat
     assign stat_bus[channel].accepted = '0;
     assign stat_bus[channel].rejected = '0;
