@@ -36,6 +36,12 @@ module tb_regs #(
   logic pslverr_o;
   logic [1:0] fault_o;
   logic irq_o;
+  logic fuse_req_o;
+  logic [6:0] fuse_addr_o;
+  logic fuse_ack_i = 1'b0;
+  logic [15:0] fuse_data_i = '0;
+  logic boot_test_i = 1'b0;
+  logic boot_done_o;
 
   pcs_mbist #(
       .NumChannels(NumChannels),
@@ -63,7 +69,13 @@ module tb_regs #(
       .pready_o(pready_o),
       .pslverr_o(pslverr_o),
       .fault_o(fault_o),
-      .irq_o(irq_o)
+      .irq_o(irq_o),
+      .fuse_req_o(fuse_req_o),
+      .fuse_addr_o(fuse_addr_o),
+      .fuse_ack_i(fuse_ack_i),
+      .fuse_data_i(fuse_data_i),
+      .boot_test_i(boot_test_i),
+      .boot_done_o(boot_done_o)
   );
 
   always #5 clk_i = ~clk_i;
@@ -161,6 +173,35 @@ module tb_regs #(
       for (int c = 0; c < NumChannels; c++) begin
         if (evt_valid_i[c]) model_event(c, int'(evt_bin_i[12*c+:12]));
       end
+    end
+  end
+
+  // fuse block: each request is answered one to four cycles later with the planned record, and
+  // the acknowledge lasts one cycle; the boot test strap stays low
+  int fuse_wait = -1;
+  int fuse_words_served = 0;
+  always @(negedge clk_i) begin
+    fuse_ack_i = 1'b0;
+    if (in_reset(cycle)) begin
+      fuse_wait = -1;
+      fuse_words_served = 0;
+    end else if (fuse_req_o === 1'b1 && fuse_wait == -2) begin
+      fail("fuse_req_o still high in the cycle after its acknowledge");
+      fuse_wait = -1;
+    end else if (fuse_req_o === 1'b1 && fuse_wait == -1) begin
+      fuse_wait = $urandom_range(0, 3);
+    end else if (fuse_req_o === 1'b1 && fuse_wait == 0) begin
+      int unsigned kind;
+      int unsigned row;
+      fuse_plan(NumChannels, int'(fuse_addr_o), kind, row);
+      fuse_data_i = fuse_record(int'(fuse_addr_o), kind, row);
+      fuse_ack_i  = 1'b1;
+      fuse_wait   = -2;
+      fuse_words_served++;
+    end else if (fuse_req_o === 1'b1 && fuse_wait > 0) begin
+      fuse_wait--;
+    end else if (fuse_req_o !== 1'b1) begin
+      fuse_wait = -1;
     end
   end
 
@@ -853,9 +894,51 @@ module tb_regs #(
     names.push_back("PCS_ALARM_ENABLE_OFFSET");
     values.push_back(RegAlarmEnable);
     names.push_back("PCS_ALARM_ENABLE_RESET");
-    values.push_back(32'h7f);
+    values.push_back(AlarmMask);
     names.push_back("PCS_ALARM_FORCED");
     values.push_back(6);
+    names.push_back("PCS_ALARM_FUSE");
+    values.push_back(7);
+    names.push_back("PCS_ALARM_BITS");
+    values.push_back(AlarmBits);
+    names.push_back("PCS_CLASS_FUSE");
+    values.push_back(11);
+    names.push_back("PCS_BOOT_STATUS_OFFSET");
+    values.push_back(RegBootStatus);
+    names.push_back("PCS_BOOT_STATUS_RESET");
+    values.push_back(0);
+    names.push_back("PCS_BOOT_STATUS_TEST_RUN_SHIFT");
+    values.push_back(3);
+    names.push_back("PCS_BOOT_STATUS_DONE_SHIFT");
+    values.push_back(4);
+    names.push_back("PCS_BOOT_PHASE_DONE");
+    values.push_back(4);
+    names.push_back("PCS_BOOT_FUSE_OFFSET");
+    values.push_back(RegBootFuse);
+    names.push_back("PCS_BOOT_FUSE_REFUSED_SHIFT");
+    values.push_back(8);
+    names.push_back("PCS_BOOT_REPAIR_OFFSET");
+    values.push_back(RegBootRepair);
+    names.push_back("PCS_BOOT_REPAIR_CAM_BANKS_SHIFT");
+    values.push_back(8);
+    names.push_back("PCS_BOOT_REPAIR_RETIRED_SHIFT");
+    values.push_back(16);
+    names.push_back("PCS_BOOT_CYCLES_OFFSET");
+    values.push_back(RegBootCycles);
+    names.push_back("PCS_BOOT_RETIRED0_OFFSET");
+    values.push_back(RegBootRetired0);
+    names.push_back("PCS_BOOT_RETIRED1_OFFSET");
+    values.push_back(RegBootRetired1);
+    names.push_back("PCS_ROW_MAP_BASE");
+    values.push_back(RegRowMap);
+    names.push_back("PCS_ROW_MAP_STRIDE");
+    values.push_back(4);
+    names.push_back("PCS_ROW_ENTRY_SOURCE_SHIFT");
+    values.push_back(5);
+    names.push_back("PCS_ROW_ENTRY_VALID_SHIFT");
+    values.push_back(6);
+    names.push_back("PCS_ROW_ENTRY_BAD_SHIFT");
+    values.push_back(7);
     names.push_back("PCS_IRQ_STATUS_OFFSET");
     values.push_back(RegIrqStatus);
     names.push_back("PCS_IRQ_ENABLE_OFFSET");
@@ -948,6 +1031,7 @@ module tb_regs #(
         fail($sformatf("%s: read answered pslverr", what));
         continue;
       end
+      if (regs[i].after_boot && !after_init) continue;
       check_value(what, data, regs[i].reset, ~regs[i].volatile_mask);
       if (regs[i].offset == RegStatus)
         check_value({what, " init_done"}, data, 32'(after_init), 32'h1);
@@ -1285,7 +1369,7 @@ module tb_regs #(
       rd_check(RegId + low, IdValue, $sformatf("ID at byte offset %0d", low));
     wr_ok(RegAlarmEnable + 3, 32'h0000_0055);
     rd_check(RegAlarmEnable, 32'h55, "ALARM_ENABLE written at byte offset 3");
-    wr_ok(RegAlarmEnable, 32'h7f);
+    wr_ok(RegAlarmEnable, AlarmMask);
   endtask
 
   task automatic commit_checks();
@@ -1298,6 +1382,35 @@ module tb_regs #(
     rd_check(RegCommitPending, channel_mask, "COMMIT_PENDING after COMMIT of all ones");
     rd_check(RegStatus, 32'h4, "STATUS.global_pending after COMMIT", 32'h4);
     rd_check(RegCommit, 0, "COMMIT read after a commit");
+  endtask
+
+  // boot results once STATUS.init_done reads 1; the boot time lies between the reference clear
+  // and the read that first showed init_done, less the pipeline from boot_done_o to STATUS
+  task automatic boot_checks();
+    logic [31:0] cycles;
+    logic [31:0] again;
+    longint lower = (RefWords > 1088) ? RefWords : 1088;
+    longint upper = init_done_cycle - release_cycle;
+    rd_check(RegBootStatus, 32'h14, "BOOT_STATUS after boot without the test");
+    if (boot_done_o !== 1'b1) fail("boot_done_o low while STATUS.init_done reads 1");
+    if (fuse_words_served != 2 * NumBanks) begin
+      fail($sformatf("boot read %0d fuse words, expected %0d", fuse_words_served, 2 * NumBanks));
+    end
+    rd_ok(RegBootCycles, cycles);
+    if (cycles < lower || cycles > upper || cycles + 8 < init_last_zero - release_cycle) begin
+      fail($sformatf(
+           "BOOT_CYCLES %0d outside %0d to %0d (last STATUS.init_done 0 read done at r+%0d)",
+           cycles,
+           lower,
+           upper,
+           init_last_zero - release_cycle
+           ));
+    end
+    wr_err(RegBootCycles, ~cycles, "write to read-only BOOT_CYCLES");
+    tick(20);
+    rd_check(RegBootCycles, cycles, "BOOT_CYCLES holds after boot");
+    $display("boot: %0d fuse words read, %0d records loaded, BOOT_CYCLES %0d (from %0d to %0d)",
+             fuse_words_served, fuse_loaded(NumChannels, NumSpares), cycles, lower, upper);
   endtask
 
   task automatic test_reset_values();
@@ -1328,7 +1441,7 @@ module tb_regs #(
     rd_check(RegRefRstatus, 0, "REF_RSTATUS after REF_CMD during initialization");
     wr_ok(RegAlarmEnable, 32'h2a);
     rd_check(RegAlarmEnable, 32'h2a, "ALARM_ENABLE written during initialization");
-    wr_ok(RegAlarmEnable, 32'h7f);
+    wr_ok(RegAlarmEnable, AlarmMask);
     rd_ok(RegStatus, data);
     if (data[0]) fail("initialization finished previous the checks meant for it were done");
     $display(
@@ -1336,6 +1449,7 @@ module tb_regs #(
         cycle - release_cycle);
 
     wait_init();
+    boot_checks();
     if (peek_ref(5) !== encode(48'h0, 14'd5))
       fail("reference word 5 not the cleared word after init");
     wr_ok(RegRefAddr, 0);
@@ -1748,7 +1862,7 @@ module tb_regs #(
     boundary(NumChannels - 1, 7);
     check_channel(NumChannels - 1, "first boundary after a slot start in the first cycle");
     check_channel(0, "event in the first cycle");
-    if (write) wr_ok(RegAlarmEnable, 32'h7f);
+    if (write) wr_ok(RegAlarmEnable, AlarmMask);
   endtask
 
   // reset asserted at the given cycle of an access (1 setup, 2 access); returns after init
@@ -1795,7 +1909,7 @@ module tb_regs #(
     for (int at = 1; at <= 3; at++) begin
       reset_during_access($sformatf("ALARM_ENABLE write, reset in cycle %0d of the access", at),
                           1'b1, RegAlarmEnable, 32'h11, at, 2);
-      rd_check(RegAlarmEnable, 32'h7f, "ALARM_ENABLE after a write cut by reset");
+      rd_check(RegAlarmEnable, AlarmMask, "ALARM_ENABLE after a write cut by reset");
       wr_ok(RegFiRefMask0, 32'h1234_5678);
       reset_during_access($sformatf("FI_REF_MASK0 read, reset in cycle %0d of the access", at),
                           1'b0, RegFiRefMask0, 32'h0, at, 3);
@@ -1903,7 +2017,7 @@ module tb_regs #(
     wait_output("IRQ_STATUS clear", 1'b0, 2'b00, last_done, 16, latency);
 
     // masked alarm
-    wr_ok(RegAlarmEnable, 32'h3f);
+    wr_ok(RegAlarmEnable, AlarmMask & ~32'h40);
     wr_ok(RegFaultForce, 32'h1);
     begin
       int fault_cycles = 0;
@@ -1921,12 +2035,12 @@ module tb_regs #(
     end
     rd_check(RegAlarmStatus, 32'h40, "ALARM_STATUS with a masked forced alarm");
     rd_check(RegIrqStatus, 32'h0, "IRQ_STATUS with a masked forced alarm");
-    wr_ok(RegAlarmEnable, 32'h7f);
+    wr_ok(RegAlarmEnable, AlarmMask);
     wait_output("ALARM_ENABLE of a set alarm bit", 1'b1, 2'b10, last_done, 16, latency);
     rd_ok(RegIrqStatus, data);
     $display("IRQ_STATUS after enabling an alarm bit that was already set: 0x%0x", data);
     wr_ok(RegFaultForce, 32'h0);
-    wr_ok(RegAlarmStatus, 32'h7f);
+    wr_ok(RegAlarmStatus, AlarmMask);
     wait_output("ALARM_STATUS clear", 1'b1, 2'b01, last_done, 16, latency);
     wr_ok(RegIrqStatus, 32'h1f);
     tick(4);

@@ -17,6 +17,8 @@ package tb_regs_pkg;
     logic [31:0] mask;
     logic [31:0] volatile_mask;
     bit side_effect;
+    // set by boot, so its reset value holds only once STATUS.init_done reads 1
+    bit after_boot;
   } reg_desc_t;
 
   // register offsets
@@ -33,6 +35,9 @@ package tb_regs_pkg;
   localparam int unsigned RegActiveMarchCtrl = 32'h028;
   localparam int unsigned RegTteStatus = 32'h02C;
   localparam int unsigned RegScrubStatus = 32'h030;
+  localparam int unsigned RegBootStatus = 32'h034;
+  localparam int unsigned RegBootFuse = 32'h038;
+  localparam int unsigned RegBootRepair = 32'h03C;
   localparam int unsigned RegChCfg = 32'h040;
   localparam int unsigned RegMarchElem = 32'h100;
   localparam int unsigned RegTteElem = 32'h140;
@@ -43,6 +48,9 @@ package tb_regs_pkg;
   localparam int unsigned RegRefRdata0 = 32'h190;
   localparam int unsigned RegRefRdata1 = 32'h194;
   localparam int unsigned RegRefRstatus = 32'h198;
+  localparam int unsigned RegBootCycles = 32'h1A0;
+  localparam int unsigned RegBootRetired0 = 32'h1A4;
+  localparam int unsigned RegBootRetired1 = 32'h1A8;
   localparam int unsigned RegBankState = 32'h200;
   localparam int unsigned RegRotStatus = 32'h300;
   localparam int unsigned RegChCounters = 32'h400;
@@ -77,9 +85,76 @@ package tb_regs_pkg;
   localparam int unsigned RegFiRefArm = 32'h71C;
   localparam int unsigned RegCamEntry = 32'h800;
   localparam int unsigned RegCamStatus = 32'h840;
+  localparam int unsigned RegRowMap = 32'h880;
 
   localparam logic [31:0] IdValue = 32'h5043_5331;
   localparam int unsigned MemRef = 63;
+  localparam int unsigned AlarmBits = 8;
+  localparam logic [31:0] AlarmMask = 32'hff;
+
+  // fuse records served to boot: kind 1 unused, 2 maps a row, 3 marks the spare row bad
+  localparam int unsigned FuseKindUnused = 1;
+  localparam int unsigned FuseKindMap = 2;
+  localparam int unsigned FuseKindBad = 3;
+
+  function automatic void fuse_plan(int unsigned channels, int unsigned word,
+                                    output int unsigned kind, output int unsigned row);
+    int unsigned first_spare_bank = 2 * channels;
+    kind = FuseKindUnused;
+    row  = 0;
+    if (word == 2 * 1 + 0) begin
+      kind = FuseKindMap;
+      row  = 5;
+    end
+    if (word == 2 * 3 + 1) kind = FuseKindBad;
+    if (word == 2 * first_spare_bank + 0) begin
+      kind = FuseKindMap;
+      row  = 31;
+    end
+  endfunction
+
+  // record of the fuse format: check bits 15:7 are the payload xor the word address, its
+  // parity and the inverse parity; row in 6:2, kind in 1:0
+  function automatic logic [15:0] fuse_record(int unsigned word, int unsigned kind,
+                                              int unsigned row);
+    logic [6:0] payload = {5'(row), 2'(kind)};
+    return {^payload, ~(^payload), payload ^ 7'(word), payload};
+  endfunction
+
+  // the row-repair entry that a good record leaves: [4:0] row, [5] source, [6] valid, [7] bad
+  function automatic logic [7:0] fuse_entry(int unsigned channels, int unsigned bank,
+                                            int unsigned spare);
+    int unsigned kind;
+    int unsigned row;
+    fuse_plan(channels, 2 * bank + spare, kind, row);
+    if (kind == FuseKindMap) return {1'b0, 1'b1, 1'b0, 5'(row)};
+    if (kind == FuseKindBad) return 8'h80;
+    return 8'h00;
+  endfunction
+
+  function automatic int unsigned fuse_loaded(int unsigned channels, int unsigned spares);
+    int unsigned count = 0;
+    for (int unsigned word = 0; word < 2 * (2 * channels + spares); word++) begin
+      int unsigned kind;
+      int unsigned row;
+      fuse_plan(channels, word, kind, row);
+      if (kind != FuseKindUnused) count++;
+    end
+    return count;
+  endfunction
+
+  function automatic logic [31:0] row_map_value(int unsigned channels, int unsigned spares,
+                                                int unsigned word);
+    logic [31:0] value = '0;
+    for (int unsigned half = 0; half < 2; half++) begin
+      for (int unsigned spare = 0; spare < 2; spare++) begin
+        if (2 * word + half < 2 * channels + spares) begin
+          value |= 32'(fuse_entry(channels, 2 * word + half, spare)) << (16 * half + 8 * spare);
+        end
+      end
+    end
+    return value;
+  endfunction
 
   // element checks of the specification: a non-pause element needs 1 to 6 operations
   function automatic bit element_valid(logic [31:0] element);
@@ -126,7 +201,7 @@ package tb_regs_pkg;
 
   function automatic reg_desc_t make_reg(
       string name, int unsigned offset, access_e access, logic [31:0] reset, logic [31:0] mask,
-      logic [31:0] volatile_mask = 32'h0, bit side_effect = 1'b0);
+      logic [31:0] volatile_mask = 32'h0, bit side_effect = 1'b0, bit after_boot = 1'b0);
     reg_desc_t desc;
     desc.name = name;
     desc.offset = offset;
@@ -135,6 +210,7 @@ package tb_regs_pkg;
     desc.mask = mask;
     desc.volatile_mask = volatile_mask;
     desc.side_effect = side_effect;
+    desc.after_boot = after_boot;
     return desc;
   endfunction
 
@@ -158,6 +234,12 @@ package tb_regs_pkg;
     regs.push_back(make_reg("ACTIVE_MARCH_CTRL", RegActiveMarchCtrl, AccessRo, 32'h7f07, '0));
     regs.push_back(make_reg("TTE_STATUS", RegTteStatus, AccessRo, 32'h0, '0));
     regs.push_back(make_reg("SCRUB_STATUS", RegScrubStatus, AccessRo, 32'h0, '0));
+    // boot without the test: phase done, done bit set, the good records loaded
+    regs.push_back(make_reg("BOOT_STATUS", RegBootStatus, AccessRo, 32'h14, '0, '0, 1'b0, 1'b1));
+    regs.push_back(
+        make_reg(
+        "BOOT_FUSE", RegBootFuse, AccessRo, fuse_loaded(channels, spares), '0, '0, 1'b0, 1'b1));
+    regs.push_back(make_reg("BOOT_REPAIR", RegBootRepair, AccessRo, 32'h0, '0, '0, 1'b0, 1'b1));
     for (int unsigned c = 0; c < channels; c++) begin
       regs.push_back(make_reg($sformatf("CH_CFG[%0d]", c), RegChCfg + 4 * c, AccessSh, 32'h5, 32'h7
                      ));
@@ -188,6 +270,11 @@ package tb_regs_pkg;
     regs.push_back(make_reg("REF_RDATA0", RegRefRdata0, AccessRo, 0, '0));
     regs.push_back(make_reg("REF_RDATA1", RegRefRdata1, AccessRo, 0, '0));
     regs.push_back(make_reg("REF_RSTATUS", RegRefRstatus, AccessRo, 0, '0));
+    // the boot time is checked against the initialization time on its own
+    regs.push_back(make_reg("BOOT_CYCLES", RegBootCycles, AccessRo, 0, '0, 32'hffff_ffff, 1'b0, 1'b1
+                   ));
+    regs.push_back(make_reg("BOOT_RETIRED0", RegBootRetired0, AccessRo, 0, '0, '0, 1'b0, 1'b1));
+    regs.push_back(make_reg("BOOT_RETIRED1", RegBootRetired1, AccessRo, 0, '0, '0, 1'b0, 1'b1));
     for (int unsigned b = 0; b < banks; b++) begin
       logic [31:0] role;
       logic [31:0] volatile_bits;
@@ -232,8 +319,8 @@ package tb_regs_pkg;
                        ));
       end
     end
-    regs.push_back(make_reg("ALARM_STATUS", RegAlarmStatus, AccessW1c, 0, 32'h7f));
-    regs.push_back(make_reg("ALARM_ENABLE", RegAlarmEnable, AccessRw, 32'h7f, 32'h7f));
+    regs.push_back(make_reg("ALARM_STATUS", RegAlarmStatus, AccessW1c, 0, AlarmMask));
+    regs.push_back(make_reg("ALARM_ENABLE", RegAlarmEnable, AccessRw, AlarmMask, AlarmMask));
     regs.push_back(make_reg("IRQ_STATUS", RegIrqStatus, AccessW1c, 0, 32'h1f));
     regs.push_back(make_reg("IRQ_ENABLE", RegIrqEnable, AccessRw, 0, 32'h1f));
     regs.push_back(make_reg("FAULT_FORCE", RegFaultForce, AccessRw, 0, 32'h1, '0, 1'b1));
@@ -263,6 +350,22 @@ package tb_regs_pkg;
                      ));
     end
     regs.push_back(make_reg("CAM_STATUS", RegCamStatus, AccessRo, 32'h10, '0));
+    for (int unsigned k = 0; k < (banks + 1) / 2; k++) begin
+      regs.push_back(make_reg(
+                     $sformatf(
+                         "ROW_MAP[%0d]", k
+                     ),
+                     RegRowMap + 4 * k,
+                     AccessRo,
+                     row_map_value(
+                         channels, spares, k
+                     ),
+                     '0,
+                     '0,
+                     1'b0,
+                     1'b1
+                     ));
+    end
   endfunction
 
   // hsiao (55,48) columns of the error-correcting code chapter
