@@ -468,8 +468,8 @@ access has no effect, for:
 
 * an address that is not in the map below;
 * a write to a read-only register;
-* ``REF_CMD`` before initialization has finished, with both or neither command
-  bit set, or with ``REF_ADDR`` outside the reference store;
+* ``REF_CMD`` before the reference store clear has finished, with both or
+  neither command bit set, or with ``REF_ADDR`` outside the reference store;
 * a ``CH_CFG`` write whose value after the byte strobes has length code 3;
 * a ``MARCH_ELEM`` or ``TTE_ELEM`` write of a non-pause element with an
   operation count of 0 or 7 after the byte strobes.
@@ -477,7 +477,8 @@ access has no effect, for:
 Access types: RO read-only, RW read-write, WO write-only, W1C write 1 to clear,
 SH a shadow register (RW, applied by a commit). Per-channel and per-bank
 registers exist only for channels and banks that exist in the build; the rest
-of their range is unmapped.
+of their range is unmapped. ``ROW_MAP`` has one word for every two banks, so
+it has ``NumBanks / 2`` words. ``BOOT_RETIRED1`` exists in every build.
 
 .. list-table::
    :header-rows: 1
@@ -554,6 +555,22 @@ of their range is unmapped.
      - RO
      - 0
      - [13:0] next address, [31:16] write-backs done
+   * - 0x034
+     - ``BOOT_STATUS``
+     - RO
+     - 0
+     - [2:0] boot phase, [3] boot test run, [4] boot done
+   * - 0x038
+     - ``BOOT_FUSE``
+     - RO
+     - 0
+     - [7:0] fuse records loaded, [15:8] fuse records refused
+   * - 0x03C
+     - ``BOOT_REPAIR``
+     - RO
+     - 0
+     - [7:0] rows repaired by soft repair, [15:8] banks repaired from the
+       CAM, [23:16] banks retired at boot
    * - 0x040 + 4c
      - ``CH_CFG[c]``
      - SH
@@ -604,6 +621,21 @@ of their range is unmapped.
      - RO
      - 0
      - [1:0] word state, [14:8] syndrome
+   * - 0x1A0
+     - ``BOOT_CYCLES``
+     - RO
+     - 0
+     - boot time in cycles
+   * - 0x1A4
+     - ``BOOT_RETIRED0``
+     - RO
+     - 0
+     - bit b set when bank b was retired at boot, banks 0 to 31
+   * - 0x1A8
+     - ``BOOT_RETIRED1``
+     - RO
+     - 0
+     - bit b - 32 set when bank b was retired at boot, banks 32 and 33
    * - 0x200 + 4b
      - ``BANK_STATE[b]``
      - RO
@@ -666,7 +698,7 @@ of their range is unmapped.
    * - 0x604
      - ``ALARM_ENABLE``
      - RW
-     - 0x7F
+     - 0xFF
      - alarm bits that drive ``fault_o``
    * - 0x608
      - ``IRQ_STATUS``
@@ -769,10 +801,46 @@ of their range is unmapped.
      - RO
      - 0x10
      - [4:0] free entries
+   * - 0x880 + 4k
+     - ``ROW_MAP[k]``
+     - RO
+     - 0
+     - row-repair table of bank 2k in [15:0] and bank 2k+1 in [31:16],
+       entry 0 of each bank in its lower byte, format below
 
 Bank roles in ``BANK_STATE.role``: 0 accumulate, 1 readout, 2 testing,
 3 ready, 4 retired. ``BANK_STATE.owner`` is meaningful for accumulate and
 readout banks.
+
+The boot registers follow the boot controller while boot runs, and hold their
+values from the cycle in which ``BOOT_STATUS.done`` reads 1 until reset. Boot
+phases in ``BOOT_STATUS.phase``: 0 initialization clear, 1 fuse load, 2 boot
+test, 3 role assignment, 4 done. ``BOOT_CYCLES`` counts the cycles from the
+first cycle after reset up to and including the cycle before ``boot_done_o``
+rises.
+
+Each byte of ``ROW_MAP`` is one entry of the row-repair table. Entry s of a
+bank maps a row of that bank to its spare row 32 + s.
+
+.. list-table::
+   :header-rows: 1
+
+   * - bits
+     - field
+     - meaning
+   * - 4:0
+     - row
+     - logical row mapped to the spare row
+   * - 5
+     - source
+     - 0 loaded from a fuse record, 1 soft repair at boot
+   * - 6
+     - valid
+     - the entry maps its row
+   * - 7
+     - bad
+     - the spare row is bad and is never used; valid is then 0, and row
+       and source keep their last values
 
 Program elements
 ----------------
@@ -1143,7 +1211,8 @@ the reference store), a word address and a syndrome.
      - 3
    * - 6
      - ``no_spare``
-     - rotation stopped, no bank ready or in testing (memory and address 0)
+     - rotation stopped, no bank ready or in testing, or boot left too few
+       passing banks for every channel and a spare (memory and address 0)
      - 4
    * - 7
      - ``signature``
@@ -1155,18 +1224,27 @@ the reference store), a word address and a syndrome.
      -
    * - 9
      - ``repair``
-     - word repaired into the CAM (memory = bank, address = word)
+     - word repaired into the CAM (memory = bank, address = word), or row
+       repaired by soft repair at boot (memory = bank, address = 1024 + row)
      -
    * - 10
      - ``scrub_fix``
      - scrubber wrote back a corrected word (memory 63, address, syndrome of
        the corrected error)
      -
+   * - 11
+     - ``fuse``
+     - fuse record refused or fuse load timed out (memory = bank, address =
+       fuse word, syndrome = reason: 1 check failed, 2 row already mapped by
+       the bank's other record, 3 timeout)
+     - 7
 
-Alarm bit 6 is the forced fault (``FAULT_FORCE``). A report reaches its
-counter, the FIFO and the alarm and interrupt bits within four cycles of
-leaving its unit, and a W1C, ``FIFO_POP`` or ``COUNT_CLEAR`` write has taken
-effect when it completes. Every report increments
+Alarm bit 6 is the forced fault (``FAULT_FORCE``). Fuse reports are logged
+during boot, while ``fault_o`` shows the fault code in any case, so an
+enabled fuse alarm keeps ``fault_o`` at the fault code after boot until it is
+cleared. A report reaches its counter, the FIFO and the alarm and interrupt
+bits within four cycles of leaving its unit, and a W1C, ``FIFO_POP`` or
+``COUNT_CLEAR`` write has taken effect when it completes. Every report increments
 its class counter, and the counters saturate at 0xFFFFFFFF. Reports in the
 same cycle are all counted. A ``COUNT_CLEAR`` in the same cycle as new
 reports leaves the counter at the number of that cycle's reports. When a
