@@ -1562,5 +1562,5 @@ Collisions
      - the counter holds the new reports
    * - APB access while in reset
      - not accepted (``pready_o`` low)
-   * - ``REF_CMD`` during initialization
+   * - ``REF_CMD`` before the reference clear has finished
      - ``pslverr_o``, no effect

@@ -429,6 +429,21 @@
 #define PCS_ROW_SOURCE_SOFT 1u
 #define PCS_SPARE_ROWS 2u
 
+/* fuse records, one per spare row at fuse word 2 * bank + spare */
+#define PCS_FUSE_WORD(b, s) (2u * (b) + (s))
+#define PCS_FUSE_KIND_BLANK 0u
+#define PCS_FUSE_KIND_UNUSED 1u
+#define PCS_FUSE_KIND_MAP 2u
+#define PCS_FUSE_KIND_BAD 3u
+#define PCS_FUSE_PAYLOAD(kind, row) ((((row) & 0x1fu) << 2) | ((kind) & 0x3u))
+#define PCS_FUSE_PARITY7(p) \
+  (((p) ^ ((p) >> 1) ^ ((p) >> 2) ^ ((p) >> 3) ^ ((p) >> 4) ^ ((p) >> 5) ^ ((p) >> 6)) & 1u)
+#define PCS_FUSE_CHECK(addr, p) \
+  ((PCS_FUSE_PARITY7(p) << 8) | ((PCS_FUSE_PARITY7(p) ^ 1u) << 7) | (((p) ^ (addr)) & 0x7fu))
+#define PCS_FUSE_RECORD(addr, kind, row) \
+  ((PCS_FUSE_CHECK((addr), PCS_FUSE_PAYLOAD((kind), (row))) << 7) | \
+   PCS_FUSE_PAYLOAD((kind), (row)))
+
 /* readout beat */
 #define PCS_BEAT_HIST_SHIFT 0u
 #define PCS_BEAT_REF_SHIFT 48u

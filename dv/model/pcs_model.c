@@ -1401,7 +1401,7 @@ static unsigned register_mask(int reg) {
     case REG_CH_CFG: return 0x7u;
     case REG_REF_ADDR: return 0x3FFFu;
     case REG_REF_WDATA1: return 0xFFFFu;
-    case REG_ALARM_ENABLE: return 0x7Fu;
+    case REG_ALARM_ENABLE: return 0xFFu;
     case REG_IRQ_ENABLE: return 0x1Fu;
     case REG_FAULT_FORCE: return 0x1u;
     case REG_ERR_THRESH: return 0xFFFFu;

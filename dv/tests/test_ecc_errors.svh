@@ -167,7 +167,7 @@ task automatic test_ecc_errors();
   // an alarm bit that is not enabled is recorded but leaves fault_o alone
   wait_until(boundary + 8);
   observe_channels(bank);
-  wr(hdr("PCS_ALARM_ENABLE_OFFSET"), 32'h7f & ~(1 << hdr("PCS_ALARM_BANK_UE")));
+  wr(hdr("PCS_ALARM_ENABLE_OFFSET"), 32'hff & ~(1 << hdr("PCS_ALARM_BANK_UE")));
   inject_bank(bank[0], 99, 48'h0000_0000_0101, 1'b1);
   tdc.schedule_event(cycle + 4, 0, 396);
   wait_cycles(40);
@@ -175,7 +175,7 @@ task automatic test_ecc_errors();
   if (!value[hdr("PCS_ALARM_BANK_UE")] || safety.shows_fault()) begin
     tb_error($sformatf("masked bank_ue alarm: ALARM_STATUS 0x%02x, fault_o %b", value, fault));
   end
-  wr(hdr("PCS_ALARM_ENABLE_OFFSET"), 32'h7f);
+  wr(hdr("PCS_ALARM_ENABLE_OFFSET"), 32'hff);
   measure_alarm(apb.last_done, "bank_ue alarm once enabled", 16, latency);
   clear_alarms();
   end_slot_zero(boundary);

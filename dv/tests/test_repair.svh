@@ -310,7 +310,7 @@ task automatic test_repair();
   end
   check_cam(expected_cam, "after the retirement");
   clear_alarms();
-  wr(hdr("PCS_ALARM_ENABLE_OFFSET"), 32'h7f);
+  wr(hdr("PCS_ALARM_ENABLE_OFFSET"), 32'hff);
 
   // a repaired bank failing its retest: retired and its entries freed, no spare left
   next_tested_bank(bank_c, 100_000);
