@@ -147,6 +147,30 @@ Ports
      - out
      - 1
      - interrupt, active high, level
+   * - ``fuse_req_o``
+     - out
+     - 1
+     - fuse read request
+   * - ``fuse_addr_o``
+     - out
+     - 7
+     - fuse word address
+   * - ``fuse_ack_i``
+     - in
+     - 1
+     - fuse read acknowledge, ``fuse_data_i`` valid
+   * - ``fuse_data_i``
+     - in
+     - 16
+     - fuse word
+   * - ``boot_test_i``
+     - in
+     - 1
+     - strap, run the boot test
+   * - ``boot_done_o``
+     - out
+     - 1
+     - boot finished, slot starts and events accepted
 
 All outputs are driven from flops.
 
@@ -167,21 +191,25 @@ roles, which return to their initial assignment:
   readout bank;
 * the last ``NumSpares`` banks are in testing.
 
-After reset the block initializes both memories. Every bank that is not in
-testing is cleared (1,024 cycles, all banks in parallel) and the reference
-store is cleared (one word per cycle, ``1024 * NumChannels`` cycles). A cleared
-reference word is the encoding of zero data at its own address, so it decodes
-clean. ``STATUS.init_done`` reads 1 once both are finished, at most
-``1024 * NumChannels + 32`` cycles after reset is released. Until then:
+After reset the block boots (see Row repair and boot). Every bank is cleared
+at all of its 1,088 physical words (1,088 cycles, all banks in parallel), the
+fuse records are loaded, the boot test runs when ``boot_test_i`` is high, and
+the bank roles are assigned. In parallel the reference store is cleared (one
+word per cycle, ``1024 * NumChannels`` cycles). A cleared reference word is
+the encoding of zero data at its own address, so it decodes clean.
+``boot_done_o`` and ``STATUS.init_done`` rise together once the roles are
+assigned and the reference store is cleared. Until then:
 
 * slot starts are ignored and events are rejected with reason "no slot";
-* APB register accesses work, but ``REF_CMD`` ends with ``pslverr_o`` and has
-  no effect;
+* APB register accesses work; ``REF_CMD`` ends with ``pslverr_o`` and has no
+  effect until the reference clear has finished, and works normally after it;
 * ``fault_o`` shows the fault code.
 
-A slot start within four cycles of the cycle in which ``STATUS.init_done``
-would first read 1 may or may not be taken; the testbench waits for
-``STATUS.init_done`` before it drives the first slot start.
+Without the boot test, ``boot_done_o`` rises at most 32 cycles after the
+later of the end of the reference clear and the end of the fuse load. A slot
+start within four cycles of the
+cycle in which ``boot_done_o`` first rises may or may not be taken; the
+testbench waits for ``boot_done_o`` before it drives the first slot start.
 
 Ports accept transfers from the first cycle after reset is released. An APB
 access, an event and ``m_axis_tready`` in that cycle are handled normally.
@@ -1090,6 +1118,209 @@ the entry's data and writes update the entry, for every engine. Write and read
 injection apply to repaired words as to any other. Entries are shown in
 ``CAM_ENTRY`` and ``CAM_STATUS``. A freed entry reads with its valid bit
 clear and its last bank and word.
+
+Row repair and boot
+-------------------
+
+Bank rows
+~~~~~~~~~
+
+Each bank holds 1,088 physical words in 34 rows of 32 words. A row is the 32
+words that share the upper address bits, so logical word ``w`` lies in row
+``w / 32``. Rows 0 to 31 hold the logical bank, and rows 32 and 33 are the
+bank's spare rows 0 and 1. Engines, the readout stream and software see the
+logical 1,024-word bank only.
+
+The row-repair table has two entries per bank, one per spare row:
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - meaning
+   * - ``row``
+     - logical row mapped to this spare row (5 bits)
+   * - ``source``
+     - 0 loaded from a fuse record, 1 soft repair at boot
+   * - ``valid``
+     - the entry maps ``row``
+   * - ``bad``
+     - the spare row itself is faulty and is never used
+
+An access to logical row ``x`` goes to spare row ``s`` when entry ``s`` is
+valid, not bad and holds ``x``, and to physical row ``x`` otherwise. The two
+entries of a bank never map the same row. The word-repair CAM is looked up on
+the logical word and takes precedence, so a word in the CAM is never read
+from or written to either row. Bank write and read injection select the
+logical word. The bank port latencies are the same for mapped rows. The table
+is written only during boot and is cleared by reset. ``ROW_MAP`` shows it.
+
+Fuse records
+~~~~~~~~~~~~
+
+The fuse macro holds one 16-bit record per spare row, for bank ``b`` and
+spare ``s`` at fuse word ``2b + s``, so the block reads words 0 to
+``2 * NumBanks - 1``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - bits
+     - field
+   * - 1:0
+     - kind: 0 blank, 1 unused, 2 maps a row, 3 spare row bad
+   * - 6:2
+     - row
+   * - 15:7
+     - check
+
+With payload ``p`` = bits 6:0 and fuse word address ``a`` (7 bits), the
+check is ``{^p, ~^p, p ^ a}``: bit 15 is the parity of ``p``, bit 14 its
+inverse, and bits 13:7 are ``p`` XOR ``a``. A record is good when its check
+matches and its kind is not blank. The all-zero and all-one words fail the
+check at every address, because bits 15 and 14 of a good record always
+differ. A record read from another address fails, because bits 13:7 depend on
+the address. A stuck fuse address or data line, or an unpowered fuse block,
+therefore shows as fuse errors and never as a repair in the wrong place. Fuse
+words that hold no repair must be programmed with the unused kind. The
+register header gives the encoder as ``PCS_FUSE_RECORD``.
+
+Records are loaded in word order. The outcome of a record, checked in this
+order:
+
+.. list-table::
+   :header-rows: 1
+
+   * - record
+     - outcome
+   * - check fails, or blank kind
+     - fuse error (reason 1), entry unchanged, counted as refused
+   * - unused
+     - nothing, counted neither way
+   * - spare row bad
+     - entry ``s`` marked bad, counted as loaded
+   * - maps row ``x``, spare 1, and entry 0 of the bank is valid with row ``x``
+     - fuse error (reason 2), entry 1 unchanged, counted as refused
+   * - maps row ``x``
+     - entry ``s`` valid with row ``x``, source fuse, counted as loaded
+
+Fuse port
+~~~~~~~~~
+
+``fuse_req_o`` rises with ``fuse_addr_o`` holding the word address, and both
+hold until a cycle in which ``fuse_ack_i`` is high. ``fuse_data_i`` is taken
+in that cycle. ``fuse_req_o`` falls in the next cycle and stays low for at
+least one cycle before the next word. The macro may answer after any number
+of cycles and must not raise ``fuse_ack_i`` while ``fuse_req_o`` is low; an
+acknowledge in such a cycle is ignored. When 256 cycles pass with
+``fuse_req_o`` high and no acknowledge, the request is dropped, a fuse error
+with reason 3 is reported at that word's address, and the load ends. The
+records loaded so far stay, later words are not read, and boot goes on.
+
+Boot sequence
+~~~~~~~~~~~~~
+
+Boot starts in the first cycle after reset and runs these phases, shown in
+``BOOT_STATUS.phase``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - phase
+     - name
+     - work
+   * - 0
+     - clear
+     - every bank is written with zero at all 1,088 physical words, whatever
+       its role
+   * - 1
+     - fuse
+     - fuse records are loaded into the table
+   * - 2
+     - test
+     - the boot test with soft repair, only when ``boot_test_i`` is high at
+       the end of the fuse load
+   * - 3
+     - assign
+     - bank roles are assigned
+   * - 4
+     - done
+     - ``boot_done_o`` is high
+
+A reset in any phase restarts boot from the clear, with the table, the CAM and
+every boot register reset. ``BOOT_CYCLES`` counts the cycles from the first
+cycle after reset to the last cycle before ``boot_done_o`` rises.
+
+Boot test
+~~~~~~~~~
+
+Both march engines test the banks in bank order, each taking the next bank
+when it is free, engine 0 first. A boot test runs the reset value of the march
+program with its pause elements skipped, whatever the program registers hold.
+The first test of a bank covers all 34 rows: rows 0 to 31 as logical rows
+through the table, so a mapped row is tested in its spare row, and rows 32
+and 33 directly. The address orders extend to 34 rows: with fast-column
+addressing the column counts fastest, with fast-row addressing the row
+counts fastest, and a descending element visits the same addresses in reverse
+order. Besides its word log, the engine records the set of failing rows, so a
+whole failing row is seen even when its words overflow the 16-entry log. The
+word log holds failing words of rows 0 to 31 only. A bank that passes has
+been cleared by the engine. Failures are reported as march failures, as in
+rotation.
+
+A bank that fails gets soft repair, in this order:
+
+1. A failing spare row is marked bad. When it was mapped, its logical row
+   joins the failing rows.
+2. When the failing logical rows fit in the bank's spare rows that are
+   neither mapped nor bad, each row takes one, in ascending order of row and
+   of spare, with source soft, and a ``repair`` report is logged per row
+   (word address ``1024 + row``). The bank is then tested once more.
+3. Otherwise the word log goes to the CAM as in Word repair: when the log has
+   not overflowed and its words fit in the free entries, the words are
+   allocated and the bank is tested once more. Otherwise the bank is retired.
+
+The retest covers rows 0 to 31 through the table and the CAM. A bank that
+passes it passes. A bank that fails it is retired, and CAM entries allocated
+for it are freed. A bank retired at boot is reported as a retirement and
+shown in ``BOOT_RETIRED``. A bank whose only failure was an unmapped spare row
+is retested too, which clears it. The table stays as boot left it until the
+next reset, also for a retired bank, and failures found in rotation go to the
+CAM as before. A rotation test covers the spare rows in use through the
+logical rows.
+
+Role assignment
+~~~~~~~~~~~~~~~
+
+The banks that passed (every bank, when the boot test did not run) take the
+roles in bank order. With ``P`` passing banks and
+``L = min(NumChannels, P / 2)`` rounded down, the first ``2L`` passing banks
+go to channels 0 to ``L - 1``, the lower of each pair as accumulate bank and
+the upper as readout bank. The remaining passing banks become spares, ready
+when the boot test ran and in testing otherwise. Channels ``L`` and above get
+no bank. They reject every event with reason "no bank" and never take part in
+rotation. When a channel gets no bank or no spare remains, a ``no_spare``
+report raises the no-spare alarm. Without retirements the assignment is the
+initial assignment given under Reset and initialization.
+
+Boot registers
+~~~~~~~~~~~~~~
+
+``BOOT_FUSE`` counts the records loaded and refused, ``BOOT_REPAIR`` the rows
+repaired by soft repair, the banks repaired from the CAM at boot and the
+banks retired at boot. All registers read and write normally during boot, so
+software can follow the phases. ``ROW_MAP`` and ``BOOT_RETIRED`` give what is
+needed to program fuses from a soft repair: a soft entry becomes a record
+that maps its row, and a bad entry a record that marks its spare row bad.
+
+Boot time
+~~~~~~~~~
+
+Without the boot test, boot takes the clear (1,088 cycles) and the fuse load
+(two cycles plus the macro's latency per word), and ends no earlier than the
+reference clear. The boot test adds about 78,000 cycles per bank on each
+engine (about 1.3 million cycles, 3.1 ms, for 34 banks at 425 MHz), plus
+about 73,000 cycles per retest.
 
 Fault injection
 ---------------
