@@ -86,6 +86,7 @@ module pcs_march
   logic                                                 done_q;
   logic                                                 pass_q;
   bank_id_t                                             bank_q;
+  phys_row_t                                            last_row_q;
   element_t   [      MaxElements-1:0]                   program_q;
   logic       [   NumBackgrounds-1:0]                   bg_mask_q;
   logic       [      MaxElements-1:0]                   run_first_q;
@@ -101,24 +102,25 @@ module pcs_march
   step_t                                                pending_q;
   logic                                                 current_valid_q;
   step_t                                                current_q;
-  logic       [    BankAddrWidth-1:0]                   current_word_q;
+  phys_row_t                                            current_row_q;
+  logic       [      ColumnWidth-1:0]                   current_column_q;
   logic       [     OpIndexWidth-1:0]                   current_op_q;
 
   // bank requests
   logic                                                 request_rd_q;
   logic                                                 request_wr_q;
-  bank_addr_t                                           request_addr_q;
+  phys_addr_t                                           request_addr_q;
   word_t                                                request_data_q;
   logic       [     BgIndexWidth-1:0]                   request_bg_q;
   logic                                                 request_invert_q;
 
   // read compare and fail log
   logic       [  BankReadLatency-1:0]                   expect_valid_q;
-  bank_addr_t [  BankReadLatency-1:0]                   expect_addr_q;
+  phys_addr_t [  BankReadLatency-1:0]                   expect_addr_q;
   logic       [  BankReadLatency-1:0][BgIndexWidth-1:0] expect_bg_q;
   logic       [  BankReadLatency-1:0]                   expect_invert_q;
   logic                                                 compare_fail_q;
-  bank_addr_t                                           compare_addr_q;
+  phys_addr_t                                           compare_addr_q;
   logic                                                 insert_valid_q;
   logic                                                 insert_hit_q;
   bank_addr_t                                           insert_addr_q;
@@ -126,26 +128,40 @@ module pcs_march
   bank_addr_t [         MaxFails-1:0]                   log_word_q;
   logic       [   FailCountWidth-1:0]                   log_count_q;
   logic                                                 log_overflow_q;
+  row_set_t                                             fail_rows_q;
   logic                                                 failed_q;
   logic                                                 reported_q;
   logic                                                 err_valid_q;
-  bank_addr_t                                           err_addr_q;
+  phys_addr_t                                           err_addr_q;
 
   logic                                                 accept;
+  element_t   [      MaxElements-1:0]                   start_program;
+  logic       [ElementIndexWidth-1:0]                   start_last;
+  logic       [   NumBackgrounds-1:0]                   start_backgrounds;
   logic       [      MaxElements-1:0]                   cfg_in_range;
   logic       [      MaxElements-1:0]                   cfg_runs;
   logic       [      MaxElements-1:0]                   cfg_first_only;
 
   assign accept = test.start && !busy_q;
 
-  // a pause of zero cycles is left out of the run masks like an element past
-  // the last, so every element the issue stage takes lasts at least one cycle
+  // program source, the reset value for a boot test
   always_comb begin
     for (int unsigned index = 0; index < MaxElements; index++) begin
-      cfg_in_range[index] = ElementIndexWidth'(index) <= cfg.march_last;
-      cfg_runs[index] = !cfg.march_program[index][ElemPauseBit] ||
-          (cfg.march_program[index][ElemPauseLsb+:PauseWidth] != '0);
-      cfg_first_only[index] = cfg.march_program[index][ElemFirstBgBit];
+      start_program[index] = test.boot ? default_march_element(index) : cfg.march_program[index];
+    end
+    start_last = test.boot ? DefaultMarchLast : cfg.march_last;
+    start_backgrounds = test.boot ? DefaultMarchBackgrounds : cfg.march_backgrounds;
+  end
+
+  // a pause of zero cycles is left out of the run masks like an element past
+  // the last, so every element the issue stage takes lasts at least one cycle.
+  // A boot test leaves out every pause.
+  always_comb begin
+    for (int unsigned index = 0; index < MaxElements; index++) begin
+      cfg_in_range[index] = ElementIndexWidth'(index) <= start_last;
+      cfg_runs[index] = !start_program[index][ElemPauseBit] ||
+          (!test.boot && start_program[index][ElemPauseLsb+:PauseWidth] != '0);
+      cfg_first_only[index] = start_program[index][ElemFirstBgBit];
     end
   end
 
@@ -186,31 +202,39 @@ module pcs_march
   end
 
   // issue stage
-  march_op_t                      op;
-  logic       [BankAddrWidth-1:0] visit;
-  bank_addr_t                     issue_addr;
-  logic                           issue_rd;
-  logic                           issue_wr;
-  logic                           word_last;
-  logic                           op_last;
-  logic                           current_finish;
-  logic                           current_load;
-  logic                           pending_load;
-  logic                           program_end;
+  march_op_t                    op;
+  phys_addr_t                   issue_addr;
+  logic                         issue_rd;
+  logic                         issue_wr;
+  logic                         row_end;
+  logic                         column_end;
+  phys_row_t                    row_next;
+  logic       [ColumnWidth-1:0] column_next;
+  logic                         word_last;
+  logic                         op_last;
+  logic                         current_finish;
+  logic                         current_load;
+  logic                         pending_load;
+  logic                         program_end;
 
   always_comb begin
     op = current_q.ops[current_op_q];
-    visit = current_q.down ? ~current_word_q : current_word_q;
-    if (current_q.fast_row) begin
-      issue_addr = {visit[RowWidth-1:0], visit[BankAddrWidth-1:RowWidth]};
-    end else begin
-      issue_addr = visit;
-    end
-    issue_rd  = current_valid_q && !current_q.pause && !op.write;
-    issue_wr  = current_valid_q && !current_q.pause && op.write;
+    issue_addr = {current_row_q, current_column_q};
+    issue_rd = current_valid_q && !current_q.pause && !op.write;
+    issue_wr = current_valid_q && !current_q.pause && op.write;
 
-    word_last = &current_word_q;
-    op_last   = current_op_q == current_q.last_op;
+    // row and column counters, each counting in the element's direction
+    row_end = current_q.down ? (current_row_q == '0) : (current_row_q == last_row_q);
+    column_end = current_q.down ? (current_column_q == '0) : (&current_column_q);
+    if (row_end) begin
+      row_next = current_q.down ? last_row_q : '0;
+    end else begin
+      row_next = current_q.down ? current_row_q - 1'b1 : current_row_q + 1'b1;
+    end
+    column_next = current_q.down ? current_column_q - 1'b1 : current_column_q + 1'b1;
+
+    word_last = row_end && column_end;
+    op_last = current_op_q == current_q.last_op;
     if (current_q.pause) begin
       current_finish = current_valid_q && (current_q.pause_length == PauseWidth'(1));
     end else begin
@@ -235,6 +259,7 @@ module pcs_march
       done_q <= 1'b0;
       pass_q <= 1'b0;
       bank_q <= '0;
+      last_row_q <= '0;
       bg_mask_q <= '0;
       run_first_q <= '0;
       run_other_q <= '0;
@@ -247,7 +272,8 @@ module pcs_march
             busy_q <= 1'b1;
             pass_q <= 1'b0;
             bank_q <= test.bank;
-            bg_mask_q <= cfg.march_backgrounds;
+            last_row_q <= test.spare_rows ? phys_row_t'(PhysRows - 1) : phys_row_t'(LogicalRows - 1);
+            bg_mask_q <= start_backgrounds;
             run_first_q <= cfg_in_range & cfg_runs;
             run_other_q <= cfg_in_range & cfg_runs & ~cfg_first_only;
           end
@@ -289,7 +315,7 @@ module pcs_march
   // program latch, data only
   always_ff @(posedge clk_i) begin
     if (accept) begin
-      program_q <= cfg.march_program;
+      program_q <= start_program;
     end
   end
 
@@ -329,19 +355,22 @@ module pcs_march
     if (!rst_ni) begin
       current_valid_q <= 1'b0;
       current_q <= '0;
-      current_word_q <= '0;
+      current_row_q <= '0;
+      current_column_q <= '0;
       current_op_q <= '0;
     end else if (state_q == StDrain && compare_idle && !failed_q) begin
       // clear: one write of the zero background per word
       current_valid_q <= 1'b1;
       current_q <= '0;
       current_q.ops[0].write <= 1'b1;
-      current_word_q <= '0;
+      current_row_q <= '0;
+      current_column_q <= '0;
       current_op_q <= '0;
     end else if (current_load) begin
       current_valid_q <= 1'b1;
       current_q <= pending_q;
-      current_word_q <= '0;
+      current_row_q <= pending_q.down ? last_row_q : '0;
+      current_column_q <= pending_q.down ? '1 : '0;
       current_op_q <= '0;
     end else if (current_finish) begin
       current_valid_q <= 1'b0;
@@ -349,8 +378,13 @@ module pcs_march
       if (current_q.pause) begin
         current_q.pause_length <= current_q.pause_length - 1'b1;
       end else if (op_last) begin
-        current_op_q   <= '0;
-        current_word_q <= current_word_q + 1'b1;
+        current_op_q <= '0;
+        if (current_q.fast_row || column_end) begin
+          current_row_q <= row_next;
+        end
+        if (!current_q.fast_row || row_end) begin
+          current_column_q <= column_next;
+        end
       end else begin
         current_op_q <= current_op_q + 1'b1;
       end
@@ -420,6 +454,27 @@ module pcs_march
     end
   end
 
+  // failing rows, with the spare rows kept out of the word log
+  phys_row_t  compare_row;
+  bank_addr_t compare_word;
+  logic       compare_logical;
+
+  always_comb begin
+    compare_row = compare_addr_q[PhysAddrWidth-1:ColumnWidth];
+    compare_word = compare_addr_q[BankAddrWidth-1:0];
+    compare_logical = compare_row < phys_row_t'(LogicalRows);
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      fail_rows_q <= '0;
+    end else if (accept) begin
+      fail_rows_q <= '0;
+    end else if (compare_fail_q) begin
+      fail_rows_q[compare_row] <= 1'b1;
+    end
+  end
+
   // fail log lookup; the entry being inserted this cycle is not in the log yet,
   // so a word failing in consecutive reads is matched against it directly
   logic [MaxFails-1:0] log_match;
@@ -428,10 +483,10 @@ module pcs_march
 
   always_comb begin
     for (int unsigned index = 0; index < MaxFails; index++) begin
-      log_match[index] = log_valid_q[index] && (log_word_q[index] == compare_addr_q);
+      log_match[index] = log_valid_q[index] && (log_word_q[index] == compare_word);
     end
     insert_new   = insert_valid_q && !insert_hit_q;
-    insert_match = insert_new && (insert_addr_q == compare_addr_q);
+    insert_match = insert_new && (insert_addr_q == compare_word);
   end
 
   always_ff @(posedge clk_i) begin
@@ -440,9 +495,9 @@ module pcs_march
       insert_hit_q   <= 1'b0;
       insert_addr_q  <= '0;
     end else begin
-      insert_valid_q <= compare_fail_q;
+      insert_valid_q <= compare_fail_q && compare_logical;
       insert_hit_q   <= (log_match != '0) || insert_match;
-      insert_addr_q  <= compare_addr_q;
+      insert_addr_q  <= compare_word;
     end
   end
 
@@ -460,14 +515,18 @@ module pcs_march
       log_count_q <= '0;
       log_overflow_q <= 1'b0;
       failed_q <= 1'b0;
-    end else if (insert_new) begin
-      failed_q <= 1'b1;
-      if (log_count_q == FailCountWidth'(MaxFails)) begin
-        log_overflow_q <= 1'b1;
-      end else begin
-        log_valid_q[log_count_q[FailIndexWidth-1:0]] <= 1'b1;
-        log_word_q[log_count_q[FailIndexWidth-1:0]] <= insert_addr_q;
-        log_count_q <= log_count_q + 1'b1;
+    end else begin
+      if (compare_fail_q) begin
+        failed_q <= 1'b1;
+      end
+      if (insert_new) begin
+        if (log_count_q == FailCountWidth'(MaxFails)) begin
+          log_overflow_q <= 1'b1;
+        end else begin
+          log_valid_q[log_count_q[FailIndexWidth-1:0]] <= 1'b1;
+          log_word_q[log_count_q[FailIndexWidth-1:0]] <= insert_addr_q;
+          log_count_q <= log_count_q + 1'b1;
+        end
       end
     end
   end
@@ -503,5 +562,6 @@ module pcs_march
   assign test.fail_count = log_count_q;
   assign test.fail_overflow = log_overflow_q;
   assign test.fail_word = log_word_q;
+  assign test.fail_rows = fail_rows_q;
 
 endmodule

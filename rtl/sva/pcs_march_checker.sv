@@ -5,31 +5,39 @@ module pcs_march_checker
     input logic                                                  rst_ni,
     input logic                                                  start_i,
     input bank_id_t                                              bank_i,
+    input logic                                                  boot_i,
+    input logic                                                  spare_rows_i,
     input logic                                                  busy_i,
     input logic                                                  done_i,
     input logic                                                  pass_i,
     input logic       [   FailCountWidth-1:0]                    fail_count_i,
     input logic                                                  fail_overflow_i,
     input logic       [         MaxFails-1:0][BankAddrWidth-1:0] fail_word_i,
+    input row_set_t                                              fail_rows_i,
     input logic                                                  rd_en_i,
     input bank_id_t                                              rd_bank_i,
-    input bank_addr_t                                            rd_addr_i,
+    input phys_addr_t                                            rd_addr_i,
     input logic                                                  wr_en_i,
     input bank_id_t                                              wr_bank_i,
-    input bank_addr_t                                            wr_addr_i,
+    input phys_addr_t                                            wr_addr_i,
     input logic                                                  rd_valid_i,
     input logic                                                  err_valid_i,
     input mem_id_t                                               err_mem_i,
     input element_t   [      MaxElements-1:0]                    program_i,
-    input logic       [ElementIndexWidth-1:0]                    last_i
+    input logic       [ElementIndexWidth-1:0]                    last_i,
+    input logic                                                  pausing_i,
+    input phys_addr_t                                            request_addr_i
 );
 
-  logic     accept;
-  logic     open_q;
-  logic     reported_q;
-  bank_id_t bank_q;
-  logic     duplicate;
-  logic     bad_count;
+  logic      accept;
+  logic      open_q;
+  logic      reported_q;
+  bank_id_t  bank_q;
+  logic      boot_q;
+  phys_row_t rows_q;
+  logic      duplicate;
+  logic      bad_count;
+  logic      rows_missing;
 
   assign accept = rst_ni && start_i && !busy_i;
 
@@ -39,11 +47,15 @@ module pcs_march_checker
       open_q <= 1'b0;
       reported_q <= 1'b0;
       bank_q <= '0;
+      boot_q <= 1'b0;
+      rows_q <= '0;
     end else begin
       if (accept) begin
         open_q <= 1'b1;
         reported_q <= 1'b0;
         bank_q <= bank_i;
+        boot_q <= boot_i;
+        rows_q <= spare_rows_i ? phys_row_t'(PhysRows) : phys_row_t'(LogicalRows);
       end else begin
         if (done_i) begin
           open_q <= 1'b0;
@@ -62,6 +74,14 @@ module pcs_march_checker
         if (second < fail_count_i && fail_word_i[first] == fail_word_i[second]) begin
           duplicate = 1'b1;
         end
+      end
+    end
+    // every logged word lies in a failing row
+    rows_missing = 1'b0;
+    for (int unsigned index = 0; index < MaxFails; index++) begin
+      if (index < fail_count_i &&
+          !fail_rows_i[phys_row_t'(fail_word_i[index][BankAddrWidth-1:ColumnWidth])]) begin
+        rows_missing = 1'b1;
       end
     end
     bad_count = 1'b0;
@@ -84,6 +104,16 @@ module pcs_march_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(rd_en_i && wr_en_i && rd_addr_i == wr_addr_i));
   a_read_return :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rd_en_i |-> ##BankReadLatency rd_valid_i);
+  a_read_row :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rd_en_i |-> rd_addr_i[PhysAddrWidth-1:ColumnWidth] < rows_q);
+  a_write_row :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      wr_en_i |-> wr_addr_i[PhysAddrWidth-1:ColumnWidth] < rows_q);
+  // a port narrower than PhysAddrWidth would fold the spare rows onto rows 0 and 1
+  a_port_width :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (rd_en_i || wr_en_i) |-> rd_addr_i == request_addr_i && wr_addr_i == request_addr_i);
 
   // test handshake
   a_done_once :
@@ -99,6 +129,8 @@ module pcs_march_checker
       fail_overflow_i
   ) && $stable(
       fail_word_i
+  ) && $stable(
+      fail_rows_i
   ));
   a_fail_distinct :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !duplicate);
@@ -107,7 +139,11 @@ module pcs_march_checker
       fail_count_i <= FailCountWidth'(MaxFails) && (!fail_overflow_i || fail_count_i == FailCountWidth'(MaxFails)));
   a_pass_clean :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      done_i |-> pass_i == (fail_count_i == '0 && !fail_overflow_i));
+      done_i |-> pass_i == (fail_count_i == '0 && !fail_overflow_i && fail_rows_i == '0));
+  a_rows_cover_log :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !rows_missing);
+  a_rows_in_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (fail_rows_i >> rows_q) == '0);
 
   // error report
   a_report_once :
@@ -119,7 +155,11 @@ module pcs_march_checker
 
   // programs with op counts of 0 or 7 are refused by the register block
   a_program_legal :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) accept |-> !bad_count);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) accept && !boot_i |-> !bad_count);
+
+  // boot test
+  a_boot_no_pause :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) open_q && boot_q |-> !pausing_i);
 
 endmodule
 
@@ -128,12 +168,15 @@ bind pcs_march pcs_march_checker u_pcs_march_checker (
     .rst_ni(rst_ni),
     .start_i(test.start),
     .bank_i(test.bank),
+    .boot_i(test.boot),
+    .spare_rows_i(test.spare_rows),
     .busy_i(test.busy),
     .done_i(test.done),
     .pass_i(test.pass),
     .fail_count_i(test.fail_count),
     .fail_overflow_i(test.fail_overflow),
     .fail_word_i(test.fail_word),
+    .fail_rows_i(test.fail_rows),
     .rd_en_i(bank.rd_en),
     .rd_bank_i(bank.rd_bank),
     .rd_addr_i(bank.rd_addr),
@@ -144,5 +187,7 @@ bind pcs_march pcs_march_checker u_pcs_march_checker (
     .err_valid_i(err.valid),
     .err_mem_i(err.mem),
     .program_i(cfg.march_program),
-    .last_i(cfg.march_last)
+    .last_i(cfg.march_last),
+    .pausing_i(current_valid_q && current_q.pause),
+    .request_addr_i(request_addr_q)
 );
