@@ -10,6 +10,7 @@ module tb_march;
   localparam longint unsigned ClearOverheadMax = 32;
   localparam longint unsigned ReportLatencyMax = 4;
   localparam longint unsigned CycleLimit = 12_000_000;
+  localparam bit SpareRowsChoice[2] = '{1'b0, 1'b1};
 
   // march c- with retention pauses, as the interface specification gives it
   localparam int unsigned SpecDefaultLast = 7;
@@ -31,7 +32,7 @@ module tb_march;
 
   pcs_cfg_if cfg ();
   pcs_test_if test ();
-  pcs_bank_if bank ();
+  pcs_bank_if #(.AddrWidth(PhysAddrWidth)) bank ();
   pcs_err_if err ();
 
   pcs_march u_dut (
@@ -46,8 +47,8 @@ module tb_march;
   // router model: requests registered next to the memory, read data next to the engine
   logic       mem_rd_en;
   logic       mem_wr_en;
-  bank_addr_t mem_rd_addr;
-  bank_addr_t mem_wr_addr;
+  phys_addr_t mem_rd_addr;
+  phys_addr_t mem_wr_addr;
   word_t      mem_wr_data;
   word_t      mem_rd_data;
   logic       mem_rd_valid;
@@ -71,7 +72,7 @@ module tb_march;
   end
 
   pcs_ram_1r1w #(
-      .Words(BankWords),
+      .Words(PhysWords),
       .Width(WordWidth),
       .MemId(MemIndex)
   ) u_ram (
@@ -117,6 +118,7 @@ module tb_march;
     int unsigned                            count;
     bit                                     overflow;
     logic [MaxFails-1:0][BankAddrWidth-1:0] words;
+    row_set_t                               rows;
   } result_t;
 
   request_t requests[$];
@@ -129,6 +131,9 @@ module tb_march;
   bit in_reset_prev;
   longint unsigned start_latency;
   bit start_latency_known;
+  // cycles from start to done beyond the operations and the clear, from the default program
+  longint unsigned clear_overhead;
+  bit clear_overhead_known;
 
   always_ff @(posedge clk) begin
     cycle <= cycle + 1;
@@ -137,6 +142,13 @@ module tb_march;
   function automatic void fail(string message);
     errors++;
     $display("ERROR cycle %0d: %s", cycle, message);
+  endfunction
+
+  function automatic longint unsigned known_overhead();
+    if (!clear_overhead_known) begin
+      fail("no figure from the default program to time this test against");
+    end
+    return clear_overhead;
   endfunction
 
   always @(posedge clk) begin
@@ -170,7 +182,7 @@ module tb_march;
       end
       if (test.done) begin
         results.push_back('{cycle, test.pass, int'(test.fail_count), test.fail_overflow,
-                          test.fail_word});
+                          test.fail_word, test.fail_rows});
       end
     end
   end
@@ -284,7 +296,7 @@ module tb_march;
   task automatic prepare_memory(march_model model, sram_fault_t faults[$]);
     sram_clear_faults(MemIndex);
     model.faults.delete();
-    for (int unsigned addr = 0; addr < BankWords; addr++) begin
+    for (int unsigned addr = 0; addr < PhysWords; addr++) begin
       model_word_t word;
       word = model_word_t'({$urandom(), $urandom()});
       sram_poke(MemIndex, addr, sram_word_t'(word));
@@ -321,6 +333,7 @@ module tb_march;
     bit clean_memory;
     bit print_gaps;
     bit release_reset;
+    bit boot_keeps_config;
   } options_t;
 
   function automatic options_t default_options();
@@ -330,8 +343,16 @@ module tb_march;
     options.clean_memory = 1'b1;
     options.print_gaps = 1'b0;
     options.release_reset = 1'b0;
+    options.boot_keeps_config = 1'b0;
     return options;
   endfunction
+
+  // boot and spare_rows come from the model; the engine must take them with
+  // the start alone, so they change randomly in every later cycle
+  task automatic scramble_mode();
+    test.boot <= 1'($urandom());
+    test.spare_rows <= 1'($urandom());
+  endtask
 
   task automatic run_test(string name, march_model model, sram_fault_t faults[$], options_t options,
                           output longint unsigned total);
@@ -352,14 +373,23 @@ module tb_march;
     end
     prepare_memory(model, faults);
     model.run();
-    drive_program(model);
+    // a boot test runs the reset-value program whatever the configuration holds
+    if (model.boot) begin
+      if (!options.boot_keeps_config) begin
+        scramble_config();
+      end
+    end else begin
+      drive_program(model);
+    end
     expected_bank = bank_id_t'($urandom_range(0, NumBanks - 1));
     requests.delete();
     responses.delete();
     reports.delete();
     results.delete();
 
-    test.bank  <= expected_bank;
+    test.bank <= expected_bank;
+    test.boot <= model.boot;
+    test.spare_rows <= model.rows == ModelRows;
     test.start <= 1'b1;
     if (options.release_reset) begin
       rst_n <= 1'b1;
@@ -368,10 +398,12 @@ module tb_march;
     start_cycle = cycle;
     test.start <= 1'b0;
     test.bank  <= '0;
+    scramble_mode();
 
-    limit  = model.program_cycles + longint'(BankWords) + 1000;
+    limit  = model.program_cycles + longint'(model.words()) + 1000;
     waited = 0;
     while (results.size() == 0 && waited < limit) begin
+      scramble_mode();
       if (options.scramble_after >= 0 && waited == longint'(options.scramble_after)) begin
         scramble_config();
       end
@@ -454,6 +486,37 @@ module tb_march;
       end
     end
 
+    // every word of the test space, and no other, takes the same number of operations
+    if (model.program_ops > 0) begin
+      int unsigned touched[];
+      touched = new[PhysWords];
+      for (index = 0; index < model.program_ops; index++) begin
+        if (requests[index].addr >= model.words()) begin
+          fail($sformatf(
+               "%s: operation %0d at word %0d, beyond the %0d rows under test",
+               name,
+               index,
+               requests[index].addr,
+               model.rows
+               ));
+          break;
+        end
+        touched[requests[index].addr]++;
+      end
+      for (int unsigned addr = 0; addr < model.words(); addr++) begin
+        if (touched[addr] != model.program_ops / model.words()) begin
+          fail($sformatf(
+               "%s: word %0d takes %0d operations, %0d expected",
+               name,
+               addr,
+               touched[addr],
+               model.program_ops / model.words()
+               ));
+          break;
+        end
+      end
+    end
+
     // no bank access within a pause
     if (model.program_ops > 0) begin
       foreach (model.pauses[pause_index]) begin
@@ -515,14 +578,15 @@ module tb_march;
       fail($sformatf("%s: %0d read returns for %0d reads", name, responses.size(), reads));
     end
 
-    // clear of a passing bank, one zero write per word in increasing order
+    // clear of a passing bank, one zero write per word of the test space in increasing order
     if (model.pass) begin
-      seen = new[BankWords];
-      if (requests.size() != model.program_ops + BankWords) begin
+      seen = new[model.words()];
+      if (requests.size() != model.program_ops + model.words()) begin
         fail($sformatf(
-             "%s: %0d requests after the program, 1024 expected",
+             "%s: %0d requests after the program, %0d expected",
              name,
-             requests.size() - model.program_ops
+             requests.size() - model.program_ops,
+             model.words()
              ));
       end else begin
         for (index = model.program_ops; index < requests.size(); index++) begin
@@ -542,9 +606,16 @@ module tb_march;
         end
       end
       if (options.clean_memory) begin
-        for (int unsigned addr = 0; addr < BankWords; addr++) begin
+        for (int unsigned addr = 0; addr < model.words(); addr++) begin
           if (sram_peek(MemIndex, addr) != '0) begin
             fail($sformatf("%s: word %0d not cleared", name, addr));
+            break;
+          end
+        end
+        // rows outside the test keep their contents
+        for (int unsigned addr = model.words(); addr < PhysWords; addr++) begin
+          if (sram_peek(MemIndex, addr) != model.cells[addr]) begin
+            fail($sformatf("%s: word %0d outside the test changed", name, addr));
             break;
           end
         end
@@ -560,9 +631,12 @@ module tb_march;
       end
     end
 
-    // result and fail log
+    // result, failing rows and fail log
     if (result.pass != model.pass) begin
       fail($sformatf("%s: pass %0d, model %0d", name, result.pass, model.pass));
+    end
+    if (result.rows !== model.fail_rows) begin
+      fail($sformatf("%s: failing rows %h, model %h", name, result.rows, model.fail_rows));
     end
     if (result.count != model.expected_count() || result.overflow != model.expected_overflow()) begin
       fail($sformatf(
@@ -601,14 +675,14 @@ module tb_march;
       latency = reports[0].cycle - responses[model.first_fail_read].cycle;
       if (reports[0].err_class != ErrMarchFail || reports[0].mem != mem_id_t'(expected_bank) ||
           reports[0].syndrome != '0 ||
-          int'(reports[0].addr) != model.fail_words[0]) begin
+          int'(reports[0].addr) != model.first_fail_addr) begin
         fail($sformatf(
              "%s: report class %0d mem %0d addr %0d, model word %0d",
              name,
              reports[0].err_class,
              reports[0].mem,
              reports[0].addr,
-             model.fail_words[0]
+             model.first_fail_addr
              ));
       end
       if (latency > ReportLatencyMax) begin
@@ -620,14 +694,16 @@ module tb_march;
 
     // results held after done
     if (test.busy || test.pass != result.pass || int'(test.fail_count) != result.count ||
-        test.fail_overflow != result.overflow || test.fail_word != result.words) begin
+        test.fail_overflow != result.overflow || test.fail_word != result.words ||
+        test.fail_rows != result.rows) begin
       fail($sformatf("%s: result not held after done", name));
     end
 
     overflow_note = model.expected_overflow() ? " (overflow)" : "";
-    $display("%s %s: %0d operations, %0d cycles from start to done, %0d failing words%s, bank %0d",
-             (errors == errors_before) ? "ok  " : "BAD ", name, model.program_ops, total,
-             model.fail_words.size(), overflow_note, expected_bank);
+    $display(
+        "%s %s: %0d operations, %0d cycles from start to done, %0d failing words%s, rows %h, bank %0d",
+        (errors == errors_before) ? "ok  " : "BAD ", name, model.program_ops, total,
+        model.fail_words.size(), overflow_note, model.fail_rows, expected_bank);
   endtask
 
   // faults
@@ -673,6 +749,10 @@ module tb_march;
     return count;
   endfunction
 
+  function automatic bit back_to_back(int unsigned first, int unsigned count);
+    return requests[first+count-1].cycle - requests[first].cycle + 1 == longint'(count);
+  endfunction
+
   task automatic test_default();
     march_model model;
     sram_fault_t none[$];
@@ -700,6 +780,8 @@ module tb_march;
         "MEASURED default program with clear: %0d cycles (7 x 10 x 1024 + 2 x 42500 = %0d, 1024 clear, %0d more)",
         total, program_cycles, total - program_cycles - 1024);
     $display("MEASURED first operation %0d cycles after start", start_latency);
+    clear_overhead = total - program_cycles - 1024;
+    clear_overhead_known = 1'b1;
     if (total > ProgramBudget || total > program_cycles + 1024 + ClearOverheadMax) begin
       fail($sformatf("default program takes %0d cycles", total));
     end
@@ -890,6 +972,224 @@ module tb_march;
     run_test("twenty stuck words", model, faults, options, total);
   endtask
 
+  // the expected order itself: a permutation of the test space per element,
+  // descending is ascending reversed, and 32 rows keep the ten-bit count order
+  task automatic test_order_model();
+    int unsigned mismatches;
+    mismatches = 0;
+    foreach (SpareRowsChoice[choice]) begin
+      int unsigned rows;
+      rows = SpareRowsChoice[choice] ? ModelRows : ModelLogicalRows;
+      for (int unsigned mode = 0; mode < 4; mode++) begin
+        bit down;
+        bit fast_row;
+        bit seen[];
+        int unsigned words;
+        down = mode[0];
+        fast_row = mode[1];
+        words = rows * ModelRowWords;
+        seen = new[ModelWords];
+        for (int unsigned position = 0; position < words; position++) begin
+          int unsigned addr;
+          int unsigned count_addr;
+          addr = visit_addr(down, fast_row, rows, position);
+          count_addr = visit_addr_count(down, fast_row, position);
+          if (addr >= words || seen[addr]) begin
+            mismatches++;
+          end else begin
+            seen[addr] = 1'b1;
+          end
+          if (addr != visit_addr(!down, fast_row, rows, words - 1 - position)) begin
+            mismatches++;
+          end
+          if (rows == ModelLogicalRows && addr != count_addr) begin
+            mismatches++;
+          end
+        end
+      end
+
+      // first steps of the ascending orders, written out
+      if (visit_addr(0, 0, rows, 1) != 1 || visit_addr(0, 0, rows, 32) != 32) begin
+        mismatches++;
+      end
+      if (visit_addr(0, 1, rows, 1) != 32) begin
+        mismatches++;
+      end
+      if (visit_addr(0, 1, rows, rows - 1) != (rows - 1) * 32) begin
+        mismatches++;
+      end
+      if (visit_addr(0, 1, rows, rows) != 1) begin
+        mismatches++;
+      end
+    end
+    if (mismatches != 0) begin
+      fail($sformatf("expected address order: %0d mismatches", mismatches));
+    end
+  endtask
+
+  // 34 rows: coverage and order of every addressing mode, and the clear of 1,088 words
+  task automatic test_spare_order();
+    march_model model;
+    sram_fault_t none[$];
+    longint unsigned total;
+    model = new_model(5, 7'h09);
+    model.rows = ModelRows;
+    model.program_words[0] = element_text(0, 0, 0, "w0");
+    model.program_words[1] = element_text(0, 1, 0, "r0 w1");
+    model.program_words[2] = element_text(1, 0, 0, "r1 w0 r0");
+    model.program_words[3] = element_text(1, 1, 0, "r0 w1");
+    model.program_words[4] = pause(7, 0);
+    model.program_words[5] = element_text(0, 0, 0, "r1 w0 r0");
+    run_test("34 rows, four orders", model, none, default_options(), total);
+    if (total != model.program_cycles + ModelWords + known_overhead()) begin
+      fail($sformatf(
+           "34 rows, four orders: %0d cycles, %0d operations and pauses, %0d clear, %0d more",
+           total,
+           model.program_cycles,
+           ModelWords,
+           clear_overhead
+           ));
+    end
+
+    // the same program over 32 rows leaves the spare rows alone
+    model.rows = ModelLogicalRows;
+    run_test("32 rows, four orders", model, none, default_options(), total);
+
+    // random programs over 34 rows
+    for (int unsigned index = 0; index < 3; index++) begin
+      model = new_model(0, 7'(1 << $urandom_range(0, NumBackgrounds - 1)));
+      model.rows = ModelRows;
+      random_program(model, 1'b1, 5);
+      run_test($sformatf("34 rows, random %0d", index), model, none, default_options(), total);
+    end
+  endtask
+
+  // boot: the reset-value program without its pauses, whatever the configuration holds
+  function automatic march_model boot_model(bit spare_rows);
+    march_model model;
+    model = new_model(SpecDefaultLast, 7'h7f);
+    foreach (SpecDefault[index]) begin
+      model.program_words[index] = SpecDefault[index];
+    end
+    model.boot = 1'b1;
+    model.rows = spare_rows ? ModelRows : ModelLogicalRows;
+    return model;
+  endfunction
+
+  task automatic test_boot();
+    march_model model;
+    sram_fault_t none[$];
+    options_t options;
+    longint unsigned total;
+    longint unsigned expected;
+    foreach (SpareRowsChoice[choice]) begin
+      bit spare_rows;
+      spare_rows = SpareRowsChoice[choice];
+      model = boot_model(spare_rows);
+      options = default_options();
+      options.scramble_after = 1000;
+      run_test($sformatf("boot, %0d rows", model.rows), model, none, options, total);
+
+      // every operation back to back, then the clear back to back
+      expected = 7 * 10 * model.words();
+      if (model.program_cycles != expected || model.pauses.size() != 0) begin
+        fail($sformatf(
+             "boot model: %0d cycles, %0d pauses", model.program_cycles, model.pauses.size()));
+      end
+      if (requests.size() != expected + model.words() || !back_to_back(
+              0, expected
+          ) || !back_to_back(
+              expected, model.words()
+          )) begin
+        fail($sformatf("boot, %0d rows: %0d requests, not back to back", model.rows, requests.size()
+             ));
+      end
+      if (total != expected + model.words() + known_overhead()) begin
+        fail($sformatf(
+             "boot, %0d rows: %0d cycles, expected 7 x 10 x %0d + %0d clear + %0d",
+             model.rows,
+             total,
+             model.words(),
+             model.words(),
+             clear_overhead
+             ));
+      end
+      $display(
+          "MEASURED boot test, spare_rows %0d: %0d cycles from start to done (7 x 10 x %0d + %0d clear + %0d)",
+          spare_rows, total, model.words(), model.words(), total - expected - model.words());
+    end
+
+    // the configuration holds the default program, pauses included
+    model = boot_model(1'b1);
+    foreach (SpecDefault[index]) begin
+      cfg.march_program[index] <= SpecDefault[index];
+    end
+    cfg.march_last <= 4'(SpecDefaultLast);
+    cfg.march_backgrounds <= 7'h7f;
+    options = default_options();
+    options.boot_keeps_config = 1'b1;
+    run_test("boot, configuration with pauses", model, none, options, total);
+    if (requests.size() < model.program_ops || !back_to_back(0, model.program_ops)) begin
+      fail("boot, configuration with pauses: idle cycles between operations");
+    end
+  endtask
+
+  // failing rows and the word log
+  task automatic test_fail_rows();
+    march_model model;
+    sram_fault_t faults[$];
+    options_t options;
+    longint unsigned total;
+    options = default_options();
+    options.clean_memory = 1'b0;
+
+    model = new_model(SpecDefaultLast, 7'h03);
+    foreach (SpecDefault[index]) begin
+      model.program_words[index] = SpecDefault[index];
+    end
+    model.rows = ModelRows;
+
+    faults = '{fault_at(FaultStuckAt, 5 * 32 + 7, 11, 1'b1)};
+    run_test("logical row 5", model, faults, options, total);
+    faults = '{fault_at(FaultStuckAt, 1024 + 3, 40, 1'b0)};
+    run_test("spare row 32", model, faults, options, total);
+    faults = '{fault_at(FaultTransition, 1056 + 31, 0, 1'b1)};
+    run_test("spare row 33", model, faults, options, total);
+    faults = '{
+        coupling(FaultCouplingInversion, 1060, 9, 1061, 9, 1'b1, 1'b0),
+        fault_at(FaultStuckAt, 1023, 54, 1'b0)
+    };
+    run_test("spare row 33 and logical row 31", model, faults, options, total);
+
+    // a whole failing row overflows the word log and shows as one row
+    faults.delete();
+    for (int unsigned column = 0; column < 32; column++) begin
+      faults.push_back(fault_at(FaultStuckAt, 10 * 32 + column, column, 1'b1));
+    end
+    run_test("row 10, every word", model, faults, options, total);
+    faults.delete();
+    for (int unsigned column = 0; column < 32; column++) begin
+      faults.push_back(fault_at(FaultStuckAt, 1024 + column, column, 1'b0));
+    end
+    run_test("row 32, every word", model, faults, options, total);
+
+    // faults in both spare rows and two logical rows, in a boot test
+    faults = '{
+        fault_at(FaultStuckAt, 1024 + 17, 3, 1'b1),
+        fault_at(FaultStuckAt, 1056, 50, 1'b0),
+        fault_at(FaultRetention, 33, 2, 1'b1),
+        fault_at(FaultStuckAt, 999, 20, 1'b0)
+    };
+    faults[2].cycles = 10;
+    model = boot_model(1'b1);
+    run_test("boot, both spare rows and rows 1 and 31", model, faults, options, total);
+
+    // a spare-row fault is outside a 32-row test
+    faults = '{fault_at(FaultStuckAt, 1024 + 3, 40, 1'b0)};
+    model  = boot_model(1'b0);
+    run_test("boot, 32 rows, fault in spare row 32", model, faults, options, total);
+  endtask
+
   // reset in mid-test, then a start in the first cycle after reset
   task automatic test_reset();
     march_model model;
@@ -901,7 +1201,9 @@ module tb_march;
     model.program_words[1] = element_text(0, 0, 0, "r1");
     drive_program(model);
     expected_bank = 6'd5;
-    test.bank  <= expected_bank;
+    test.bank <= expected_bank;
+    test.boot <= 1'b0;
+    test.spare_rows <= 1'b1;
     test.start <= 1'b1;
     @(posedge clk);
     test.start <= 1'b0;
@@ -931,10 +1233,14 @@ module tb_march;
     errors = 0;
     tests_run = 0;
     start_latency_known = 1'b0;
+    clear_overhead = 0;
+    clear_overhead_known = 1'b0;
     expected_bank = '0;
     rst_n = 1'b0;
     test.start = 1'b0;
     test.bank = '0;
+    test.boot = 1'b0;
+    test.spare_rows = 1'b0;
     cfg.next_enable = '0;
     cfg.next_length = '{default: Len1024};
     cfg.boundary = '0;
@@ -951,6 +1257,7 @@ module tb_march;
     rst_n <= 1'b1;
     @(posedge clk);
 
+    test_order_model();
     test_default();
     test_backgrounds();
     test_pauses();
@@ -959,6 +1266,9 @@ module tb_march;
     test_random(8, 1'b1);
     test_random(3, 1'b0);
     test_faults();
+    test_spare_order();
+    test_boot();
+    test_fail_rows();
     test_reset();
 
     if (errors == 0) begin

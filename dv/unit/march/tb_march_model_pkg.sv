@@ -2,7 +2,11 @@ package tb_march_model_pkg;
 
   import pcs_sram_fault_pkg::*;
 
-  localparam int unsigned ModelWords = 1024;
+  localparam int unsigned ModelRowWords = 32;
+  localparam int unsigned ModelLogicalRows = 32;
+  localparam int unsigned ModelRows = 34;
+  localparam int unsigned ModelLogicalWords = ModelLogicalRows * ModelRowWords;
+  localparam int unsigned ModelWords = ModelRows * ModelRowWords;
   localparam int unsigned ModelWidth = 55;
   localparam int unsigned ModelElements = 16;
   localparam int unsigned ModelBackgrounds = 7;
@@ -35,10 +39,30 @@ package tb_march_model_pkg;
     return word;
   endfunction
 
-  // word visited at position i of an element
-  function automatic int unsigned visit_addr(bit down, bit fast_row, int unsigned position);
+  // word visited at position i of an element over the given rows: the
+  // ascending order is row-major (fast column) or column-major (fast row), and
+  // a descending element walks the ascending order backwards
+  function automatic int unsigned visit_addr(bit down, bit fast_row, int unsigned rows,
+                                             int unsigned position);
     int unsigned step;
-    step = down ? (ModelWords - 1 - position) : position;
+    int unsigned row;
+    int unsigned column;
+    step = down ? (rows * ModelRowWords - 1 - position) : position;
+    if (fast_row) begin
+      row = step % rows;
+      column = step / rows;
+    end else begin
+      row = step / ModelRowWords;
+      column = step % ModelRowWords;
+    end
+    return row * ModelRowWords + column;
+  endfunction
+
+  // the 32-row order as a ten-bit count, inverted for a descending element,
+  // with its halves swapped for fast-row addressing
+  function automatic int unsigned visit_addr_count(bit down, bit fast_row, int unsigned position);
+    int unsigned step;
+    step = down ? (ModelLogicalWords - 1 - position) : position;
     if (fast_row) begin
       return (step % 32) * 32 + step / 32;
     end
@@ -51,6 +75,9 @@ package tb_march_model_pkg;
     logic            [31:0] program_words   [ModelElements];
     int unsigned            last;
     bit              [ 6:0] bg_mask;
+    // rows under test (32 or 34); a boot test runs no pause
+    int unsigned            rows;
+    bit                     boot;
 
     model_word_t            cells           [   ModelWords];
     longint                 written         [   ModelWords];
@@ -62,7 +89,9 @@ package tb_march_model_pkg;
     model_word_t            read_expected   [            $];
     int unsigned            fail_words      [            $];
     bit                     fail_seen       [   ModelWords];
+    bit              [33:0] fail_rows;
     int                     first_fail_read;
+    int unsigned            first_fail_addr;
     bit                     pass;
     int unsigned            program_ops;
     longint unsigned        program_cycles;
@@ -73,6 +102,8 @@ package tb_march_model_pkg;
       end
       last = 0;
       bg_mask = '0;
+      rows = ModelLogicalRows;
+      boot = 0;
       for (int unsigned addr = 0; addr < ModelWords; addr++) begin
         cells[addr]   = '0;
         written[addr] = 0;
@@ -187,6 +218,10 @@ package tb_march_model_pkg;
       end
     endfunction
 
+    function int unsigned words();
+      return rows * ModelRowWords;
+    endfunction
+
     // operation sequence
 
     function void push(bit write, int unsigned addr, model_word_t data, longint unsigned offset,
@@ -212,7 +247,9 @@ package tb_march_model_pkg;
       foreach (fail_seen[addr]) begin
         fail_seen[addr] = 0;
       end
+      fail_rows = '0;
       first_fail_read = -1;
+      first_fail_addr = 0;
       offset = 0;
       first = 1;
 
@@ -228,6 +265,9 @@ package tb_march_model_pkg;
             continue;
           end
           if (word[2]) begin
+            if (boot) begin
+              continue;
+            end
             if (word[31:7] != 0) begin
               pauses.push_back('{offset, longint'(word[31:7]), element, bg});
             end
@@ -235,9 +275,9 @@ package tb_march_model_pkg;
             continue;
           end
           count = int'(word[6:4]);
-          for (int unsigned position = 0; position < ModelWords; position++) begin
+          for (int unsigned position = 0; position < words(); position++) begin
             int unsigned addr;
-            addr = visit_addr(word[0], word[1], position);
+            addr = visit_addr(word[0], word[1], rows, position);
             for (int unsigned index = 0; index < count; index++) begin
               model_word_t data;
               data = pattern(bg) ^ (word[8+2*index] ? '1 : '0);
@@ -251,7 +291,8 @@ package tb_march_model_pkg;
       program_ops = ops.size();
       program_cycles = offset;
 
-      // apply to the memory and collect the failing words
+      // apply to the memory and collect the failing rows, and the failing
+      // words of the logical rows
       foreach (ops[index]) begin
         if (ops[index].write) begin
           mem_write(ops[index].addr, ops[index].data, longint'(ops[index].offset));
@@ -263,15 +304,17 @@ package tb_march_model_pkg;
           if (value !== ops[index].data) begin
             if (first_fail_read < 0) begin
               first_fail_read = read_value.size() - 1;
+              first_fail_addr = ops[index].addr;
             end
-            if (!fail_seen[ops[index].addr]) begin
+            fail_rows[ops[index].addr/ModelRowWords] = 1'b1;
+            if (ops[index].addr < ModelLogicalWords && !fail_seen[ops[index].addr]) begin
               fail_seen[ops[index].addr] = 1;
               fail_words.push_back(ops[index].addr);
             end
           end
         end
       end
-      pass = fail_words.size() == 0;
+      pass = first_fail_read < 0;
     endfunction
 
     function int unsigned expected_count();
