@@ -395,6 +395,8 @@ module tb_march_campaign;
     rst_n = 1'b0;
     test_bus.start = 1'b0;
     test_bus.bank = '0;
+    test_bus.boot = 1'b0;
+    test_bus.spare_rows = 1'b0;
     cfg_bus.next_enable = '0;
     cfg_bus.next_length = '{default: Len1024};
     cfg_bus.boundary = '0;
