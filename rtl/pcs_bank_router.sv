@@ -5,15 +5,16 @@ module pcs_bank_router
     parameter  int unsigned NumBanks    = 2 * NumChannels + pcs_pkg::NumSpares,
     localparam int unsigned NumEngines  = NumBanks - 2 * NumChannels
 ) (
-    input  logic              clk_i,
-    input  logic              rst_ni,
-           pcs_role_if.view   role,
-           pcs_bank_if.router accum      [NumChannels],
-           pcs_bank_if.router readout,
-           pcs_bank_if.router march      [ NumEngines],
-           pcs_inject_if.bank inject,
-    output logic              init_done_o,
-           pcs_cam_if.router  cam
+    input  logic                clk_i,
+    input  logic                rst_ni,
+           pcs_role_if.view     role,
+           pcs_bank_if.router   accum      [NumChannels],
+           pcs_bank_if.router   readout,
+           pcs_bank_if.router   march      [ NumEngines],
+           pcs_inject_if.bank   inject,
+    output logic                init_done_o,
+           pcs_cam_if.router    cam,
+           pcs_rowmap_if.router rowmap
 );
 
   // sources: the accumulate engines by channel, then the readout engine and the march engines
@@ -34,6 +35,17 @@ module pcs_bank_router
     set = '0;
     for (int unsigned index = 0; index < NumEngines; index++) begin
       set[SourceMarch+index] = under_test && (engine == engine_id_t'(index));
+    end
+    return set;
+  endfunction
+
+  // during the boot test each march engine reaches the bank that the boot controller names
+  function automatic source_set_t boot_of(bank_id_t bank, logic [NumEngines-1:0] test_valid,
+                                          bank_id_t [NumEngines-1:0] test_bank);
+    source_set_t set;
+    set = '0;
+    for (int unsigned index = 0; index < NumEngines; index++) begin
+      set[SourceMarch+index] = test_valid[index] && (test_bank[index] == bank);
     end
     return set;
   endfunction
@@ -72,13 +84,13 @@ module pcs_bank_router
     return set;
   endfunction
 
-  // engine requests
+  // engine requests at the physical width; the ten-bit ports never reach the spare rows
   logic [NumSources-1:0] src_rd_en;
   bank_id_t [NumSources-1:0] src_rd_bank;
-  bank_addr_t [NumSources-1:0] src_rd_addr;
+  phys_addr_t [NumSources-1:0] src_rd_addr;
   logic [NumSources-1:0] src_wr_en;
   bank_id_t [NumSources-1:0] src_wr_bank;
-  bank_addr_t [NumSources-1:0] src_wr_addr;
+  phys_addr_t [NumSources-1:0] src_wr_addr;
   word_t [NumSources-1:0] src_wr_data;
 
   // read data registered next to the engines
@@ -89,14 +101,15 @@ module pcs_bank_router
 
   // bank side
   source_set_t [NumBanks-1:0] owner_q;
+  source_set_t [NumBanks-1:0] boot_set;
   source_set_t [NumBanks-1:0] allowed;
   source_set_t [NumBanks-1:0] rd_hit;
   source_set_t [NumBanks-1:0] wr_hit;
   logic [NumBanks-1:0] testing_now;
-  logic [NumBanks-1:0] clear_write;
-  bank_addr_t [NumBanks-1:0] bank_rd_addr;
+  logic clear_write;
+  phys_addr_t [NumBanks-1:0] bank_rd_addr;
   logic [NumBanks-1:0] bank_wr_en;
-  bank_addr_t [NumBanks-1:0] bank_wr_addr;
+  phys_addr_t [NumBanks-1:0] bank_wr_addr;
   word_t [NumBanks-1:0] bank_wr_data;
   source_set_t [NumBanks-1:0] port_rd_source;
   word_t [NumBanks-1:0] port_rd_data;
@@ -111,9 +124,12 @@ module pcs_bank_router
   word_t [NumBanks-1:0] cam_wr_data;
   word_t [CamEntries-1:0] cam_data;
 
+  // row-repair table
+  row_entry_t [NumBanks-1:0][SpareRows-1:0] row_table_q;
+
   // initialization clear
   logic init_done_q;
-  bank_addr_t clear_addr_q;
+  phys_addr_t clear_addr_q;
 
   // injection
   logic wr_spent_q;
@@ -125,10 +141,10 @@ module pcs_bank_router
   for (genvar channel = 0; channel < NumChannels; channel++) begin : g_accum
     assign src_rd_en[channel] = accum[channel].rd_en;
     assign src_rd_bank[channel] = accum[channel].rd_bank;
-    assign src_rd_addr[channel] = accum[channel].rd_addr;
+    assign src_rd_addr[channel] = phys_addr_t'(accum[channel].rd_addr);
     assign src_wr_en[channel] = accum[channel].wr_en;
     assign src_wr_bank[channel] = accum[channel].wr_bank;
-    assign src_wr_addr[channel] = accum[channel].wr_addr;
+    assign src_wr_addr[channel] = phys_addr_t'(accum[channel].wr_addr);
     assign src_wr_data[channel] = accum[channel].wr_data;
     assign accum[channel].rd_valid = return_valid_q[channel];
     assign accum[channel].rd_data = return_data_q[channel];
@@ -136,10 +152,10 @@ module pcs_bank_router
 
   assign src_rd_en[SourceReadout] = readout.rd_en;
   assign src_rd_bank[SourceReadout] = readout.rd_bank;
-  assign src_rd_addr[SourceReadout] = readout.rd_addr;
+  assign src_rd_addr[SourceReadout] = phys_addr_t'(readout.rd_addr);
   assign src_wr_en[SourceReadout] = readout.wr_en;
   assign src_wr_bank[SourceReadout] = readout.wr_bank;
-  assign src_wr_addr[SourceReadout] = readout.wr_addr;
+  assign src_wr_addr[SourceReadout] = phys_addr_t'(readout.wr_addr);
   assign src_wr_data[SourceReadout] = readout.wr_data;
   assign readout.rd_valid = return_valid_q[SourceReadout];
   assign readout.rd_data = return_data_q[SourceReadout];
@@ -147,60 +163,92 @@ module pcs_bank_router
   for (genvar engine = 0; engine < NumEngines; engine++) begin : g_march
     assign src_rd_en[SourceMarch+engine] = march[engine].rd_en;
     assign src_rd_bank[SourceMarch+engine] = march[engine].rd_bank;
-    assign src_rd_addr[SourceMarch+engine] = march[engine].rd_addr;
+    assign src_rd_addr[SourceMarch+engine] = phys_addr_t'(march[engine].rd_addr);
     assign src_wr_en[SourceMarch+engine] = march[engine].wr_en;
     assign src_wr_bank[SourceMarch+engine] = march[engine].wr_bank;
-    assign src_wr_addr[SourceMarch+engine] = march[engine].wr_addr;
+    assign src_wr_addr[SourceMarch+engine] = phys_addr_t'(march[engine].wr_addr);
     assign src_wr_data[SourceMarch+engine] = march[engine].wr_data;
     assign march[engine].rd_valid = return_valid_q[SourceMarch+engine];
     assign march[engine].rd_data = return_data_q[SourceMarch+engine];
   end
 
-  // clear every bank that is not in testing, one word per cycle in all banks at once
+  // clear every physical word of every bank, one word per cycle in all banks at once
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       init_done_q  <= 1'b0;
       clear_addr_q <= '0;
     end else if (!init_done_q) begin
       clear_addr_q <= clear_addr_q + 1'b1;
-      if (clear_addr_q == '1) begin
+      if (clear_addr_q == phys_addr_t'(PhysWords - 1)) begin
         init_done_q <= 1'b1;
       end
     end
   end
 
+  assign clear_write = !init_done_q;
+
   assign init_done_o = init_done_q;
 
-  // owner selects, registered from the role table
+  // row-repair table, written by the boot controller one entry per cycle
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      row_table_q <= '0;
+    end else begin
+      for (int unsigned bank = 0; bank < NumBanks; bank++) begin
+        for (int unsigned spare = 0; spare < SpareRows; spare++) begin
+          if (rowmap.wr_en && (rowmap.wr_bank == bank_id_t'(bank))
+              && (rowmap.wr_spare == 1'(spare))) begin
+            row_table_q[bank][spare] <= rowmap.wr_entry;
+          end
+        end
+      end
+    end
+  end
+
+  assign rowmap.entry = row_table_q;
+
+  always_comb begin
+    for (int unsigned bank = 0; bank < NumBanks; bank++) begin
+      boot_set[bank] = boot_of(bank_id_t'(bank), rowmap.test_valid, rowmap.test_bank);
+    end
+  end
+
+  // owner selects, registered from the role table, or from the boot connections while boot runs
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       owner_q <= '0;
     end else begin
       for (int unsigned bank = 0; bank < NumBanks; bank++) begin
-        owner_q[bank] <= owner_of(
-            role.role[bank],
-            role.owner[bank],
-            role.draining[bank],
-            role.queued[bank],
-            role.under_test[bank],
-            role.test_engine[bank]
-        );
+        if (rowmap.active) begin
+          owner_q[bank] <= boot_set[bank];
+        end else begin
+          owner_q[bank] <= owner_of(
+              role.role[bank],
+              role.owner[bank],
+              role.draining[bank],
+              role.queued[bank],
+              role.under_test[bank],
+              role.test_engine[bank]
+          );
+        end
       end
     end
   end
 
   // a bank in testing is reached by the engine that holds it alone, checked on the live table
-  // because the registered select lags the exchange and the retirement by one cycle
+  // because the registered select lags the exchange and the retirement by one cycle; the boot
+  // connections are checked live in the same way, and the clear keeps every engine out
   always_comb begin
     for (int unsigned bank = 0; bank < NumBanks; bank++) begin
       testing_now[bank] = (role.role[bank] == RoleTesting);
-      clear_write[bank] = !init_done_q && !testing_now[bank];
-      if (testing_now[bank]) begin
-        allowed[bank] = owner_q[bank] & march_of(role.under_test[bank], role.test_engine[bank]);
-      end else if (init_done_q) begin
-        allowed[bank] = owner_q[bank] & ~MarchSet;
-      end else begin
+      if (!init_done_q) begin
         allowed[bank] = '0;
+      end else if (rowmap.active) begin
+        allowed[bank] = owner_q[bank] & boot_set[bank];
+      end else if (testing_now[bank]) begin
+        allowed[bank] = owner_q[bank] & march_of(role.under_test[bank], role.test_engine[bank]);
+      end else begin
+        allowed[bank] = owner_q[bank] & ~MarchSet;
       end
     end
   end
@@ -216,12 +264,12 @@ module pcs_bank_router
             && (src_rd_bank[source] == bank_id_t'(bank));
         wr_hit[bank][source] = allowed[bank][source] && src_wr_en[source]
             && (src_wr_bank[source] == bank_id_t'(bank));
-        bank_rd_addr[bank] |= {BankAddrWidth{rd_hit[bank][source]}} & src_rd_addr[source];
-        bank_wr_addr[bank] |= {BankAddrWidth{wr_hit[bank][source]}} & src_wr_addr[source];
+        bank_rd_addr[bank] |= {PhysAddrWidth{rd_hit[bank][source]}} & src_rd_addr[source];
+        bank_wr_addr[bank] |= {PhysAddrWidth{wr_hit[bank][source]}} & src_wr_addr[source];
         bank_wr_data[bank] |= {WordWidth{wr_hit[bank][source]}} & src_wr_data[source];
       end
-      bank_wr_en[bank] = clear_write[bank] || (|wr_hit[bank]);
-      if (clear_write[bank]) begin
+      bank_wr_en[bank] = clear_write || (|wr_hit[bank]);
+      if (clear_write) begin
         bank_wr_addr[bank] = clear_addr_q;
         bank_wr_data[bank] = '0;
       end
@@ -272,10 +320,12 @@ module pcs_bank_router
         .rd_addr_i       (bank_rd_addr[bank]),
         .wr_en_i         (bank_wr_en[bank]),
         .wr_engine_i     (|wr_hit[bank]),
+        .wr_clear_i      (clear_write),
         .wr_addr_i       (bank_wr_addr[bank]),
         .wr_data_i       (bank_wr_data[bank]),
         .wr_inject_arm_i (wr_inject_arm[bank]),
         .rd_inject_arm_i (rd_inject_arm[bank]),
+        .rows_i          (row_table_q[bank]),
         .inject_addr_i   (inject.bank_addr),
         .wr_inject_mask_i(inject.bank_mask),
         .rd_inject_mask_i(rd_mask_q),

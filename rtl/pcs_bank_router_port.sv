@@ -7,11 +7,13 @@ module pcs_bank_router_port
     input  logic                        clk_i,
     input  logic                        rst_ni,
     input  logic       [NumSources-1:0] rd_source_i,
-    input  bank_addr_t                  rd_addr_i,
+    input  phys_addr_t                  rd_addr_i,
     input  logic                        wr_en_i,
     input  logic                        wr_engine_i,
-    input  bank_addr_t                  wr_addr_i,
+    input  logic                        wr_clear_i,
+    input  phys_addr_t                  wr_addr_i,
     input  word_t                       wr_data_i,
+    input  row_entry_t [ SpareRows-1:0] rows_i,
     input  logic                        wr_inject_arm_i,
     input  logic                        rd_inject_arm_i,
     input  bank_addr_t                  inject_addr_i,
@@ -28,12 +30,27 @@ module pcs_bank_router_port
     output word_t                       rd_data_o
 );
 
-  // request stage next to the bank
+  // physical row of an engine address: a logical row held by a good entry moves to that
+  // entry's spare row, and an address in the spare rows or from the clear is taken as it is
+  function automatic phys_addr_t physical(phys_addr_t addr, logic direct,
+                                          row_entry_t [SpareRows-1:0] rows);
+    phys_addr_t result;
+    result = addr;
+    for (int spare = SpareRows - 1; spare >= 0; spare--) begin
+      if (!direct && !addr[PhysAddrWidth-1] && rows[spare].valid && !rows[spare].bad
+          && (rows[spare].row == addr[ColumnWidth+:RowWidth])) begin
+        result = {phys_row_t'(LogicalRows + spare), addr[ColumnWidth-1:0]};
+      end
+    end
+    return result;
+  endfunction
+
+  // request stage next to the bank, with the engine address for the compares
   logic [NumSources-1:0] rd_source_q;
-  bank_addr_t rd_addr_q;
+  phys_addr_t rd_addr_q;
   logic wr_en_q;
   logic wr_engine_q;
-  bank_addr_t wr_addr_q;
+  phys_addr_t wr_addr_q;
   word_t wr_data_q;
 
   // memory stage
@@ -47,10 +64,10 @@ module pcs_bank_router_port
   word_t cam_rd_data_q;
 
   logic store_rd_en;
-  bank_addr_t store_rd_addr;
+  phys_addr_t store_rd_addr;
   word_t store_rd_data;
   logic store_wr_en;
-  bank_addr_t store_wr_addr;
+  phys_addr_t store_wr_addr;
   word_t store_wr_data;
 
   always_ff @(posedge clk_i) begin
@@ -71,27 +88,36 @@ module pcs_bank_router_port
     end
   end
 
-  // the macros get their own copy of the write address, so its fan-out to every macro's pins stays off
-  // the repair and injection compares that gate the write data; kept, or synthesis joins the two
-  (* keep *) bank_addr_t macro_wr_addr_q;
+  // the macros get their own copy of the address, translated to the physical row ahead of the
+  // register, so the fan-out to every macro's pins stays off the repair and injection compares
+  // on the engine address; kept, so that synthesis never shares them with the engine copies
+  (* keep *)phys_addr_t macro_rd_addr_q;
+  (* keep *)phys_addr_t macro_wr_addr_q;
 
   always_ff @(posedge clk_i) begin
     rd_addr_q <= rd_addr_i;
     wr_addr_q <= wr_addr_i;
-    macro_wr_addr_q <= wr_addr_i;
+    macro_rd_addr_q <= physical(rd_addr_i, 1'b0, rows_i);
+    macro_wr_addr_q <= physical(wr_addr_i, wr_clear_i, rows_i);
     wr_data_q <= wr_data_i;
   end
 
-  // fault injection, ahead of the repair substitution so that a repaired word carries it too
-  assign wr_inject_o = wr_inject_arm_i && wr_en_q && wr_engine_q && (wr_addr_q == inject_addr_i);
-  assign rd_inject_o = rd_inject_arm_i && (|rd_source_q) && (rd_addr_q == inject_addr_i);
+  // fault injection on the logical address, ahead of the repair substitution so that a repaired
+  // word carries it too; a spare-row address never matches the ten-bit word
+  assign wr_inject_o = wr_inject_arm_i && wr_en_q && wr_engine_q
+      && (wr_addr_q == phys_addr_t'(inject_addr_i));
+  assign rd_inject_o = rd_inject_arm_i && (|rd_source_q)
+      && (rd_addr_q == phys_addr_t'(inject_addr_i));
 
-  // repair lookup: a repaired word is read from and written to its entry, never the memory
+  // repair lookup: a repaired word is read from and written to its entry, never the memory;
+  // the clear writes the memory alone
   always_comb begin
     cam_rd_data = '0;
     for (int unsigned entry = 0; entry < CamEntries; entry++) begin
-      cam_rd_hit[entry] = cam_match_i[entry] && (|rd_source_q) && (cam_word_i[entry] == rd_addr_q);
-      cam_wr_hit_o[entry] = cam_match_i[entry] && wr_en_q && (cam_word_i[entry] == wr_addr_q);
+      cam_rd_hit[entry] = cam_match_i[entry] && (|rd_source_q)
+          && (phys_addr_t'(cam_word_i[entry]) == rd_addr_q);
+      cam_wr_hit_o[entry] = cam_match_i[entry] && wr_engine_q
+          && (phys_addr_t'(cam_word_i[entry]) == wr_addr_q);
       cam_rd_data |= {WordWidth{cam_rd_hit[entry]}} & cam_data_i[entry];
     end
   end
@@ -102,13 +128,13 @@ module pcs_bank_router_port
 
   assign cam_wr_data_o = store_wr_data;
   assign store_rd_en   = (|rd_source_q) && !(|cam_rd_hit);
-  assign store_rd_addr = rd_addr_q;
+  assign store_rd_addr = macro_rd_addr_q;
   assign store_wr_en   = wr_en_q && !(|cam_wr_hit_o);
   assign store_wr_addr = macro_wr_addr_q;
   assign store_wr_data = wr_data_q ^ (wr_inject_o ? wr_inject_mask_i : '0);
 
   pcs_ram_1r1w #(
-      .Words(BankWords),
+      .Words(PhysWords),
       .Width(WordWidth),
       .MemId(mem_id_t'(BankIndex))
   ) u_ram (

@@ -16,10 +16,18 @@ module pcs_bank_router_checker
     input logic        [  NumBanks-1:0]                    under_test,
     input logic        [  NumBanks-1:0][EngineIdWidth-1:0] test_engine,
     input logic                                            init_done_q,
+    input logic                                            boot_active,
+    input logic        [NumEngines-1:0]                    boot_valid,
+    input bank_id_t    [NumEngines-1:0]                    boot_bank,
+    input logic                                            table_wr_en,
+    input bank_id_t                                        table_wr_bank,
+    input row_entry_t  [  NumBanks-1:0][    SpareRows-1:0] row_table,
     input logic        [NumSources-1:0]                    src_rd_en,
     input bank_id_t    [NumSources-1:0]                    src_rd_bank,
+    input phys_addr_t  [NumSources-1:0]                    src_rd_addr,
     input logic        [NumSources-1:0]                    src_wr_en,
     input bank_id_t    [NumSources-1:0]                    src_wr_bank,
+    input phys_addr_t  [NumSources-1:0]                    src_wr_addr,
     input logic        [  NumBanks-1:0][   NumSources-1:0] rd_hit,
     input logic        [  NumBanks-1:0][   NumSources-1:0] wr_hit,
     input logic        [NumSources-1:0]                    return_valid_q
@@ -33,8 +41,10 @@ module pcs_bank_router_checker
   localparam source_set_t MarchSet = ((source_set_t'(1) << NumEngines) - 1'b1) << SourceMarch;
 
   // owner of each bank by the architecture's table, from the live role table; the readout
-  // engine has no business on a readout bank without a job
+  // engine has no business on a readout bank without a job, no engine on any bank during the
+  // clear, and only the boot connections count while boot runs
   source_set_t [NumBanks-1:0] table_owner;
+  source_set_t [NumBanks-1:0] boot_owner;
   logic [NumSources-1:0] rd_legal;
   logic [NumSources-1:0] wr_legal;
   logic [NumSources-1:0] rd_reached;
@@ -75,6 +85,16 @@ module pcs_bank_router_checker
         end
         default:   table_owner[bank] = '0;
       endcase
+      boot_owner[bank] = '0;
+      for (int unsigned index = 0; index < NumEngines; index++) begin
+        boot_owner[bank][SourceMarch+index] = boot_valid[index]
+            && boot_bank[index] == bank_id_t'(bank);
+      end
+      if (!init_done_q) begin
+        table_owner[bank] = '0;
+      end else if (boot_active) begin
+        table_owner[bank] = boot_owner[bank];
+      end
     end
     for (int unsigned source = 0; source < NumSources; source++) begin
       rd_legal[source]   = 1'b0;
@@ -148,25 +168,45 @@ module pcs_bank_router_checker
     else
       flag($sformatf("bank %0d in testing reached by an engine other than a march engine", bank));
 
-    // and only by the engine that holds it, never by the other one
+    // and only by the engine that holds it, never by the other one; during the boot test by
+    // the engine connected to it
     for (genvar engine = 0; engine < NumEngines; engine++) begin : g_engine
       assert property (@(posedge clk_i) disable iff (!rst_ni)
           rd_hit[bank][SourceMarch+engine] || wr_hit[bank][SourceMarch+engine] |->
+          boot_active ? boot_owner[bank][SourceMarch+engine] :
           role[bank] == RoleTesting && under_test[bank]
           && test_engine[bank] == EngineIdWidth'(engine))
       else
         flag($sformatf("bank %0d reached by march engine %0d that does not hold it", bank, engine));
     end
 
+    // at most one entry matches any row, so an access has one physical row
+    for (genvar first = 0; first < SpareRows; first++) begin : g_first
+      for (genvar second = first + 1; second < SpareRows; second++) begin : g_second
+        assert property (@(posedge clk_i) disable iff (!rst_ni)
+            !(row_table[bank][first].valid && !row_table[bank][first].bad
+              && row_table[bank][second].valid && !row_table[bank][second].bad
+              && row_table[bank][first].row == row_table[bank][second].row))
+        else
+          flag($sformatf(
+               "bank %0d entries %0d and %0d both map row %0d",
+               bank,
+               first,
+               second,
+               row_table[bank][first].row
+               ));
+      end
+    end
+
     // a readout bank that is not draining is written by the readout engine alone
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        role[bank] == RoleReadout && !draining[bank] |->
+        !boot_active && role[bank] == RoleReadout && !draining[bank] |->
         (wr_hit[bank] & ~(source_set_t'(1) << SourceReadout)) == '0)
     else
       flag($sformatf("readout bank %0d written by an engine other than the readout engine", bank));
 
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        !init_done_q && role[bank] != RoleTesting |-> rd_hit[bank] == '0 && wr_hit[bank] == '0)
+        !init_done_q |-> rd_hit[bank] == '0 && wr_hit[bank] == '0)
     else flag($sformatf("bank %0d reached by an engine during the initialization clear", bank));
 
     assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(rd_hit[bank]))
@@ -204,6 +244,43 @@ module pcs_bank_router_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni) init_done_q |=> init_done_q)
   else flag($sformatf("initialization done dropped"));
 
+  // addresses beyond the spare rows do not exist
+  for (genvar source = 0; source < NumSources; source++) begin : g_address
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        src_rd_en[source] |-> src_rd_addr[source] < phys_addr_t'(PhysWords))
+    else flag($sformatf("source %0d reads beyond the spare rows", source));
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        src_wr_en[source] |-> src_wr_addr[source] < phys_addr_t'(PhysWords))
+    else flag($sformatf("source %0d writes beyond the spare rows", source));
+  end
+
+  // boot connections: one engine per bank, to a bank that exists
+  for (genvar engine = 0; engine < NumEngines; engine++) begin : g_boot
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        boot_active && boot_valid[engine] |-> boot_bank[engine] < bank_id_t'(NumBanks))
+    else
+      flag($sformatf("march engine %0d connected to bank %0d at boot", engine, boot_bank[engine]));
+
+    for (genvar other = engine + 1; other < NumEngines; other++) begin : g_other
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          boot_active && boot_valid[engine] && boot_valid[other] |->
+          boot_bank[engine] != boot_bank[other])
+      else
+        flag($sformatf(
+             "march engines %0d and %0d both connected to bank %0d at boot",
+             engine,
+             other,
+             boot_bank[engine]
+             ));
+    end
+  end
+
+  // the table is written by the boot controller alone, before the role table takes over
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      table_wr_en |-> boot_active && table_wr_bank < bank_id_t'(NumBanks))
+  else flag($sformatf("row table written outside boot or for bank %0d", table_wr_bank));
+
 endmodule
 
 bind pcs_bank_router pcs_bank_router_checker #(
@@ -221,10 +298,18 @@ bind pcs_bank_router pcs_bank_router_checker #(
     .under_test    (role.under_test),
     .test_engine   (role.test_engine),
     .init_done_q   (init_done_q),
+    .boot_active   (rowmap.active),
+    .boot_valid    (rowmap.test_valid),
+    .boot_bank     (rowmap.test_bank),
+    .table_wr_en   (rowmap.wr_en),
+    .table_wr_bank (rowmap.wr_bank),
+    .row_table     (row_table_q),
     .src_rd_en     (src_rd_en),
     .src_rd_bank   (src_rd_bank),
+    .src_rd_addr   (src_rd_addr),
     .src_wr_en     (src_wr_en),
     .src_wr_bank   (src_wr_bank),
+    .src_wr_addr   (src_wr_addr),
     .rd_hit        (rd_hit),
     .wr_hit        (wr_hit),
     .return_valid_q(return_valid_q)

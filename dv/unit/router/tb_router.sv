@@ -8,22 +8,43 @@ module tb_router;
   localparam int SourceReadout = NumChannels;
   localparam int SourceMarch = NumChannels + 1;
   localparam int HotWords = 8;
+  localparam int HotRow = 5;
   localparam int SettleCycles = 2;
+  localparam int ClearMargin = 8;
+  localparam int BootCycles = 6_000;
+  localparam int BootHold = 300;
   localparam int TrafficCycles = 20_000;
   localparam int DropCycles = 5_000;
   localparam int ErrorLimit = 50;
-  localparam int CycleLimit = 60_000;
+  localparam int CycleLimit = 80_000;
   localparam int RepairedWord = 3;
   localparam int SecondWord = 6;
+  localparam int TimingRow = 9;
+  localparam int TimingBank = NumBanks - 1;
 
   typedef struct {
     int     source;
     int     bank;
     int     addr;
+    int     location;
     word_t  expected;
     bit     defined;
     longint due;
   } read_t;
+
+  // one cycle of a directed sequence: an engine request and a table write
+  typedef struct {
+    bit         rd;
+    bit         wr;
+    int         source;
+    int         bank;
+    int         addr;
+    word_t      data;
+    bit         table_wr;
+    int         table_bank;
+    int         table_spare;
+    row_entry_t table_entry;
+  } shot_t;
 
   logic clk;
   logic rst_n;
@@ -39,11 +60,12 @@ module tb_router;
   ) role_bus ();
   pcs_bank_if accum_bus[NumChannels] ();
   pcs_bank_if readout_bus ();
-  pcs_bank_if march_bus[NumSpares] ();
+  pcs_bank_if #(.AddrWidth(PhysAddrWidth)) march_bus[NumSpares] ();
   pcs_inject_if inject_bus ();
+  pcs_rowmap_if #(.NumBanks(NumBanks)) rowmap_bus ();
   logic init_done;
 
-  // repair entries, set once before reset is released
+  // repair entries, set during the clear
   logic [CamEntries-1:0] cam_valid;
   bank_id_t [CamEntries-1:0] cam_bank;
   bank_addr_t [CamEntries-1:0] cam_word;
@@ -65,7 +87,8 @@ module tb_router;
       .march      (march_bus),
       .inject     (inject_bus),
       .init_done_o(init_done),
-      .cam        (cam_bus)
+      .cam        (cam_bus),
+      .rowmap     (rowmap_bus)
   );
 
   // role table driven by the testbench
@@ -99,13 +122,30 @@ module tb_router;
   assign role_bus.slot_seq = '0;
   assign role_bus.overruns = '0;
 
-  // engine requests, from testbench flops
+  // boot side of the row map, as the boot controller drives it
+  logic view_active;
+  logic [NumSpares-1:0] view_boot_valid;
+  bank_id_t [NumSpares-1:0] view_boot_bank;
+  logic table_wr_en;
+  bank_id_t table_wr_bank;
+  logic table_wr_spare;
+  row_entry_t table_wr_entry;
+
+  assign rowmap_bus.active = view_active;
+  assign rowmap_bus.test_valid = view_boot_valid;
+  assign rowmap_bus.test_bank = view_boot_bank;
+  assign rowmap_bus.wr_en = table_wr_en;
+  assign rowmap_bus.wr_bank = table_wr_bank;
+  assign rowmap_bus.wr_spare = table_wr_spare;
+  assign rowmap_bus.wr_entry = table_wr_entry;
+
+  // engine requests, from testbench flops; the march engines carry physical addresses
   logic [NumSources-1:0] rd_en;
   bank_id_t [NumSources-1:0] rd_bank;
-  bank_addr_t [NumSources-1:0] rd_addr;
+  phys_addr_t [NumSources-1:0] rd_addr;
   logic [NumSources-1:0] wr_en;
   bank_id_t [NumSources-1:0] wr_bank;
-  bank_addr_t [NumSources-1:0] wr_addr;
+  phys_addr_t [NumSources-1:0] wr_addr;
   word_t [NumSources-1:0] wr_data;
   logic [NumSources-1:0] rd_valid;
   word_t [NumSources-1:0] rd_data;
@@ -115,10 +155,10 @@ module tb_router;
   for (genvar channel = 0; channel < NumChannels; channel++) begin : g_accum
     assign accum_bus[channel].rd_en = rd_en[channel];
     assign accum_bus[channel].rd_bank = rd_bank[channel];
-    assign accum_bus[channel].rd_addr = rd_addr[channel];
+    assign accum_bus[channel].rd_addr = bank_addr_t'(rd_addr[channel]);
     assign accum_bus[channel].wr_en = wr_en[channel];
     assign accum_bus[channel].wr_bank = wr_bank[channel];
-    assign accum_bus[channel].wr_addr = wr_addr[channel];
+    assign accum_bus[channel].wr_addr = bank_addr_t'(wr_addr[channel]);
     assign accum_bus[channel].wr_data = wr_data[channel];
     assign rd_valid[channel] = accum_bus[channel].rd_valid;
     assign rd_data[channel] = accum_bus[channel].rd_data;
@@ -126,10 +166,10 @@ module tb_router;
 
   assign readout_bus.rd_en = rd_en[SourceReadout];
   assign readout_bus.rd_bank = rd_bank[SourceReadout];
-  assign readout_bus.rd_addr = rd_addr[SourceReadout];
+  assign readout_bus.rd_addr = bank_addr_t'(rd_addr[SourceReadout]);
   assign readout_bus.wr_en = wr_en[SourceReadout];
   assign readout_bus.wr_bank = wr_bank[SourceReadout];
-  assign readout_bus.wr_addr = wr_addr[SourceReadout];
+  assign readout_bus.wr_addr = bank_addr_t'(wr_addr[SourceReadout]);
   assign readout_bus.wr_data = wr_data[SourceReadout];
   assign rd_valid[SourceReadout] = readout_bus.rd_valid;
   assign rd_data[SourceReadout] = readout_bus.rd_data;
@@ -163,28 +203,36 @@ module tb_router;
   assign inject_bus.ref_addr = '0;
   assign inject_bus.ref_mask = '0;
 
-  // reference memory and reads in flight
-  word_t ref_mem[NumBanks][BankWords];
+  // reference: physical words of every bank, repair entries and the row table
+  word_t ref_mem[NumBanks][PhysWords];
+  word_t cam_ref[CamEntries];
+  row_entry_t ref_table[NumBanks][SpareRows];
   read_t reads[$];
   longint owned_since[NumBanks];
   int unsigned served_reads;
   int unsigned served_writes;
   int unsigned repaired_reads;
   int unsigned repaired_writes;
+  int unsigned mapped_accesses;
+  int unsigned spare_accesses;
+  int unsigned cam_over_mapped;
+  int unsigned boot_accesses;
   int unsigned dropped;
   int unsigned lag_accesses;
-  int unsigned march_init_writes;
   int unsigned both_under_test;
   int unsigned cross_requests;
   int unsigned march_served[NumSpares];
   int unsigned wr_fired_count;
   int unsigned rd_fired_count;
+  int unsigned returned[NumSources];
+  word_t last_returned[NumSources];
   bit drop_phase;
+  bit clear_phase;
+  bit boot_phase;
   bit traffic;
   bit expect_wr_inject;
   bit expect_rd_inject;
   longint init_cycles;
-  word_t sentinel[CamEntries];
 
   function automatic void fail(string message);
     errors++;
@@ -199,28 +247,128 @@ module tb_router;
     return word_t'({$urandom(), $urandom()});
   endfunction
 
-  // role table of the next cycle
+  function automatic row_entry_t entry_of(bit bad, bit valid, row_source_e source, int row);
+    row_entry_t entry;
+    entry.bad = bad;
+    entry.valid = valid;
+    entry.source = source;
+    entry.row = row_t'(row);
+    return entry;
+  endfunction
+
+  // entry that repairs a word, or -1
+  function automatic int repair_entry(int bank, int addr);
+    if (addr >= BankWords) return -1;
+    for (int entry = 0; entry < CamEntries; entry++) begin
+      if (cam_valid[entry] && int'(cam_bank[entry]) == bank && int'(cam_word[entry]) == addr) begin
+        return entry;
+      end
+    end
+    return -1;
+  endfunction
+
+  // where an engine address lands: a repair entry (negative, -1 - entry) before the row table,
+  // the spare row of a good entry holding its row, or the physical word of the same number
+  function automatic int location(int bank, int addr);
+    int entry;
+    entry = repair_entry(bank, addr);
+    if (entry >= 0) return -1 - entry;
+    if (addr >= BankWords) return addr;
+    for (int spare = 0; spare < SpareRows; spare++) begin
+      if (ref_table[bank][spare].valid && !ref_table[bank][spare].bad
+          && int'(ref_table[bank][spare].row) == addr / RowWords) begin
+        return (LogicalRows + spare) * RowWords + addr % RowWords;
+      end
+    end
+    return addr;
+  endfunction
+
+  function automatic word_t ref_word(int bank, int where);
+    if (where < 0) return cam_ref[-1-where];
+    return ref_mem[bank][where];
+  endfunction
+
+  function automatic void ref_store(int bank, int where, word_t data);
+    if (where < 0) cam_ref[-1-where] = data;
+    else ref_mem[bank][where] = data;
+  endfunction
+
+  // the stored word, from the cell or from the entry that replaces it
+  function automatic word_t stored_at(int bank, int where);
+    if (where < 0) return u_dut.u_cam.data_q[-1-where];
+    return word_t'(sram_peek(mem_id_t'(bank), 32'(where)));
+  endfunction
+
+  function automatic word_t stored_word(int bank, int addr);
+    return stored_at(bank, location(bank, addr));
+  endfunction
+
+  // every physical word of a bank and every repair entry of it against the reference
+  function automatic void check_image(int bank, string when);
+    int mismatches;
+    mismatches = 0;
+    for (int addr = 0; addr < PhysWords; addr++) begin
+      word_t cell_word;
+      cell_word = word_t'(sram_peek(mem_id_t'(bank), 32'(addr)));
+      if (cell_word !== ref_mem[bank][addr]) begin
+        if (mismatches < 4) begin
+          fail($sformatf(
+               "%s: bank %0d physical word %0d holds %h, expected %h",
+               when,
+               bank,
+               addr,
+               cell_word,
+               ref_mem[bank][addr]
+               ));
+        end
+        mismatches++;
+      end
+    end
+    for (int entry = 0; entry < CamEntries; entry++) begin
+      if (cam_valid[entry] && int'(cam_bank[entry]) == bank
+          && u_dut.u_cam.data_q[entry] !== cam_ref[entry]) begin
+        fail($sformatf(
+             "%s: repair entry %0d holds %h, expected %h",
+             when,
+             entry,
+             u_dut.u_cam.data_q[entry],
+             cam_ref[entry]
+             ));
+      end
+    end
+  endfunction
+
+  // role table and boot connections of the next cycle
   bank_role_e [NumBanks-1:0] next_role;
   channel_id_t [NumBanks-1:0] next_owner;
   logic [NumBanks-1:0] next_draining;
   logic [NumBanks-1:0] next_queued;
   logic [NumBanks-1:0] next_under_test;
   logic [NumBanks-1:0] next_engine;
+  logic next_active;
+  logic [NumSpares-1:0] next_boot_valid;
+  bank_id_t [NumSpares-1:0] next_boot_bank;
+  bit set_active;
+  bit set_boot_valid[NumSpares];
+  int set_boot_bank[NumSpares];
   bit manual;
-  bit shot_read;
-  bit shot_write;
-  int shot_source;
-  int shot_bank;
-  int shot_addr;
-  word_t shot_data;
+  shot_t shots[$];
+  shot_t table_writes[$];
   bit init_seen;
   bit hold;
-  bit cleared_at_init[NumBanks];
   longint init_start;
 
   // architecture table on the table of the next cycle: the readout engine takes a readout bank
-  // only while it has a job for it
+  // only while it has a job for it, and during boot each march engine reaches its boot bank alone
   function automatic int table_owner(int bank);
+    if (next_active) begin
+      for (int engine = 0; engine < NumSpares; engine++) begin
+        if (next_boot_valid[engine] && int'(next_boot_bank[engine]) == bank) begin
+          return SourceMarch + engine;
+        end
+      end
+      return -1;
+    end
     case (next_role[bank])
       RoleAccum: return int'(next_owner[bank]);
       RoleReadout: begin
@@ -235,8 +383,8 @@ module tb_router;
   // the readout and march engines start on a bank the cycle after the table gave it to them,
   // the accumulate engine in the first cycle, as after a boundary
   function automatic bit may_access(int source, int bank, longint cycle);
+    if (hold) return 1'b0;
     if (table_owner(bank) != source) return 1'b0;
-    if ((!init_done || hold) && next_role[bank] != RoleTesting) return 1'b0;
     if (source >= SourceReadout && owned_since[bank] >= cycle) return 1'b0;
     return 1'b1;
   endfunction
@@ -245,14 +393,17 @@ module tb_router;
     int choices[$];
     for (int bank = 0; bank < NumBanks; bank++) begin
       if (legal && may_access(source, bank, cycle)) choices.push_back(bank);
-      // the registered owner select lags the table by one cycle, except that a bank in
-      // testing and the march engine are checked on the live table
-      if (!legal && table_owner(
+      // no bank is reached during the clear; after it the registered owner select lags the
+      // table by one cycle, except that a bank in testing, the march engines and the boot
+      // connections are checked on the live table
+      if (!legal && clear_phase) begin
+        choices.push_back(bank);
+      end else if (!legal && table_owner(
               bank
           ) != source && (owned_since[bank] < cycle - 2 || next_role[bank] == RoleTesting ||
-                          source >= SourceMarch) &&
-              !(next_role[bank] == RoleReadout && int'(next_owner[bank]) == source &&
-                !next_queued[bank] && !next_draining[bank])) begin
+                          source >= SourceMarch || next_active) &&
+              !(!next_active && next_role[bank] == RoleReadout && int'(next_owner[bank]) ==
+                source && !next_queued[bank] && !next_draining[bank])) begin
         choices.push_back(bank);
       end
     end
@@ -260,9 +411,20 @@ module tb_router;
     return choices[$urandom_range(choices.size()-1, 0)];
   endfunction
 
-  function automatic int pick_addr();
+  // hot words in an unmapped and a mapped row, the spare rows for the march engines
+  function automatic int pick_addr(int source);
+    int row;
+    if (source >= SourceMarch && $urandom_range(7, 0) == 0) begin
+      if ($urandom_range(3, 0) == 0) return $urandom_range(PhysWords - 1, BankWords);
+      return BankWords + $urandom_range(
+          SpareRows - 1, 0
+      ) * RowWords + $urandom_range(
+          HotWords - 1, 0
+      );
+    end
     if ($urandom_range(3, 0) == 0) return $urandom_range(BankWords - 1, 0);
-    return $urandom_range(HotWords - 1, 0);
+    row = ($urandom_range(1, 0) == 0) ? 0 : HotRow;
+    return row * RowWords + $urandom_range(HotWords - 1, 0);
   endfunction
 
   // boundaries, drains, readout done, exchanges and test passes, as the bank map makes them
@@ -348,7 +510,7 @@ module tb_router;
     end
   endfunction
 
-  // the role table and the engine requests of the next cycle, driven like flops
+  // the role table, the boot side and the engine requests of the next cycle, driven like flops
   always @(posedge clk) begin
     longint upcoming;
     logic [NumSources-1:0] next_rd_en;
@@ -357,8 +519,8 @@ module tb_router;
     logic [NumSources-1:0] next_wr_legal;
     bank_id_t [NumSources-1:0] next_rd_bank;
     bank_id_t [NumSources-1:0] next_wr_bank;
-    bank_addr_t [NumSources-1:0] next_rd_addr;
-    bank_addr_t [NumSources-1:0] next_wr_addr;
+    phys_addr_t [NumSources-1:0] next_rd_addr;
+    phys_addr_t [NumSources-1:0] next_wr_addr;
     word_t [NumSources-1:0] next_wr_data;
     upcoming = now + 1;
     now <= upcoming;
@@ -368,13 +530,25 @@ module tb_router;
     next_queued = view_queued;
     next_under_test = view_under_test;
     next_engine = view_engine;
-    if (rst_n && traffic && init_seen && !hold) change_roles(upcoming);
+    next_active = set_active;
+    for (int engine = 0; engine < NumSpares; engine++) begin
+      next_boot_valid[engine] = set_boot_valid[engine];
+      next_boot_bank[engine]  = bank_id_t'(set_boot_bank[engine]);
+    end
+    if (rst_n && traffic && init_seen && !hold && !next_active) change_roles(upcoming);
     for (int bank = 0; bank < NumBanks; bank++) begin
       if (next_role[bank] != view_role[bank] || next_draining[bank] != view_draining[bank]
           || next_queued[bank] != view_queued[bank] || next_owner[bank] != view_owner[bank]
           || next_under_test[bank] != view_under_test[bank]
-          || next_engine[bank] != view_engine[bank]) begin
+          || next_engine[bank] != view_engine[bank] || next_active != view_active) begin
         owned_since[bank] = upcoming;
+      end
+    end
+    for (int engine = 0; engine < NumSpares; engine++) begin
+      if (next_boot_valid[engine] != view_boot_valid[engine]
+          || next_boot_bank[engine] != view_boot_bank[engine]) begin
+        owned_since[int'(view_boot_bank[engine])] = upcoming;
+        owned_since[int'(next_boot_bank[engine])] = upcoming;
       end
     end
     view_role <= next_role;
@@ -383,6 +557,9 @@ module tb_router;
     view_queued <= next_queued;
     view_under_test <= next_under_test;
     view_engine <= next_engine;
+    view_active <= next_active;
+    view_boot_valid <= next_boot_valid;
+    view_boot_bank <= next_boot_bank;
 
     next_rd_en = '0;
     next_wr_en = '0;
@@ -398,22 +575,22 @@ module tb_router;
       bit legal;
       if (rst_n && traffic) begin
         if ($urandom_range(9, 0) < 6) begin
-          legal = !(drop_phase && $urandom_range(3, 0) == 0);
+          legal = !clear_phase && !((drop_phase || boot_phase) && $urandom_range(3, 0) == 0);
           bank  = pick_bank(source, legal, upcoming);
           if (bank >= 0) begin
             next_rd_en[source] = 1'b1;
             next_rd_bank[source] = bank_id_t'(bank);
-            next_rd_addr[source] = bank_addr_t'(pick_addr());
+            next_rd_addr[source] = phys_addr_t'(pick_addr(source));
             next_rd_legal[source] = legal;
           end
         end
         if ($urandom_range(9, 0) < 6) begin
-          legal = !(drop_phase && $urandom_range(3, 0) == 0);
+          legal = !clear_phase && !((drop_phase || boot_phase) && $urandom_range(3, 0) == 0);
           bank  = pick_bank(source, legal, upcoming);
           if (bank >= 0) begin
             next_wr_en[source] = 1'b1;
             next_wr_bank[source] = bank_id_t'(bank);
-            next_wr_addr[source] = bank_addr_t'(pick_addr());
+            next_wr_addr[source] = phys_addr_t'(pick_addr(source));
             next_wr_data[source] = random_word();
             next_wr_legal[source] = legal;
           end
@@ -425,20 +602,23 @@ module tb_router;
       next_wr_en = '0;
       next_rd_legal = '0;
       next_wr_legal = '0;
-      if (shot_read) begin
-        next_rd_en[shot_source] = 1'b1;
-        next_rd_legal[shot_source] = 1'b1;
-        next_rd_bank[shot_source] = bank_id_t'(shot_bank);
-        next_rd_addr[shot_source] = bank_addr_t'(shot_addr);
-        shot_read = 0;
-      end
-      if (shot_write) begin
-        next_wr_en[shot_source] = 1'b1;
-        next_wr_legal[shot_source] = 1'b1;
-        next_wr_bank[shot_source] = bank_id_t'(shot_bank);
-        next_wr_addr[shot_source] = bank_addr_t'(shot_addr);
-        next_wr_data[shot_source] = shot_data;
-        shot_write = 0;
+      if (shots.size() != 0) begin
+        shot_t shot;
+        shot = shots.pop_front();
+        if (shot.rd) begin
+          next_rd_en[shot.source] = 1'b1;
+          next_rd_legal[shot.source] = 1'b1;
+          next_rd_bank[shot.source] = bank_id_t'(shot.bank);
+          next_rd_addr[shot.source] = phys_addr_t'(shot.addr);
+        end
+        if (shot.wr) begin
+          next_wr_en[shot.source] = 1'b1;
+          next_wr_legal[shot.source] = 1'b1;
+          next_wr_bank[shot.source] = bank_id_t'(shot.bank);
+          next_wr_addr[shot.source] = phys_addr_t'(shot.addr);
+          next_wr_data[shot.source] = shot.data;
+        end
+        if (shot.table_wr) table_writes.push_front(shot);
       end
     end
     rd_en <= next_rd_en;
@@ -450,19 +630,27 @@ module tb_router;
     rd_addr <= next_rd_addr;
     wr_addr <= next_wr_addr;
     wr_data <= next_wr_data;
+
+    // table writes, one per cycle
+    table_wr_en <= 1'b0;
+    if (rst_n && table_writes.size() != 0) begin
+      shot_t write;
+      write = table_writes.pop_front();
+      table_wr_en <= 1'b1;
+      table_wr_bank <= bank_id_t'(write.table_bank);
+      table_wr_spare <= 1'(write.table_spare);
+      table_wr_entry <= write.table_entry;
+    end
   end
 
   // reference model: a read sees every write issued before it
   function automatic void check_cycle();
-    // the clear has written zero to every bank outside testing
+    // the clear has written zero to every physical word of every bank
     if (init_done && !init_seen) begin
       init_seen   = 1;
       init_cycles = now - init_start;
       for (int bank = 0; bank < NumBanks; bank++) begin
-        cleared_at_init[bank] = (view_role[bank] != RoleTesting);
-        if (cleared_at_init[bank]) begin
-          for (int addr = 0; addr < BankWords; addr++) ref_mem[bank][addr] = '0;
-        end
+        for (int addr = 0; addr < PhysWords; addr++) ref_mem[bank][addr] = '0;
       end
     end
 
@@ -480,22 +668,27 @@ module tb_router;
         if (!rd_valid[source]) begin
           fail($sformatf(
                "source %0d read of bank %0d word %0d not returned", source, read.bank, read.addr));
-        end else if (read.defined && rd_data[source] !== read.expected) begin
-          fail($sformatf(
-               "source %0d bank %0d word %0d read %h, expected %h",
-               source,
-               read.bank,
-               read.addr,
-               rd_data[source],
-               read.expected
-               ));
+        end else begin
+          returned[source]++;
+          last_returned[source] = rd_data[source];
+          if (read.defined && rd_data[source] !== read.expected) begin
+            fail($sformatf(
+                 "source %0d bank %0d word %0d (at %0d) read %h, expected %h",
+                 source,
+                 read.bank,
+                 read.addr,
+                 read.location,
+                 rd_data[source],
+                 read.expected
+                 ));
+          end
         end
       end else if (rd_valid[source]) begin
         fail($sformatf("source %0d read data without a read", source));
       end
     end
 
-    // requests of this cycle
+    // requests of this cycle, with the row table as it stood before this cycle's table write
     for (int source = 0; source < NumSources; source++) begin
       if (source < NumChannels && (rd_en[source] && rd_legal[source]
           && owned_since[int'(rd_bank[source])] == now || wr_en[source] && wr_legal[source]
@@ -509,12 +702,14 @@ module tb_router;
         read.source = source;
         read.bank = bank;
         read.addr = int'(rd_addr[source]);
-        read.expected = ref_mem[bank][read.addr];
+        read.location = location(bank, read.addr);
+        read.expected = ref_word(bank, read.location);
         read.defined = 1;
         read.due = now + BankReadLatency;
         for (int other = 0; other < NumSources; other++) begin
-          if (wr_en[other] && wr_legal[other] && wr_bank[other] == rd_bank[source]
-              && wr_addr[other] == rd_addr[source]) begin
+          if (wr_en[other] && wr_legal[other] && wr_bank[other] == rd_bank[source] && location(
+                  bank, int'(wr_addr[other])
+              ) == read.location) begin
             read.defined = 0;
           end
         end
@@ -524,22 +719,27 @@ module tb_router;
         end
         reads.push_back(read);
         served_reads++;
-        if (repair_entry(bank, read.addr) >= 0) repaired_reads++;
+        count_access(bank, read.addr, read.location);
+        if (read.location < 0) repaired_reads++;
       end else if (rd_en[source]) begin
         dropped++;
       end
       if (wr_en[source] && wr_legal[source]) begin
         word_t stored;
+        int bank;
+        int where;
+        bank   = int'(wr_bank[source]);
+        where  = location(bank, int'(wr_addr[source]));
         stored = wr_data[source];
-        if (expect_wr_inject && wr_bank[source] == inject_bank && wr_addr[source] == inject_addr)
-        begin
+        if (expect_wr_inject && wr_bank[source] == inject_bank
+            && int'(wr_addr[source]) == int'(inject_addr)) begin
           stored ^= inject_mask;
           expect_wr_inject = 0;
         end
-        ref_mem[int'(wr_bank[source])][int'(wr_addr[source])] = stored;
+        ref_store(bank, where, stored);
         served_writes++;
-        if (repair_entry(int'(wr_bank[source]), int'(wr_addr[source])) >= 0) repaired_writes++;
-        if (!init_seen) march_init_writes++;
+        count_access(bank, int'(wr_addr[source]), where);
+        if (where < 0) repaired_writes++;
       end else if (wr_en[source]) begin
         dropped++;
       end
@@ -550,14 +750,14 @@ module tb_router;
       for (int bank = 0; bank < NumBanks; bank++) begin
         if (view_role[bank] == RoleTesting && view_under_test[bank]) holding++;
       end
-      if (holding == NumSpares) both_under_test++;
+      if (holding == NumSpares && !view_active) both_under_test++;
     end
     for (int engine = 0; engine < NumSpares; engine++) begin
       int source;
       source = SourceMarch + engine;
       if (rd_en[source] && rd_legal[source]) march_served[engine]++;
       for (int bank = 0; bank < NumBanks; bank++) begin
-        if (view_role[bank] == RoleTesting && view_under_test[bank]
+        if (!view_active && view_role[bank] == RoleTesting && view_under_test[bank]
             && int'(view_engine[bank]) != engine
             && (rd_en[source] && !rd_legal[source] && int'(rd_bank[source]) == bank
                 || wr_en[source] && !wr_legal[source] && int'(wr_bank[source]) == bank)) begin
@@ -567,6 +767,41 @@ module tb_router;
     end
     if (inject_bus.bank_wr_fired) wr_fired_count++;
     if (inject_bus.bank_rd_fired) rd_fired_count++;
+
+    // the table as exported, then the table write of this cycle, which the next cycle sees
+    for (int bank = 0; bank < NumBanks; bank++) begin
+      for (int spare = 0; spare < SpareRows; spare++) begin
+        if (rowmap_bus.entry[bank][spare] !== ref_table[bank][spare]) begin
+          fail($sformatf(
+               "row table bank %0d entry %0d exported as %h, expected %h",
+               bank,
+               spare,
+               rowmap_bus.entry[bank][spare],
+               ref_table[bank][spare]
+               ));
+        end
+      end
+    end
+    if (table_wr_en) begin
+      ref_table[int'(table_wr_bank)][int'(table_wr_spare)] = table_wr_entry;
+    end
+  endfunction
+
+  function automatic void count_access(int bank, int addr, int where);
+    if (view_active) boot_accesses++;
+    if (addr >= BankWords) spare_accesses++;
+    else if (where >= BankWords) mapped_accesses++;
+    if (where < 0 && location_without_repair(bank, addr) >= BankWords) cam_over_mapped++;
+  endfunction
+
+  function automatic int location_without_repair(int bank, int addr);
+    for (int spare = 0; spare < SpareRows; spare++) begin
+      if (ref_table[bank][spare].valid && !ref_table[bank][spare].bad
+          && int'(ref_table[bank][spare].row) == addr / RowWords) begin
+        return (LogicalRows + spare) * RowWords + addr % RowWords;
+      end
+    end
+    return addr;
   endfunction
 
   always @(negedge clk) begin
@@ -582,40 +817,82 @@ module tb_router;
     wait_cycles(BankReadLatency + 2);
   endtask
 
-  // entry that repairs a word, or -1
-  function automatic int repair_entry(int bank, int addr);
-    for (int entry = 0; entry < CamEntries; entry++) begin
-      if (cam_valid[entry] && int'(cam_bank[entry]) == bank && int'(cam_word[entry]) == addr) begin
-        return entry;
-      end
-    end
-    return -1;
+  // directed requests, one per cycle in the order given, with the random traffic stopped
+  task automatic run_shots();
+    while (shots.size() != 0 || table_writes.size() != 0) @(posedge clk);
+    wait_cycles(BankReadLatency + 3);
+  endtask
+
+  function automatic shot_t no_shot();
+    shot_t shot;
+    shot.rd = 0;
+    shot.wr = 0;
+    shot.source = 0;
+    shot.bank = 0;
+    shot.addr = 0;
+    shot.data = '0;
+    shot.table_wr = 0;
+    shot.table_bank = 0;
+    shot.table_spare = 0;
+    shot.table_entry = '0;
+    return shot;
   endfunction
 
-  // the stored word, from the cell or from the entry that replaces it
-  function automatic word_t stored_word(int bank, int addr);
-    int entry;
-    entry = repair_entry(bank, addr);
-    if (entry >= 0) return u_dut.u_cam.data_q[entry];
-    return word_t'(sram_peek(mem_id_t'(bank), 32'(addr)));
-  endfunction
-
-  // one request from an engine in the next cycle, with the random traffic stopped
   task automatic issue_write(int source, int bank, int addr, word_t data);
-    shot_source = source;
-    shot_bank   = bank;
-    shot_addr   = addr;
-    shot_data   = data;
-    shot_write  = 1;
-    wait_cycles(2);
+    shot_t shot;
+    shot = no_shot();
+    shot.wr = 1;
+    shot.source = source;
+    shot.bank = bank;
+    shot.addr = addr;
+    shot.data = data;
+    shots.push_back(shot);
+    run_shots();
+  endtask
+
+  // a read through the router, and the word it returned
+  task automatic read_word(int source, int bank, int addr, output word_t data);
+    shot_t shot;
+    int unsigned count_before;
+    count_before = returned[source];
+    shot = no_shot();
+    shot.rd = 1;
+    shot.source = source;
+    shot.bank = bank;
+    shot.addr = addr;
+    shots.push_back(shot);
+    run_shots();
+    if (returned[source] != count_before + 1) begin
+      fail($sformatf("source %0d read of bank %0d word %0d not returned once", source, bank, addr));
+    end
+    data = last_returned[source];
   endtask
 
   task automatic issue_read(int source, int bank, int addr);
-    shot_source = source;
-    shot_bank   = bank;
-    shot_addr   = addr;
-    shot_read   = 1;
-    wait_cycles(2);
+    word_t data;
+    read_word(source, bank, addr, data);
+  endtask
+
+  // a cell of a physical word, against a value computed here
+  task automatic expect_cell(int bank, int addr, word_t expected, string what);
+    word_t cell_word;
+    cell_word = word_t'(sram_peek(mem_id_t'(bank), 32'(addr)));
+    if (cell_word !== expected) begin
+      fail($sformatf(
+           "%s: bank %0d physical word %0d holds %h, expected %h",
+           what,
+           bank,
+           addr,
+           cell_word,
+           expected
+           ));
+    end
+  endtask
+
+  task automatic connect(int engine, bit valid, int bank);
+    set_boot_valid[engine] = valid;
+    set_boot_bank[engine]  = bank;
+    wait_cycles(3);
   endtask
 
   // write and read injection on one word of an accumulate bank
@@ -692,7 +969,214 @@ module tb_router;
     if (stored_word(bank, addr) !== (data ^ inject_mask)) begin
       fail("read injection changed the memory");
     end
+    check_image(bank, "injection");
     manual = 0;
+  endtask
+
+  // march engine 0 on bank 0 at boot: the spare rows reached directly, past the repair entry
+  // and the injection of the word with the same low address bits, and read back through the map
+  task automatic spare_row_test();
+    int source;
+    int column;
+    int entry;
+    word_t direct;
+    word_t logical;
+    word_t data;
+    int unsigned fired_before;
+
+    source = SourceMarch;
+    connect(0, 1, 0);
+    entry = repair_entry(0, RepairedWord);
+    if (entry < 0 || !ref_table[0][0].valid || int'(ref_table[0][0].row) != 0) begin
+      fail("bank 0 set up without the repair entry or row 0 in spare 0");
+    end
+
+    // spare row 0, column of the repaired word, with the injection armed on that word
+    inject_bank <= '0;
+    inject_addr <= bank_addr_t'(RepairedWord);
+    inject_mask <= word_t'(1) << $urandom_range(WordWidth - 1, 0);
+    fired_before = wr_fired_count;
+    wr_arm <= 1'b1;
+    expect_wr_inject = 1;
+    wait_cycles(3);
+    direct = random_word();
+    issue_write(source, 0, BankWords + RepairedWord, direct);
+    expect_cell(0, BankWords + RepairedWord, direct, "direct write to spare row 32");
+    if (u_dut.u_cam.data_q[entry] !== cam_ref[entry]) fail("direct write reached the repair entry");
+    if (wr_fired_count != fired_before) fail("direct write matched the injection");
+
+    // the logical word takes the injection and stays in its repair entry
+    logical = random_word();
+    issue_write(source, 0, RepairedWord, logical);
+    wait_cycles(2);
+    wr_arm <= 1'b0;
+    if (wr_fired_count != fired_before + 1) fail("logical write not injected");
+    if (u_dut.u_cam.data_q[entry] !== (logical ^ inject_mask)) begin
+      fail("repair entry does not take precedence over the mapped row");
+    end
+    expect_cell(0, BankWords + RepairedWord, direct, "spare row 32 after the repaired write");
+    read_word(source, 0, RepairedWord, data);
+    if (data !== (logical ^ inject_mask)) fail("repaired word not read from its entry");
+    read_word(source, 0, BankWords + RepairedWord, data);
+    if (data !== direct) fail("spare row 32 not read directly");
+
+    // mapped rows read from the spare rows: row 0 from spare 0, the hot row from spare 1
+    column = RepairedWord + 1;
+    direct = random_word();
+    issue_write(source, 0, BankWords + column, direct);
+    read_word(source, 0, column, data);
+    if (data !== direct) fail($sformatf("row 0 word %0d not read from spare row 32", column));
+    if (!ref_table[0][1].valid || int'(ref_table[0][1].row) != HotRow) begin
+      fail("bank 0 set up without the hot row in spare 1");
+    end
+    direct = random_word();
+    issue_write(source, 0, BankWords + RowWords + column, direct);
+    read_word(source, 0, HotRow * RowWords + column, data);
+    if (data !== direct) fail($sformatf("row %0d not read from spare row 33", HotRow));
+    logical = random_word();
+    issue_write(source, 0, HotRow * RowWords + column + 1, logical);
+    expect_cell(0, BankWords + RowWords + column + 1, logical, "mapped write to spare row 33");
+    check_image(0, "spare rows");
+  endtask
+
+  // entries that are bad never match, whether or not their valid bit is set
+  task automatic bad_entry_test();
+    int source;
+    int column;
+    word_t direct;
+    word_t logical;
+    word_t data;
+
+    source = SourceMarch + 1;
+    column = 9;
+    connect(1, 1, 1);
+    if (!ref_table[1][0].bad || ref_table[1][0].valid || int'(ref_table[1][0].row) != 0) begin
+      fail("bank 1 set up without a bad entry for row 0");
+    end
+    direct = random_word();
+    issue_write(source, 1, BankWords + column, direct);
+    logical = random_word();
+    issue_write(source, 1, column, logical);
+    expect_cell(1, column, logical, "row 0 under a bad entry");
+    expect_cell(1, BankWords + column, direct, "spare row 32 under a bad entry");
+    read_word(source, 1, column, data);
+    if (data !== logical) fail("row 0 under a bad entry not read from row 0");
+
+    connect(1, 1, 2);
+    if (!ref_table[2][0].bad || !ref_table[2][0].valid || int'(ref_table[2][0].row) != HotRow) begin
+      fail("bank 2 set up without a bad and valid entry for the hot row");
+    end
+    direct = random_word();
+    issue_write(source, 2, BankWords + column, direct);
+    logical = random_word();
+    issue_write(source, 2, HotRow * RowWords + column, logical);
+    expect_cell(2, HotRow * RowWords + column, logical, "hot row under a bad, valid entry");
+    expect_cell(2, BankWords + column, direct, "spare row 32 under a bad, valid entry");
+    check_image(1, "bad entry");
+    check_image(2, "bad entry");
+  endtask
+
+  // a table write applies to the requests of the next cycle on: the write to the row in the
+  // same cycle still lands in the row, the one in the cycle after it in the spare row
+  task automatic table_timing_test();
+    shot_t first;
+    shot_t second;
+    word_t early;
+    word_t late;
+    word_t row_word;
+    word_t spare_word;
+
+    connect(1, 1, TimingBank);
+    if (ref_table[TimingBank][0].valid) fail("timing bank set up with a mapped spare 0");
+    row_word = word_t'(sram_peek(mem_id_t'(TimingBank), 32'(TimingRow * RowWords + 2)));
+    spare_word = word_t'(sram_peek(mem_id_t'(TimingBank), 32'(BankWords + 1)));
+    early = random_word();
+    late = random_word();
+    first = no_shot();
+    first.wr = 1;
+    first.source = SourceMarch + 1;
+    first.bank = TimingBank;
+    first.addr = TimingRow * RowWords + 1;
+    first.data = early;
+    first.table_wr = 1;
+    first.table_bank = TimingBank;
+    first.table_spare = 0;
+    first.table_entry = entry_of(0, 1, RowSourceSoft, TimingRow);
+    second = no_shot();
+    second.wr = 1;
+    second.source = SourceMarch + 1;
+    second.bank = TimingBank;
+    second.addr = TimingRow * RowWords + 2;
+    second.data = late;
+    shots.push_back(first);
+    shots.push_back(second);
+    run_shots();
+    expect_cell(TimingBank, TimingRow * RowWords + 1, early, "write in the table write's cycle");
+    expect_cell(TimingBank, BankWords + 2, late, "write in the cycle after the table write");
+    expect_cell(TimingBank, TimingRow * RowWords + 2, row_word, "row word behind the new entry");
+    expect_cell(TimingBank, BankWords + 1, spare_word, "spare word before the new entry");
+    check_image(TimingBank, "table timing");
+  endtask
+
+  // after boot, each accumulate engine writes and reads every row its bank's table names, and a
+  // repaired word in a mapped row
+  task automatic accum_map_test();
+    int checked;
+    quiet();
+    manual  = 1;
+    checked = 0;
+    for (int bank = 0; bank < NumBanks; bank++) begin
+      int source;
+      if (view_role[bank] != RoleAccum) continue;
+      source = int'(view_owner[bank]);
+      for (int spare = 0; spare <= SpareRows; spare++) begin
+        int addr;
+        int where;
+        word_t data;
+        word_t read_back;
+        if (spare < SpareRows) begin
+          addr = int'(ref_table[bank][spare].row) * RowWords +
+              $urandom_range(RowWords - 1, HotWords);
+        end else begin
+          addr = RepairedWord;
+        end
+        where = location(bank, addr);
+        data  = random_word();
+        issue_write(source, bank, addr, data);
+        if (stored_at(bank, where) !== data) begin
+          fail($sformatf("bank %0d word %0d not stored at %0d", bank, addr, where));
+        end
+        read_word(source, bank, addr, read_back);
+        if (read_back !== data) begin
+          fail($sformatf("bank %0d word %0d read %h, expected %h", bank, addr, read_back, data));
+        end
+        if (where >= BankWords || where < 0) checked++;
+      end
+      check_image(bank, "accumulate map");
+    end
+    if (checked < 2)
+      fail($sformatf("accumulate banks reached %0d mapped or repaired words", checked));
+    manual = 0;
+  endtask
+
+  // requests outside the table are dropped and counted by the checker
+  int unsigned flagged_mark;
+  int unsigned dropped_mark;
+
+  task automatic drops_begin();
+    flagged_mark = u_dut.u_checker.illegal_requests;
+    dropped_mark = dropped;
+    u_dut.u_checker.drops_expected = 1'b1;
+  endtask
+
+  task automatic drops_end(string phase);
+    u_dut.u_checker.drops_expected = 1'b0;
+    $display("drops %s: %0d sent, %0d flagged by the checker", phase, dropped - dropped_mark,
+             u_dut.u_checker.illegal_requests - flagged_mark);
+    if (dropped == dropped_mark
+        || u_dut.u_checker.illegal_requests - flagged_mark != dropped - dropped_mark) begin
+      fail($sformatf("%s: dropped requests not all flagged", phase));
+    end
   endtask
 
   initial begin
@@ -706,12 +1190,12 @@ module tb_router;
     init_seen = 0;
     hold = 1;
     manual = 0;
-    shot_read = 0;
-    shot_write = 0;
     now = 0;
     rst_n = 1'b0;
     traffic = 0;
     drop_phase = 0;
+    clear_phase = 0;
+    boot_phase = 0;
     wr_arm <= 1'b0;
     rd_arm <= 1'b0;
     inject_bank <= '0;
@@ -723,18 +1207,39 @@ module tb_router;
     served_writes = 0;
     repaired_reads = 0;
     repaired_writes = 0;
+    mapped_accesses = 0;
+    spare_accesses = 0;
+    cam_over_mapped = 0;
+    boot_accesses = 0;
     cam_valid = '0;
     cam_bank = '0;
     cam_word = '0;
     dropped = 0;
     lag_accesses = 0;
-    march_init_writes = 0;
     both_under_test = 0;
     cross_requests = 0;
-    for (int engine = 0; engine < NumSpares; engine++) march_served[engine] = 0;
+    for (int engine = 0; engine < NumSpares; engine++) begin
+      march_served[engine]   = 0;
+      set_boot_valid[engine] = 0;
+      set_boot_bank[engine]  = 0;
+    end
+    for (int source = 0; source < NumSources; source++) begin
+      returned[source] = 0;
+      last_returned[source] = '0;
+    end
     wr_fired_count = 0;
     rd_fired_count = 0;
+    set_active = 1;
+    view_active = 1'b1;
+    view_boot_valid = '0;
+    view_boot_bank = '0;
+    table_wr_en = 1'b0;
+    table_wr_bank = '0;
+    table_wr_spare = 1'b0;
+    table_wr_entry = '0;
+    for (int entry = 0; entry < CamEntries; entry++) cam_ref[entry] = '0;
     for (int bank = 0; bank < NumBanks; bank++) begin
+      for (int spare = 0; spare < SpareRows; spare++) ref_table[bank][spare] = '0;
       if (bank < 2 * NumChannels) begin
         view_role[bank]  = (bank % 2 == 0) ? RoleAccum : RoleReadout;
         view_owner[bank] = channel_id_t'(bank / 2);
@@ -742,19 +1247,48 @@ module tb_router;
         view_role[bank]  = RoleTesting;
         view_owner[bank] = '0;
       end
-      // both spares start on their engines at reset, as the bank map starts them
-      view_under_test[bank] = (bank >= 2 * NumChannels);
-      view_engine[bank] = (bank >= 2 * NumChannels) ? 1'(bank - 2 * NumChannels) : 1'b0;
+      // the bank map starts no test before boot is done
+      view_under_test[bank] = 1'b0;
+      view_engine[bank] = 1'b0;
       view_draining[bank] = 1'b0;
       view_queued[bank] = 1'b0;
       owned_since[bank] = -10;
     end
 
     repeat (3) @(posedge clk);
-    // the memories start random, the reference takes their content as it is
-    for (int bank = 0; bank < NumBanks; bank++) begin
-      for (int addr = 0; addr < BankWords; addr++) begin
-        ref_mem[bank][addr] = word_t'(sram_peek(mem_id_t'(bank), 32'(addr)));
+    rst_n <= 1'b1;
+    init_start = now + 1;
+
+    // the table and the repair entries are set at the start of the clear, and the clear ignores
+    // both: mapped and spare rows in every bank, a bad entry holding a row, a bad entry with its
+    // valid bit set, and a bad spare whose row moved to the other spare
+    begin
+      row_entry_t setup[NumBanks][SpareRows];
+      for (int bank = 0; bank < NumBanks; bank++) begin
+        for (int spare = 0; spare < SpareRows; spare++) setup[bank][spare] = '0;
+      end
+      setup[0][0] = entry_of(0, 1, RowSourceFuse, 0);
+      setup[0][1] = entry_of(0, 1, RowSourceSoft, HotRow);
+      setup[1][0] = entry_of(1, 0, RowSourceFuse, 0);
+      setup[1][1] = entry_of(0, 1, RowSourceSoft, HotRow);
+      setup[2][0] = entry_of(1, 1, RowSourceFuse, HotRow);
+      setup[2][1] = entry_of(0, 1, RowSourceFuse, 0);
+      setup[3][0] = entry_of(0, 1, RowSourceFuse, HotRow);
+      setup[3][1] = entry_of(1, 0, RowSourceSoft, HotRow);
+      setup[4][0] = entry_of(1, 0, RowSourceFuse, 0);
+      setup[4][1] = entry_of(0, 1, RowSourceSoft, 0);
+      for (int bank = 0; bank < NumBanks; bank++) begin
+        for (int spare = 0; spare < SpareRows; spare++) begin
+          if (setup[bank][spare] != '0) begin
+            shot_t write;
+            write = no_shot();
+            write.table_wr = 1;
+            write.table_bank = bank;
+            write.table_spare = spare;
+            write.table_entry = setup[bank][spare];
+            table_writes.push_back(write);
+          end
+        end
       end
     end
 
@@ -768,77 +1302,98 @@ module tb_router;
       cam_bank[entry] = bank_id_t'(bank);
       cam_word[entry] = bank_addr_t'(addr);
       cam_valid[entry] = (entry < NumBanks + 3);
-      if (cam_valid[entry]) begin
-        sentinel[entry] = ref_mem[bank][addr];
-        ref_mem[bank][addr] = '0;
-      end
     end
-    rst_n <= 1'b1;
-    init_start = now + 1;
 
-    // the clear owns every bank but the testing ones, the march engine may work meanwhile
+    // during the clear every request is dropped, whoever owns the bank: first with both boot
+    // connections made, then under the role table
+    drops_begin();
+    clear_phase = 1;
+    set_boot_valid[0] = 1;
+    set_boot_bank[0] = 0;
+    set_boot_valid[1] = 1;
+    set_boot_bank[1] = 2 * NumChannels;
     traffic = 1;
+    wait_cycles(PhysWords / 2);
+    set_active = 0;
+    set_boot_valid[0] = 0;
+    set_boot_valid[1] = 0;
+
+    while (now < init_start + PhysWords - ClearMargin) @(posedge clk);
+    traffic = 0;
+    clear_phase = 0;
+    set_active = 1;
     while (!init_seen) @(posedge clk);
     wait_cycles(SettleCycles);
-    for (int bank = 0; bank < NumBanks; bank++) begin
-      if (cleared_at_init[bank]) begin
-        for (int addr = 0; addr < BankWords; addr++) begin
-          if (stored_word(bank, addr) != 0) begin
-            fail($sformatf("bank %0d word %0d not cleared", bank, addr));
-            break;
-          end
-        end
-      end
-    end
+    drops_end("during the clear");
+    $display("initialization clear: %0d cycles", init_cycles);
+    if (init_cycles != PhysWords) fail($sformatf("clear took %0d cycles", init_cycles));
+    for (int bank = 0; bank < NumBanks; bank++) check_image(bank, "clear");
+
+    // boot: each march engine reaches its boot bank alone, whatever the roles say
     hold = 0;
-    $display("initialization clear: %0d cycles, %0d march writes during it", init_cycles,
-             march_init_writes);
-    if (init_cycles != BankWords) fail($sformatf("clear took %0d cycles", init_cycles));
-    if (march_init_writes == 0) fail("no march write during the clear");
+    drops_begin();
+    boot_phase = 1;
+    traffic = 1;
+    for (int turn = 0; turn < BootCycles / BootHold; turn++) begin
+      int first;
+      int second;
+      first = $urandom_range(NumBanks - 1, 0);
+      second = (first + $urandom_range(NumBanks - 1, 1)) % NumBanks;
+      set_boot_valid[0] = $urandom_range(5, 0) != 0;
+      set_boot_bank[0] = first;
+      set_boot_valid[1] = $urandom_range(5, 0) != 0;
+      set_boot_bank[1] = second;
+      wait_cycles(BootHold);
+      set_boot_valid[0] = 0;
+      set_boot_valid[1] = 0;
+      wait_cycles(2);
+    end
+    quiet();
+    boot_phase = 0;
+    drops_end("at boot");
+
+    // directed checks on the boot connections
+    manual = 1;
+    spare_row_test();
+    bad_entry_test();
+    table_timing_test();
+    connect(0, 0, 0);
+    connect(1, 0, 0);
+    manual = 0;
+
+    // boot ends, the role table takes over
+    set_active = 0;
+    wait_cycles(4);
+    traffic = 1;
 
     // ownership and latency under random traffic and role changes
     wait_cycles(TrafficCycles);
 
     // requests outside the table are dropped and counted by the checker
-    begin
-      int unsigned flagged_before;
-      int unsigned dropped_before;
-      flagged_before = u_dut.u_checker.illegal_requests;
-      dropped_before = dropped;
-      u_dut.u_checker.drops_expected = 1'b1;
-      drop_phase = 1;
-      wait_cycles(DropCycles);
-      drop_phase = 0;
-      quiet();
-      u_dut.u_checker.drops_expected = 1'b0;
-      $display("drops: %0d sent, %0d flagged by the checker", dropped - dropped_before,
-               u_dut.u_checker.illegal_requests - flagged_before);
-      if (dropped == dropped_before
-          || u_dut.u_checker.illegal_requests - flagged_before != dropped - dropped_before) begin
-        fail("dropped requests not all flagged");
-      end
-    end
+    drops_begin();
+    drop_phase = 1;
+    wait_cycles(DropCycles);
+    drop_phase = 0;
+    quiet();
+    drops_end("after boot");
 
+    accum_map_test();
     injection_test(0);
     injection_test(1);
     quiet();
 
-    // repaired words are never written to their cells, the clear included
-    for (int entry = 0; entry < CamEntries; entry++) begin
-      if (cam_valid[entry]) begin
-        word_t cell_word;
-        cell_word = word_t'(sram_peek(mem_id_t'(cam_bank[entry]), 32'(cam_word[entry])));
-        if (cell_word !== sentinel[entry]) begin
-          fail(
-              $sformatf(
-              "cell_word of repaired word %0d of bank %0d written", cam_word[entry], cam_bank[entry]
-              ));
-        end
-      end
-    end
+    // every physical word and repair entry as the reference has it
+    for (int bank = 0; bank < NumBanks; bank++) check_image(bank, "end");
     $display("repair: %0d entries, %0d reads and %0d writes of repaired words",
              $countones(cam_valid), repaired_reads, repaired_writes);
+    $display(
+        "row map: %0d accesses to mapped rows, %0d to the spare rows directly, %0d repaired words in mapped rows, %0d at boot",
+        mapped_accesses, spare_accesses, cam_over_mapped, boot_accesses);
     if (repaired_reads < 100 || repaired_writes < 100) fail("too few accesses to repaired words");
+    if (mapped_accesses < 1000 || spare_accesses < 100 || cam_over_mapped < 100
+        || boot_accesses < 1000) begin
+      fail("too few accesses to mapped rows, spare rows or at boot");
+    end
     if (reads.size() != 0) fail($sformatf("%0d reads never returned", reads.size()));
 
     $display("traffic: %0d reads and %0d writes served, %0d accesses right after a boundary",
