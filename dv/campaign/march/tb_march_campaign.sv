@@ -63,9 +63,13 @@ module tb_march_campaign;
   ) role_bus ();
   pcs_bank_if accum_bus[NumChannels] ();
   pcs_bank_if readout_bus ();
-  pcs_bank_if march_bus[NumEngines] ();
+  pcs_bank_if #(.AddrWidth(pcs_pkg::PhysAddrWidth)) march_bus[NumEngines] ();
   pcs_inject_if inject_bus ();
   pcs_cam_if cam_bus ();
+  pcs_rowmap_if #(
+      .NumBanks  (NumBanks),
+      .NumEngines(NumEngines)
+  ) rowmap_bus ();
   logic init_done;
 
   assign role_bus.role = {NumBanks{RoleTesting}};
@@ -144,8 +148,18 @@ module tb_march_campaign;
       .march      (march_bus),
       .inject     (inject_bus),
       .init_done_o(init_done),
-      .cam        (cam_bus)
+      .cam        (cam_bus),
+      .rowmap     (rowmap_bus)
   );
+
+  // no row repair and no boot connections
+  assign rowmap_bus.active = 1'b0;
+  assign rowmap_bus.test_valid = '0;
+  assign rowmap_bus.test_bank = '0;
+  assign rowmap_bus.wr_en = 1'b0;
+  assign rowmap_bus.wr_bank = '0;
+  assign rowmap_bus.wr_spare = 1'b0;
+  assign rowmap_bus.wr_entry = '0;
 
   // monitor: verdict, fail log and the march_fail report
 

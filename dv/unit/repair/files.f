@@ -5,6 +5,7 @@ rtl/if/pcs_inject_if.sv
 rtl/if/pcs_test_if.sv
 rtl/if/pcs_repair_if.sv
 rtl/if/pcs_cam_if.sv
+rtl/if/pcs_rowmap_if.sv
 rtl/if/pcs_err_if.sv
 dv/models/pcs_sram_fault_pkg.sv
 dv/models/pcs_sram_cell.sv

@@ -30,11 +30,12 @@ module tb_repair;
   ) role_bus ();
   pcs_bank_if accum_bus[NumChannels] ();
   pcs_bank_if readout_bus ();
-  pcs_bank_if march_bus[NumSpares] ();
+  pcs_bank_if #(.AddrWidth(pcs_pkg::PhysAddrWidth)) march_bus[NumSpares] ();
   pcs_inject_if inject_bus ();
   pcs_test_if test_bus[NumSpares] ();
   pcs_repair_if #(.NumEngines(NumSpares)) repair_bus ();
   pcs_cam_if cam_bus ();
+  pcs_rowmap_if #(.NumBanks(NumBanks)) rowmap_bus ();
   pcs_err_if err_bus ();
   logic init_done;
   logic [CamEntries-1:0] view_valid;
@@ -67,8 +68,18 @@ module tb_repair;
       .march      (march_bus),
       .inject     (inject_bus),
       .init_done_o(init_done),
-      .cam        (cam_bus)
+      .cam        (cam_bus),
+      .rowmap     (rowmap_bus)
   );
+
+  // no row repair and no boot connections
+  assign rowmap_bus.active = 1'b0;
+  assign rowmap_bus.test_valid = '0;
+  assign rowmap_bus.test_bank = '0;
+  assign rowmap_bus.wr_en = 1'b0;
+  assign rowmap_bus.wr_bank = '0;
+  assign rowmap_bus.wr_spare = 1'b0;
+  assign rowmap_bus.wr_entry = '0;
 
   // fixed roles: channel 0 accumulates in bank 0, the spares are under test, each on the engine
   // of its own number
@@ -155,10 +166,10 @@ module tb_repair;
   for (genvar engine = 0; engine < NumSpares; engine++) begin : g_march
     assign march_bus[engine].rd_en = march_rd_en[engine];
     assign march_bus[engine].rd_bank = march_rd_bank;
-    assign march_bus[engine].rd_addr = march_rd_addr;
+    assign march_bus[engine].rd_addr = phys_addr_t'(march_rd_addr);
     assign march_bus[engine].wr_en = march_wr_en[engine];
     assign march_bus[engine].wr_bank = march_wr_bank;
-    assign march_bus[engine].wr_addr = march_wr_addr;
+    assign march_bus[engine].wr_addr = phys_addr_t'(march_wr_addr);
     assign march_bus[engine].wr_data = march_wr_data;
     assign march_rd_valid[engine] = march_bus[engine].rd_valid;
     assign march_rd_data[engine] = march_bus[engine].rd_data;

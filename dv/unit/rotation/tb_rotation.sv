@@ -41,9 +41,10 @@ module tb_rotation;
   pcs_err_if repair_err_bus ();
   pcs_bank_if accum_bank_bus[NumChannels] ();
   pcs_bank_if readout_bank_bus ();
-  pcs_bank_if march_bank_bus[NumSpares] ();
+  pcs_bank_if #(.AddrWidth(pcs_pkg::PhysAddrWidth)) march_bank_bus[NumSpares] ();
   pcs_inject_if inject_bus ();
   pcs_cam_if cam_bus ();
+  pcs_rowmap_if #(.NumBanks(NumBanks)) rowmap_bus ();
 
   logic bank_init_done;
   logic init_done;
@@ -80,8 +81,18 @@ module tb_rotation;
       .march      (march_bank_bus),
       .inject     (inject_bus),
       .init_done_o(bank_init_done),
-      .cam        (cam_bus)
+      .cam        (cam_bus),
+      .rowmap     (rowmap_bus)
   );
+
+  // no row repair and no boot connections
+  assign rowmap_bus.active = 1'b0;
+  assign rowmap_bus.test_valid = '0;
+  assign rowmap_bus.test_bank = '0;
+  assign rowmap_bus.wr_en = 1'b0;
+  assign rowmap_bus.wr_bank = '0;
+  assign rowmap_bus.wr_spare = 1'b0;
+  assign rowmap_bus.wr_entry = '0;
 
   for (genvar engine = 0; engine < NumSpares; engine++) begin : g_march
     pcs_march u_march (
