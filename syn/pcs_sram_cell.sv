@@ -22,6 +22,7 @@ module pcs_sram_cell #(
   localparam int unsigned Rows = (Words + MacroWords - 1) / MacroWords;
   localparam int unsigned Columns = (Width + MacroWidth - 1) / MacroWidth;
   localparam int unsigned RowWidth = (Rows > 1) ? $clog2(Rows) : 1;
+  localparam int unsigned RowSlots = 1 << RowWidth;
   localparam int unsigned PaddedWidth = Columns * MacroWidth;
 
   logic [RowWidth-1:0] rd_row;
@@ -29,7 +30,7 @@ module pcs_sram_cell #(
   logic [MacroAddrWidth-1:0] rd_word;
   logic [MacroAddrWidth-1:0] wr_word;
   logic [PaddedWidth-1:0] wr_padded;
-  logic [Rows-1:0][PaddedWidth-1:0] row_data;
+  logic [RowSlots-1:0][PaddedWidth-1:0] row_data;
 
   // the upper address bits pick the row, the lower six the macro word
   if (Rows > 1) begin : g_rows
@@ -65,6 +66,12 @@ module pcs_sram_cell #(
           .wmask_in ({MacroWidth{1'b1}})
       );
     end
+  end
+
+  // A bank with its spare rows has 17 rows of macros. The row numbers past the last row read zero,
+  // so that the read select is defined for every row number and not only in simulation.
+  for (genvar row = Rows; row < RowSlots; row++) begin : g_no_row
+    assign row_data[row] = '0;
   end
 
   // The macro read is registered, but its output is not defined after a cycle without a read,

@@ -12,16 +12,20 @@ module tb_sram_tiling;
 
   always #5 clk = ~clk;
 
-  // one bank and the full reference store
+  // one logical bank, one bank with its spare rows in a seventeenth tile, and the full reference store
   localparam int unsigned BankWords = 1024;
+  localparam int unsigned PhysWords = pcs_pkg::PhysWords;
   localparam int unsigned StoreWords = 16384;
   localparam int unsigned BankTiles = BankWords / TileWords;
+  localparam int unsigned PhysTiles = (PhysWords + TileWords - 1) / TileWords;
   localparam int unsigned StoreTiles = StoreWords / TileWords;
 
-  logic bank_rd_en, bank_wr_en, store_rd_en, store_wr_en;
+  logic bank_rd_en, bank_wr_en, phys_rd_en, phys_wr_en, store_rd_en, store_wr_en;
   logic [9:0] bank_rd_addr, bank_wr_addr;
+  logic [10:0] phys_rd_addr, phys_wr_addr;
   logic [13:0] store_rd_addr, store_wr_addr;
   logic [Width-1:0] bank_wr_data, store_wr_data, bank_rd_data, store_rd_data;
+  logic [Width-1:0] phys_wr_data, phys_rd_data;
 
   pcs_sram_cell #(
       .Words(BankWords),
@@ -35,6 +39,20 @@ module tb_sram_tiling;
       .wr_en_i  (bank_wr_en),
       .wr_addr_i(bank_wr_addr),
       .wr_data_i(bank_wr_data)
+  );
+
+  pcs_sram_cell #(
+      .Words(PhysWords),
+      .Width(Width),
+      .MemId(6'd2)
+  ) u_phys (
+      .clk_i    (clk),
+      .rd_en_i  (phys_rd_en),
+      .rd_addr_i(phys_rd_addr),
+      .rd_data_o(phys_rd_data),
+      .wr_en_i  (phys_wr_en),
+      .wr_addr_i(phys_wr_addr),
+      .wr_data_i(phys_wr_data)
   );
 
   pcs_sram_cell #(
@@ -70,14 +88,15 @@ module tb_sram_tiling;
 
   // reference contents, and the word each read is expected to return and hold
   logic [Width-1:0] bank_ref [int];
+  logic [Width-1:0] phys_ref [int];
   logic [Width-1:0] store_ref[int];
-  logic [Width-1:0] bank_expect, store_expect;
-  bit bank_known, store_known;
+  logic [Width-1:0] bank_expect, phys_expect, store_expect;
+  bit bank_known, phys_known, store_known;
   int unsigned reads, holds;
 
   // tile boundaries crossed by reads on consecutive cycles, upwards and downwards
-  bit bank_up[], bank_down[], store_up[], store_down[];
-  int bank_last, store_last;
+  bit bank_up[], bank_down[], phys_up[], phys_down[], store_up[], store_down[];
+  int bank_last, phys_last, store_last;
 
   function automatic logic [Width-1:0] random_word();
     return Width'({$urandom, $urandom});
@@ -108,6 +127,11 @@ module tb_sram_tiling;
       bank_known  = !(bank_wr_en && bank_wr_addr == bank_rd_addr);
       reads++;
     end
+    if (phys_rd_en) begin
+      phys_expect = phys_ref[phys_rd_addr];
+      phys_known  = !(phys_wr_en && phys_wr_addr == phys_rd_addr);
+      reads++;
+    end
     if (store_rd_en) begin
       store_expect = store_ref[store_rd_addr];
       store_known  = !(store_wr_en && store_wr_addr == store_rd_addr);
@@ -117,16 +141,24 @@ module tb_sram_tiling;
       check("bank", bank_rd_data, bank_expect);
       if (!bank_rd_en) holds++;
     end
+    if (phys_known) begin
+      check("spare-row bank", phys_rd_data, phys_expect);
+      if (!phys_rd_en) holds++;
+    end
     if (store_known) begin
       check("store", store_rd_data, store_expect);
       if (!store_rd_en) holds++;
     end
     if (bank_wr_en) bank_ref[bank_wr_addr] = bank_wr_data;
+    if (phys_wr_en) phys_ref[phys_wr_addr] = phys_wr_data;
     if (store_wr_en) store_ref[store_wr_addr] = store_wr_data;
     bank_last   = bank_rd_en ? int'(bank_rd_addr) : -1;
+    phys_last   = phys_rd_en ? int'(phys_rd_addr) : -1;
     store_last  = store_rd_en ? int'(store_rd_addr) : -1;
     bank_rd_en  = 0;
     bank_wr_en  = 0;
+    phys_rd_en  = 0;
+    phys_wr_en  = 0;
     store_rd_en = 0;
     store_wr_en = 0;
   endtask
@@ -136,6 +168,7 @@ module tb_sram_tiling;
     for (int index = 0; index < StoreWords; index++) begin
       int store_address = down ? StoreWords - 1 - index : index;
       int bank_address = down ? BankWords - 1 - index % BankWords : index % BankWords;
+      int phys_address = down ? PhysWords - 1 - index % PhysWords : index % PhysWords;
       step();
       store_rd_en   = 1;
       store_rd_addr = 14'(store_address);
@@ -153,6 +186,14 @@ module tb_sram_tiling;
         bank_wr_addr = 10'(bank_last);
         bank_wr_data = random_word();
       end
+      phys_rd_en   = 1;
+      phys_rd_addr = 11'(phys_address);
+      note_crossing(phys_last, phys_address, phys_up, phys_down);
+      if (phys_last >= 0) begin
+        phys_wr_en   = 1;
+        phys_wr_addr = 11'(phys_last);
+        phys_wr_data = random_word();
+      end
     end
   endtask
 
@@ -165,17 +206,22 @@ module tb_sram_tiling;
   endfunction
 
   initial begin
-    int bank_missed, store_missed;
+    int bank_missed, phys_missed, store_missed;
     bank_rd_en  = 0;
     bank_wr_en  = 0;
+    phys_rd_en  = 0;
+    phys_wr_en  = 0;
     store_rd_en = 0;
     store_wr_en = 0;
     macro_rd_en = 0;
     macro_wr_en = 0;
     bank_known  = 0;
+    phys_known  = 0;
     store_known = 0;
     bank_up     = new[BankTiles];
     bank_down   = new[BankTiles];
+    phys_up     = new[PhysTiles];
+    phys_down   = new[PhysTiles];
     store_up    = new[StoreTiles];
     store_down  = new[StoreTiles];
 
@@ -188,6 +234,9 @@ module tb_sram_tiling;
       bank_wr_en = address < BankWords;
       bank_wr_addr = 10'(address);
       bank_wr_data = random_word();
+      phys_wr_en = address < PhysWords;
+      phys_wr_addr = 11'(address);
+      phys_wr_data = random_word();
     end
 
     // every tile boundary in both directions
@@ -202,6 +251,11 @@ module tb_sram_tiling;
       bank_wr_en = $urandom_range(1) == 0;
       bank_wr_addr = ($urandom_range(3) == 0) ? bank_rd_addr : 10'($urandom);
       bank_wr_data = random_word();
+      phys_rd_en = $urandom_range(2) == 0;
+      phys_rd_addr = 11'($urandom_range(PhysWords - 1));
+      phys_wr_en = $urandom_range(1) == 0;
+      phys_wr_addr = ($urandom_range(3) == 0) ? phys_rd_addr : 11'($urandom_range(PhysWords - 1));
+      phys_wr_data = random_word();
       store_rd_en = $urandom_range(2) == 0;
       store_rd_addr = 14'($urandom);
       store_wr_en = $urandom_range(1) == 0;
@@ -239,18 +293,27 @@ module tb_sram_tiling;
     end
 
     bank_missed  = missed(bank_up) + missed(bank_down);
+    phys_missed  = missed(phys_up) + missed(phys_down);
     store_missed = missed(store_up) + missed(store_down);
     $display("reads %0d, held-word checks %0d, checks %0d, errors %0d", reads, holds, checks,
              errors);
-    $display("tile boundaries crossed both ways: bank %0d of %0d, store %0d of %0d",
-             BankTiles - 1 - bank_missed / 2, BankTiles - 1, StoreTiles - 1 - store_missed / 2,
-             StoreTiles - 1);
-    if (errors == 0 && reads > 0 && holds > 0 && bank_missed == 0 && store_missed == 0) begin
+    $display(
+        "tile boundaries crossed both ways: bank %0d of %0d, spare-row bank %0d of %0d, store %0d of %0d",
+        BankTiles - 1 - bank_missed / 2, BankTiles - 1, PhysTiles - 1 - phys_missed / 2,
+        PhysTiles - 1, StoreTiles - 1 - store_missed / 2, StoreTiles - 1);
+    if (u_phys.Rows != PhysTiles || u_phys.Columns != 1 || PhysTiles != 17) begin
+      errors++;
+      $display("spare-row bank of %0d words tiled as %0d x %0d macros, expected 17 x 1", PhysWords,
+               u_phys.Rows, u_phys.Columns);
+    end
+    if (errors == 0 && reads > 0 && holds > 0 && bank_missed == 0 && phys_missed == 0
+        && store_missed == 0) begin
       $display("PASS sram_tiling");
       $finish;
     end else begin
-      $display("FAIL sram_tiling: %0d errors, %0d bank and %0d store boundary crossings missed",
-               errors, bank_missed, store_missed);
+      $display(
+          "FAIL sram_tiling: %0d errors, %0d bank, %0d spare-row bank and %0d store boundary crossings missed",
+          errors, bank_missed, phys_missed, store_missed);
       $fatal(1, "sram_tiling failed");
     end
   end
