@@ -180,6 +180,11 @@ module pcs_bank_router_checker
         flag($sformatf("bank %0d reached by march engine %0d that does not hold it", bank, engine));
     end
 
+    // while boot runs the accumulate and readout engines reach no bank
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        boot_active |-> ((rd_hit[bank] | wr_hit[bank]) & ~MarchSet) == '0)
+    else flag($sformatf("bank %0d reached by an engine other than a march engine at boot", bank));
+
     // at most one entry matches any row, so an access has one physical row
     for (genvar first = 0; first < SpareRows; first++) begin : g_first
       for (genvar second = first + 1; second < SpareRows; second++) begin : g_second
