@@ -13,6 +13,7 @@ module pcs_bank_map
           pcs_slot_if.map                  slot       [NumChannels],
           pcs_cfg_if.map                   cfg,
           pcs_role_if.map                  role,
+          pcs_assign_if.map                assignment,
           pcs_job_if.map                   job,
           pcs_test_if.map                  test       [ NumEngines],
           pcs_err_if.source                err
@@ -77,6 +78,10 @@ module pcs_bank_map
   slot_seq_t [NumChannels-1:0] seq_d;
   overrun_count_t [NumChannels-1:0] overruns_q;
   overrun_count_t [NumChannels-1:0] overruns_d;
+
+  // channels given banks at boot, the others never hold one
+  logic [NumChannels-1:0] live_q;
+  logic [NumChannels-1:0] live_d;
 
   // banks of each channel: the accumulate bank or none, and one or two readout banks, oldest first
   logic [NumChannels-1:0] accum_valid_q;
@@ -187,6 +192,13 @@ module pcs_bank_map
   logic any_spare;
   logic no_spare_rise;
 
+  // role assignment from the boot controller
+  logic load;
+  bank_set_t load_testing;
+  bank_set_t load_ready;
+  bank_set_t load_service;
+  bank_set_t load_entered;
+
   logic job_order_overflow;
   logic [NumChannels-1:0] job_channel_overflow;
   logic report_overrun_lost;
@@ -228,7 +240,8 @@ module pcs_bank_map
       keep[channel] = accum_valid_q[channel] && !enable_q[channel];
       seal[channel] = boundary[channel] && enable_q[channel] && accum_valid_q[channel];
       take[channel] = boundary[channel] && !keep[channel] && next_valid_q[channel];
-      overrun[channel] = boundary[channel] && cfg.next_enable[channel] && !next_valid_q[channel];
+      overrun[channel] = boundary[channel] && cfg.next_enable[channel] && !next_valid_q[channel]
+          && live_q[channel];
       drained_old[channel] = drained[channel] && drain_wait_q[channel];
       drained_now[channel] = drained[channel] && !drain_wait_q[channel] && boundary[channel];
     end
@@ -323,7 +336,7 @@ module pcs_bank_map
     if (!rst_ni) begin
       entered_q <= '0;
     end else begin
-      entered_q <= {entered_q[EntryWindow-2:0], exchange_in_set};
+      entered_q <= {entered_q[EntryWindow-2:0], exchange_in_set | load_entered};
     end
   end
 
@@ -344,20 +357,25 @@ module pcs_bank_map
 
   // bank tests: one queue, one test in flight per engine, failed tests to the allocator in order
   for (genvar engine = 0; engine < NumEngines; engine++) begin : g_test
-    assign test_busy[engine]  = test[engine].busy;
-    assign test_done[engine]  = test[engine].done;
-    assign test_pass[engine]  = test[engine].pass;
+    assign test_busy[engine] = test[engine].busy;
+    assign test_done[engine] = test[engine].done;
+    assign test_pass[engine] = test[engine].pass;
     assign test[engine].start = test_start[engine];
-    assign test[engine].bank  = held_bank[engine];
+    assign test[engine].bank = held_bank[engine];
+    assign test[engine].boot = 1'b0;
+    assign test[engine].spare_rows = 1'b0;
   end
 
   pcs_bank_map_tests #(
+      .NumBanks  (NumBanks),
       .NumEngines(NumEngines),
       .FirstSpare(ChannelBanks)
   ) u_tests (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
-      .run_i           (cfg.rotation_enable),
+      .run_i           (cfg.rotation_enable && init_seen_q),
+      .load_i          (load),
+      .load_testing_i  (load_testing),
       .enter_i         (exchange),
       .enter_bank_i    (armed_bank_q),
       .busy_i          (test_busy),
@@ -429,15 +447,41 @@ module pcs_bank_map
   assign any_spare = |(is_ready | is_testing);
   assign no_spare_rise = !any_spare && !no_spare_q;
 
+  // a load without a spare sets the flag without a report, because the boot controller reports it
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      no_spare_q  <= 1'b0;
+      no_spare_q <= 1'b0;
+    end else if (load) begin
+      no_spare_q <= !(|(load_ready | load_testing));
+    end else begin
+      no_spare_q <= no_spare_q || !any_spare;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
       init_seen_q <= 1'b0;
     end else begin
-      no_spare_q  <= no_spare_q || !any_spare;
       init_seen_q <= init_seen_q || init_done_i;
     end
   end
+
+  // role assignment at the end of boot. A load marks only the ready banks as cleared, and the
+  // accumulate and readout banks are marked at init_done as after a reset, so a load of the reset
+  // assignment leaves the reset state as it is.
+  assign load = assignment.load;
+
+  always_comb begin
+    for (int unsigned bank = 0; bank < NumBanks; bank++) begin
+      load_testing[bank] = (assignment.role[bank] == RoleTesting);
+      load_ready[bank] = (assignment.role[bank] == RoleReady);
+      load_service[bank] = (assignment.role[bank] == RoleAccum)
+          || (assignment.role[bank] == RoleReadout);
+    end
+  end
+
+  // banks entering service at a load are not armed for four cycles, as after an exchange
+  assign load_entered = load ? (load_service & ~in_service) : '0;
 
   // role table update
   assign done_set = job.done ? bank_bit(job.done_bank) : '0;
@@ -478,6 +522,15 @@ module pcs_bank_map
     cleared_d = init_set | done_set | exchange_in_set | pass_set
         | (cleared_q & ~(seal_set | exchange_out_set | fail_set));
     suspect_d = suspect_i | (suspect_q & ~pass_set);
+    if (load) begin
+      role_d = assignment.role;
+      owner_d = assignment.owner;
+      test_seq_d = '0;
+      draining_d = '0;
+      queued_d = '0;
+      cleared_d = load_ready;
+      suspect_d = '0;
+    end
     idle_d = ~draining_d & cleared_d & ~queued_d;
   end
 
@@ -497,6 +550,7 @@ module pcs_bank_map
       drain_wait_d[channel] = drain_wait_q[channel] && !drained[channel];
       drain_pending_d[channel] = drain_pending_q[channel] && !drained_old[channel];
       drain_bank_d[channel] = drain_bank_q[channel];
+      live_d[channel] = live_q[channel];
 
       if (boundary[channel]) begin
         in_slot_d[channel] = 1'b1;
@@ -534,6 +588,15 @@ module pcs_bank_map
       if (overrun[channel] && overruns_q[channel] != '1) begin
         overruns_d[channel] = overruns_q[channel] + 1'b1;
       end
+
+      if (load) begin
+        live_d[channel] = assignment.live[channel];
+        accum_valid_d[channel] = assignment.live[channel];
+        accum_bank_d[channel] = assignment.accum_bank[channel];
+        oldest_d[channel] = assignment.readout_bank[channel];
+        second_valid_d[channel] = 1'b0;
+        second_d[channel] = '0;
+      end
     end
   end
 
@@ -549,7 +612,7 @@ module pcs_bank_map
           oldest_idle = idle_d[bank];
         end
       end
-      next_valid_d[channel] = keep_next || oldest_idle;
+      next_valid_d[channel] = live_d[channel] && (keep_next || oldest_idle);
       next_bank_d[channel]  = keep_next ? accum_bank_d[channel] : oldest_d[channel];
     end
   end
@@ -589,6 +652,7 @@ module pcs_bank_map
         next_bank_q[channel] <= bank_id_t'(2 * channel);
         length_q[channel] <= Len1024;
       end
+      live_q <= '1;
       in_slot_q <= '0;
       enable_q <= '0;
       seq_q <= '0;
@@ -601,6 +665,7 @@ module pcs_bank_map
       drain_pending_q <= '0;
       drain_bank_q <= '0;
     end else begin
+      live_q <= live_d;
       in_slot_q <= in_slot_d;
       enable_q <= enable_d;
       length_q <= length_d;
@@ -682,12 +747,17 @@ module pcs_bank_map
   assign role.slot_seq = seq_q;
   assign role.overruns = overruns_q;
 
-  // the fail details belong to the repair allocator, the overflow flags and the allocator's
-  // bank to the bound checker
+  // the fail details belong to the repair allocator and the boot controller, the overflow flags
+  // and the allocator's bank to the bound checker
   logic [NumEngines-1:0] unused_fail;
 
   for (genvar engine = 0; engine < NumEngines; engine++) begin : g_unused
-    assign unused_fail[engine] = ^{test[engine].fail_count, test[engine].fail_overflow};
+    assign unused_fail[engine] = ^{
+      test[engine].fail_count,
+      test[engine].fail_overflow,
+      test[engine].fail_word,
+      test[engine].fail_rows
+    };
   end
 
   /* verilator lint_off UNUSEDSIGNAL */

@@ -1,6 +1,7 @@
 module pcs_bank_map_tests
   import pcs_pkg::*;
 #(
+    parameter  int unsigned NumBanks        = 34,
     parameter  int unsigned NumEngines      = 2,
     parameter  int unsigned FirstSpare      = 32,
     localparam int unsigned EngineIdWidth   = (NumEngines > 1) ? $clog2(NumEngines) : 1,
@@ -9,6 +10,8 @@ module pcs_bank_map_tests
     input  logic                                              clk_i,
     input  logic                                              rst_ni,
     input  logic                                              run_i,
+    input  logic                                              load_i,
+    input  logic     [       NumBanks-1:0]                    load_testing_i,
     input  logic                                              enter_i,
     input  bank_id_t                                          enter_bank_i,
     input  logic     [     NumEngines-1:0]                    busy_i,
@@ -80,6 +83,8 @@ module pcs_bank_map_tests
   bank_id_t head_bank;
   logic head_retest;
   bank_id_t alloc_bank;
+  bank_id_t [NumEngines-1:0] load_queue;
+  count_t load_count;
 
   // free engines take the queue head in engine order
   always_comb begin
@@ -114,6 +119,25 @@ module pcs_bank_map_tests
       end
     end
     count_d = count_q + count_t'(enter_i) - start_count;
+  end
+
+  // load: the testing banks in bank order
+  always_comb begin
+    logic [NumBanks-1:0] remaining;
+    remaining  = load_testing_i;
+    load_count = '0;
+    for (int unsigned index = 0; index < NumEngines; index++) begin
+      load_queue[index] = '0;
+      for (int unsigned bank = NumBanks; bank > 0; bank--) begin
+        if (remaining[bank-1]) begin
+          load_queue[index] = bank_id_t'(bank - 1);
+        end
+      end
+      if (remaining != '0) begin
+        load_count = load_count + 1'b1;
+      end
+      remaining = remaining & (remaining - 1'b1);
+    end
   end
 
   // test ends, and the allocator's verdict on the failed test it took
@@ -179,8 +203,8 @@ module pcs_bank_map_tests
       count_q <= count_t'(NumEngines);
       order_count_q <= '0;
     end else begin
-      queue_q <= queue_d;
-      count_q <= count_d;
+      queue_q <= load_i ? load_queue : queue_d;
+      count_q <= load_i ? load_count : count_d;
       order_q <= order_d;
       order_count_q <= order_count_d;
     end
