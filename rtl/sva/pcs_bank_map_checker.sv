@@ -9,7 +9,21 @@ module pcs_bank_map_checker
 ) (
     input logic                                                 clk_i,
     input logic                                                 rst_ni,
+    input logic                                                 init_done_i,
     input logic                                                 init_seen_q,
+    input logic        [    NumChannels-1:0]                    live_q,
+    input logic        [    NumChannels-1:0]                    take,
+    input logic        [    NumChannels-1:0]                    overrun,
+    input logic                                                 load,
+    input bank_role_e  [       NumBanks-1:0]                    load_role,
+    input channel_id_t [       NumBanks-1:0]                    load_owner,
+    input logic        [    NumChannels-1:0]                    load_live,
+    input bank_id_t    [    NumChannels-1:0]                    load_accum_bank,
+    input bank_id_t    [    NumChannels-1:0]                    load_readout_bank,
+    input logic        [       NumBanks-1:0]                    suspect_q,
+    input logic        [       NumBanks-1:0][ TestSeqWidth-1:0] test_seq_q,
+    input logic                                                 no_spare_q,
+    input logic        [       NumBanks-1:0]                    load_entered,
     input logic        [    NumChannels-1:0]                    boundary,
     input logic        [    NumChannels-1:0]                    drained,
     input logic        [    NumChannels-1:0]                    seal,
@@ -202,14 +216,25 @@ module pcs_bank_map_checker
     assert property (@(posedge clk_i) disable iff (!rst_ni) readout_count <= 2)
     else flag($sformatf("channel %0d has %0d readout banks", channel, readout_count));
 
-    assert property (@(posedge clk_i) disable iff (!rst_ni) accum_count + readout_count == 2)
+    // a channel without banks owns none and never takes, seals or overruns
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        accum_count + readout_count == (live_q[channel] ? 2 : 0))
     else flag($sformatf("channel %0d owns %0d banks", channel, accum_count + readout_count));
 
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        accum_valid_q[channel] != second_valid_q[channel])
+        live_q[channel] |-> accum_valid_q[channel] != second_valid_q[channel])
     else
       flag($sformatf(
            "channel %0d has neither or both of an accumulate and a second readout bank", channel));
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !live_q[channel] |-> !accum_valid_q[channel] && !second_valid_q[channel]
+        && !next_valid_q[channel])
+    else flag($sformatf("channel %0d has a bank but none was assigned", channel));
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !live_q[channel] |-> !seal[channel] && !take[channel] && !overrun[channel])
+    else flag($sformatf("channel %0d without banks sealed, took or overran", channel));
 
     assert property (@(posedge clk_i) disable iff (!rst_ni) accum_valid_q[channel] |-> bank_role(
         role_q, accum_bank_q[channel]
@@ -220,7 +245,7 @@ module pcs_bank_map_checker
       flag($sformatf(
            "channel %0d accumulate bank %0d not in the table", channel, accum_bank_q[channel]));
 
-    assert property (@(posedge clk_i) disable iff (!rst_ni) bank_role(
+    assert property (@(posedge clk_i) disable iff (!rst_ni) live_q[channel] |-> bank_role(
         role_q, oldest_q[channel]
     ) == RoleReadout && bank_owner(
         owner_q, oldest_q[channel]
@@ -239,10 +264,10 @@ module pcs_bank_map_checker
 
     // the next-slot bank is what the registered state gives
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        next_valid_q[channel] == ((accum_valid_q[channel] && !enable_q[channel])
+        next_valid_q[channel] == (live_q[channel] && ((accum_valid_q[channel] && !enable_q[channel])
                                   || bank_bit(
         bank_idle, oldest_q[channel]
-    )))
+    ))))
     else flag($sformatf("channel %0d next-slot bank valid out of step", channel));
 
     assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -305,8 +330,10 @@ module pcs_bank_map_checker
 
   // spares: every bank that no channel owns is testing, ready or retired
   int unsigned spare_count;
+  int unsigned live_count;
 
   always_comb begin
+    live_count  = $countones(live_q);
     spare_count = 0;
     for (int unsigned bank = 0; bank < NumBanks; bank++) begin
       if (role_q[bank] == RoleTesting || role_q[bank] == RoleReady || role_q[bank] == RoleRetired)
@@ -316,8 +343,10 @@ module pcs_bank_map_checker
     end
   end
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) spare_count == SpareBanks)
-  else flag($sformatf("%0d banks outside the channels, expected %0d", spare_count, SpareBanks));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) spare_count == NumBanks - 2 * live_count)
+  else
+    flag($sformatf(
+         "%0d banks outside the channels, expected %0d", spare_count, NumBanks - 2 * live_count));
 
   // exchange of an armed, exchangeable and idle bank, never at its channel's boundary, and in
   // the first cycle in which it can take place
@@ -381,6 +410,9 @@ module pcs_bank_map_checker
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) !rotation_before_q |-> !(|test_start))
   else flag($sformatf("test started while rotation is off"));
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) |test_start |-> init_seen_q)
+  else flag($sformatf("test started before init_done"));
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(armed_set_q))
   else flag($sformatf("more than one bank armed"));
@@ -472,6 +504,173 @@ module pcs_bank_map_checker
     ))
     else flag($sformatf("queued bank %0d is not waiting in testing", test_queue[index]));
   end
+
+  // role assignment: one load before init_done, a table that follows from it
+  logic loaded_q;
+  logic load_before_q;
+  bank_role_e [NumBanks-1:0] load_role_q;
+  channel_id_t [NumBanks-1:0] load_owner_q;
+  logic [NumChannels-1:0] load_live_q;
+  bank_id_t [NumChannels-1:0] load_accum_q;
+  bank_id_t [NumChannels-1:0] load_readout_q;
+  logic load_is_reset_q;
+  int unsigned load_testing_count_q;
+  logic load_spare_q;
+  logic load_reset_state;
+
+  logic [NumBanks-1:0] load_testing;
+  logic [NumBanks-1:0] load_ready;
+  logic [NumBanks-1:0] load_cleared;
+  int unsigned load_service_count;
+  int unsigned load_testing_count;
+  int unsigned load_live_count;
+  logic load_banks_match;
+  logic load_is_reset;
+  bank_id_t [SpareBanks-1:0] load_queue;
+  logic load_queue_match;
+
+  always_comb begin
+    load_testing = '0;
+    load_ready = '0;
+    load_service_count = 0;
+    load_testing_count = 0;
+    load_is_reset = 1'b1;
+    for (int unsigned bank = 0; bank < NumBanks; bank++) begin
+      load_testing[bank] = load_role[bank] == RoleTesting;
+      load_ready[bank]   = load_role[bank] == RoleReady;
+      if (load_role[bank] == RoleAccum || load_role[bank] == RoleReadout) begin
+        load_service_count++;
+      end
+      if (load_testing[bank]) begin
+        load_testing_count++;
+      end
+      if (bank < 2 * NumChannels) begin
+        load_is_reset &= load_role[bank] == ((bank % 2 == 0) ? RoleAccum : RoleReadout)
+            && load_owner[bank] == channel_id_t'(bank / 2);
+      end else begin
+        load_is_reset &= load_role[bank] == RoleTesting && load_owner[bank] == '0;
+      end
+    end
+    load_live_count  = $countones(load_live);
+    load_banks_match = 1'b1;
+    for (int unsigned channel = 0; channel < NumChannels; channel++) begin
+      if (load_live[channel]) begin
+        load_banks_match &= bank_role(load_role, load_accum_bank[channel]) == RoleAccum;
+        load_banks_match &= bank_owner(
+            load_owner, load_accum_bank[channel]
+        ) == channel_id_t'(channel);
+        load_banks_match &= bank_role(load_role, load_readout_bank[channel]) == RoleReadout;
+        load_banks_match &= bank_owner(
+            load_owner, load_readout_bank[channel]
+        ) == channel_id_t'(channel);
+      end
+      load_is_reset &= load_live[channel] && load_accum_bank[channel] == bank_id_t'(2 * channel)
+          && load_readout_bank[channel] == bank_id_t'(2 * channel + 1);
+    end
+  end
+
+  // the loaded queue, the testing banks in bank order, computed from the registered copy
+  always_comb begin
+    int unsigned count;
+    count = 0;
+    load_queue = '0;
+    for (int unsigned bank = 0; bank < NumBanks; bank++) begin
+      if (load_role_q[bank] == RoleTesting && count < SpareBanks) begin
+        load_queue[count] = bank_id_t'(bank);
+        count++;
+      end
+    end
+    load_queue_match = 1'b1;
+    for (int unsigned index = 0; index < SpareBanks; index++) begin
+      if (index < 32'(test_count)) begin
+        load_queue_match &= test_queue[index] == load_queue[index];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      loaded_q <= 1'b0;
+      load_before_q <= 1'b0;
+      load_is_reset_q <= 1'b0;
+    end else begin
+      loaded_q <= loaded_q || load;
+      load_before_q <= load;
+      load_is_reset_q <= load && load_is_reset;
+    end
+    if (load) begin
+      load_role_q <= load_role;
+      load_owner_q <= load_owner;
+      load_live_q <= load_live;
+      load_accum_q <= load_accum_bank;
+      load_readout_q <= load_readout_bank;
+      load_testing_count_q <= load_testing_count;
+      load_spare_q <= (load_testing | load_ready) != '0;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned bank = 0; bank < NumBanks; bank++) begin
+      load_cleared[bank] = load_role_q[bank] == RoleReady || (init_seen_q
+          && (load_role_q[bank] == RoleAccum || load_role_q[bank] == RoleReadout));
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) load |-> !init_done_i && !init_seen_q)
+  else flag($sformatf("role assignment loaded after init_done"));
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) load |-> !loaded_q)
+  else flag($sformatf("role assignment loaded twice"));
+
+  // the assignment gives each live channel its own accumulate and readout bank, and no more
+  // testing banks than the queue holds
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      load |-> load_banks_match && load_service_count == 2 * load_live_count
+      && load_testing_count <= SpareBanks)
+  else flag($sformatf("role assignment inconsistent"));
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      load_before_q |-> role_q == load_role_q && owner_q == load_owner_q && live_q == load_live_q
+      && draining_q == '0 && queued_q == '0 && cleared_q == load_cleared && suspect_q == '0
+      && test_seq_q == '0 && second_valid_q == '0 && next_valid_q == load_live_q
+      && held == '0 && no_spare_q == !load_spare_q)
+  else flag($sformatf("role table differs from the loaded assignment"));
+
+  for (genvar channel = 0; channel < NumChannels; channel++) begin : g_load_channel
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        load_before_q && load_live_q[channel] |-> accum_valid_q[channel]
+        && accum_bank_q[channel] == load_accum_q[channel]
+        && oldest_q[channel] == load_readout_q[channel]
+        && next_bank_q[channel] == load_accum_q[channel])
+    else flag($sformatf("channel %0d banks differ from the loaded assignment", channel));
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      load_before_q |-> 32'(test_count) == load_testing_count_q && load_queue_match)
+  else flag($sformatf("test queue differs from the testing banks of the assignment"));
+
+  // a load of the reset assignment leaves the reset state
+  always_comb begin
+    load_reset_state = 1'b1;
+    for (int unsigned channel = 0; channel < NumChannels; channel++) begin
+      load_reset_state &= accum_bank_q[channel] == bank_id_t'(2 * channel)
+          && oldest_q[channel] == bank_id_t'(2 * channel + 1)
+          && next_bank_q[channel] == bank_id_t'(2 * channel) && second_q[channel] == '0;
+    end
+    for (int unsigned index = 0; index < SpareBanks; index++) begin
+      load_reset_state &= test_queue[index] == bank_id_t'(2 * NumChannels + index);
+    end
+    load_reset_state &= live_q == '1 && accum_valid_q == '1 && second_valid_q == '0
+        && next_valid_q == '1 && cleared_q == '0 && 32'(test_count) == SpareBanks
+        && !no_spare_q && !armed_valid_q;
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      load && load_is_reset |-> load_entered == '0)
+  else flag($sformatf("load of the reset assignment marked banks as new in service"));
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) load_is_reset_q |-> load_reset_state)
+  else flag($sformatf("load of the reset assignment left a state other than the reset state"));
 
   // failed tests: each waits once in the order, the allocator has one at a time
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(fail_count) <= NumEngines)
@@ -615,7 +814,8 @@ module pcs_bank_map_checker
                 && owner_q[other] > owner_q[job_index];
             assert (younger)
             else
-              flag($sformatf("readout job bank %0d taken ahead of older bank %0d", job_bank, other));
+              flag($sformatf("readout job bank %0d taken ahead of older bank %0d", job_bank, other
+                   ));
           end
         end
         waiting_q[job_index] <= 1'b0;
@@ -663,7 +863,21 @@ bind pcs_bank_map pcs_bank_map_checker #(
 ) u_checker (
     .clk_i               (clk_i),
     .rst_ni              (rst_ni),
+    .init_done_i         (init_done_i),
     .init_seen_q         (init_seen_q),
+    .live_q              (live_q),
+    .take                (take),
+    .overrun             (overrun),
+    .load                (load),
+    .load_role           (assignment.role),
+    .load_owner          (assignment.owner),
+    .load_live           (assignment.live),
+    .load_accum_bank     (assignment.accum_bank),
+    .load_readout_bank   (assignment.readout_bank),
+    .suspect_q           (suspect_q),
+    .test_seq_q          (test_seq_q),
+    .no_spare_q          (no_spare_q),
+    .load_entered        (load_entered),
     .boundary            (boundary),
     .drained             (drained),
     .seal                (seal),
