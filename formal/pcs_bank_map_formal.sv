@@ -7,6 +7,7 @@ module pcs_bank_map_formal
     input logic                        clk_i,
     input logic                        rst_ni,
     input logic                        init_done_i,
+    input logic                        load_i,
     input logic      [   NumBanks-1:0] suspect_i,
     input logic      [NumChannels-1:0] slot_start_i,
     input logic      [NumChannels-1:0] drained_i,
@@ -38,6 +39,10 @@ module pcs_bank_map_formal
       .NumChannels(NumChannels),
       .NumEngines (NumEngines)
   ) role ();
+  pcs_assign_if #(
+      .NumBanks   (NumBanks),
+      .NumChannels(NumChannels)
+  ) assignment ();
   pcs_job_if job ();
   pcs_test_if test[NumEngines] ();
   pcs_err_if err ();
@@ -70,6 +75,25 @@ module pcs_bank_map_formal
   assign cfg.next_length = next_length_i;
   assign cfg.rotation_enable = rotation_enable_i;
 
+  // the boot controller's load, of the reset assignment
+  assign assignment.load = load_i;
+  assign assignment.live = '1;
+
+  for (genvar bank = 0; bank < NumBanks; bank++) begin : g_assignment
+    if (bank < 2 * NumChannels) begin : g_channel_bank
+      assign assignment.role[bank]  = (bank % 2 == 0) ? RoleAccum : RoleReadout;
+      assign assignment.owner[bank] = channel_id_t'(bank / 2);
+    end else begin : g_spare_bank
+      assign assignment.role[bank]  = RoleTesting;
+      assign assignment.owner[bank] = '0;
+    end
+  end
+
+  for (genvar channel = 0; channel < NumChannels; channel++) begin : g_assignment_channel
+    assign assignment.accum_bank[channel]   = bank_id_t'(2 * channel);
+    assign assignment.readout_bank[channel] = bank_id_t'(2 * channel + 1);
+  end
+
   assign job.job_ready = job_ready_i;
   assign job.done = done_i;
   assign job.done_bank = done_bank_i;
@@ -92,6 +116,7 @@ module pcs_bank_map_formal
       .slot       (slot),
       .cfg        (cfg),
       .role       (role),
+      .assignment (assignment),
       .job        (job),
       .test       (test),
       .err        (err)
@@ -106,6 +131,7 @@ module pcs_bank_map_formal
 
   // environment state: slot spacing, drain due, march verdict due
   logic                   init_q;
+  logic                   loaded_q;
   logic [            2:0] since_start_q [NumChannels];
   logic [NumChannels-1:0] drain_due_q;
   logic                   verdict_due_q;
@@ -113,6 +139,7 @@ module pcs_bank_map_formal
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       init_q <= 1'b0;
+      loaded_q <= 1'b0;
       drain_due_q <= '0;
       march_busy_q <= 1'b0;
       verdict_due_q <= 1'b0;
@@ -121,7 +148,8 @@ module pcs_bank_map_formal
         since_start_q[channel] <= '1;
       end
     end else begin
-      init_q <= init_done_i;
+      init_q   <= init_done_i;
+      loaded_q <= loaded_q || load_i;
       for (int unsigned channel = 0; channel < NumChannels; channel++) begin
         if (boundary[channel]) begin
           since_start_q[channel] <= '0;
@@ -151,6 +179,9 @@ module pcs_bank_map_formal
     end
     if (init_q) begin
       assume (init_done_i);
+    end
+    if (load_i) begin
+      assume (!init_done_i && !init_q && !loaded_q);
     end
     for (int unsigned channel = 0; channel < NumChannels; channel++) begin
       if (slot_start_i[channel] && init_done_i) begin
@@ -302,6 +333,16 @@ module pcs_bank_map_formal
         end
       end
       assert (32'(testing_count) == 32'(u_map.test_count) + 32'($countones(u_map.held)));
+      assert (u_map.live_q == '1);
+      assert (u_map.init_seen_q == init_q);
+
+      // before init_done no test has started, so no bank is ready and none is armed
+      if (!init_q) begin
+        assert (u_map.held == '0 && march_busy_q == '0 && test_start == '0);
+        assert (u_map.verdict_wait == '0 && u_map.retest_wait == '0);
+        assert (u_map.fail_count == '0 && !u_map.alloc_busy);
+        assert (u_map.is_ready == '0 && !u_map.armed_valid_q);
+      end
       if (32'(u_map.test_count) == 32'd2) begin
         assert (u_map.test_queue[0] != u_map.test_queue[1]);
       end
@@ -470,6 +511,7 @@ module pcs_bank_map_formal
       cover (u_map.overrun != '0);
       cover ((u_map.seal & u_map.take) != '0);
       cover (u_map.no_spare_q);
+      cover (loaded_q && u_map.exchange);
     end
   end
 
