@@ -26,7 +26,6 @@ module tb_bank_map #(
   localparam int unsigned ExhaustCycles = 30_000;
   localparam longint unsigned CycleLimit = 400_000;
   localparam int unsigned ErrorLimit = 50;
-  localparam string TestName = RepairEnable ? "tb_bank_map_repair" : "tb_bank_map";
   localparam int unsigned VerdictDelayMax = 12;
   localparam int unsigned TakeWaitLimit = 4;
 
@@ -57,6 +56,7 @@ module tb_bank_map #(
   longint now;
   phase_e phase;
   int unsigned errors;
+  string test_name;
 
   initial clk = 1'b0;
   always #1 clk = ~clk;
@@ -68,6 +68,10 @@ module tb_bank_map #(
       .NumBanks   (NumBanks),
       .NumChannels(NumChannels)
   ) role_bus ();
+  pcs_assign_if #(
+      .NumBanks   (NumBanks),
+      .NumChannels(NumChannels)
+  ) assign_bus ();
   pcs_job_if job_bus ();
   pcs_test_if test_bus[NumSpares] ();
   pcs_err_if err_bus ();
@@ -98,6 +102,7 @@ module tb_bank_map #(
       .slot       (slot_bus),
       .cfg        (cfg_bus),
       .role       (role_bus),
+      .assignment (assign_bus),
       .job        (job_bus),
       .test       (test_bus),
       .err        (err_bus)
@@ -117,6 +122,21 @@ module tb_bank_map #(
   logic [NumSpares-1:0] march_pass;
   logic [NumSpares-1:0] test_start;
   bank_id_t [NumSpares-1:0] test_bank;
+
+  // role assignment of the boot controller, random while load is low
+  logic assign_load;
+  bank_role_e [NumBanks-1:0] assign_role;
+  channel_id_t [NumBanks-1:0] assign_owner;
+  logic [NumChannels-1:0] assign_live;
+  bank_id_t [NumChannels-1:0] assign_accum;
+  bank_id_t [NumChannels-1:0] assign_readout;
+
+  assign assign_bus.load = assign_load;
+  assign assign_bus.role = assign_role;
+  assign assign_bus.owner = assign_owner;
+  assign assign_bus.live = assign_live;
+  assign assign_bus.accum_bank = assign_accum;
+  assign assign_bus.readout_bank = assign_readout;
 
   // seen from the design
   logic [NumChannels-1:0] ctx_in_slot;
@@ -195,6 +215,23 @@ module tb_bank_map #(
   bit m_retested[NumBanks];
   bit m_no_spare;
   bit m_init_seen;
+  bit m_live[NumChannels];
+
+  // the assignment of this run, from the boot rules: the passing banks in bank order give each
+  // channel its accumulate and readout bank until fewer than two are left, the rest are spares
+  logic [NumBanks-1:0] plan_retired;
+  bit plan_boot_test;
+  bit plan_spare_testing;
+  bank_role_e plan_role[NumBanks];
+  int plan_owner[NumBanks];
+  bit plan_live[NumChannels];
+  int plan_accum[NumChannels];
+  int plan_readout[NumChannels];
+  int plan_spares;
+  int plan_live_count;
+  bit plan_is_reset;
+  longint first_exchange_at;
+  longint first_pass_at;
   report_t m_reports[$];
   int m_oldest_history[$];
   bit m_expect_armed;
@@ -251,12 +288,14 @@ module tb_bank_map #(
   int unsigned cov_disabled_stalled;
   int unsigned cov_suspect_arm;
   int unsigned cov_jobs;
+  int unsigned cov_dead_boundary;
+  int unsigned cov_dead_event_slot;
 
   function automatic void fail(string message);
     errors++;
     $error("cycle %0d: %s", now, message);
     if (errors >= ErrorLimit) begin
-      $display("FAIL %s: %0d errors, first at the top of the log", TestName, errors);
+      $display("FAIL %s: %0d errors, first at the top of the log", test_name, errors);
       $fatal(1, "tb_bank_map failed");
     end
   endfunction
@@ -349,7 +388,8 @@ module tb_bank_map #(
       m_readout[channel].push_back(2 * channel + 1);
       m_drain_wait[channel] = 0;
       m_drain_bank[channel] = -1;
-      m_overruns[channel]   = 0;
+      m_overruns[channel] = 0;
+      m_live[channel] = 1;
     end
     m_tests_done = 0;
     m_jobs.delete();
@@ -382,6 +422,91 @@ module tb_bank_map #(
     m_pair_pass_at = -1000;
     m_pair_exchange_at = -1000;
     m_pair_entered = -1;
+  endfunction
+
+  // the assignment that the boot controller would load for the retired banks of the plan
+  function automatic void plan_assignment();
+    int passing;
+    int pairs;
+    int index;
+    passing = 0;
+    for (int bank = 0; bank < NumBanks; bank++) passing += plan_retired[bank] ? 0 : 1;
+    pairs = passing / 2;
+    if (pairs > NumChannels) pairs = NumChannels;
+    plan_live_count = pairs;
+    plan_spares = 0;
+    index = 0;
+    for (int channel = 0; channel < NumChannels; channel++) begin
+      plan_live[channel] = channel < pairs;
+      plan_accum[channel] = 0;
+      plan_readout[channel] = 0;
+    end
+    for (int bank = 0; bank < NumBanks; bank++) begin
+      plan_owner[bank] = 0;
+      if (plan_retired[bank]) begin
+        plan_role[bank] = RoleRetired;
+      end else begin
+        if (index < 2 * pairs) begin
+          plan_owner[bank] = index / 2;
+          if (index % 2 == 0) begin
+            plan_role[bank] = RoleAccum;
+            plan_accum[index/2] = bank;
+          end else begin
+            plan_role[bank] = RoleReadout;
+            plan_readout[index/2] = bank;
+          end
+        end else begin
+          plan_role[bank] = plan_spare_testing ? RoleTesting : RoleReady;
+          plan_spares++;
+        end
+        index++;
+      end
+    end
+    plan_is_reset = 1;
+    for (int bank = 0; bank < NumBanks; bank++) begin
+      if (bank < 2 * NumChannels) begin
+        if (plan_role[bank] != ((bank % 2 == 0) ? RoleAccum : RoleReadout)
+            || plan_owner[bank] != bank / 2) begin
+          plan_is_reset = 0;
+        end
+      end else if (plan_role[bank] != RoleTesting) begin
+        plan_is_reset = 0;
+      end
+    end
+  endfunction
+
+  // the load in the model: the table of the assignment, the testing banks queued in bank order,
+  // and only the ready banks cleared until init_done
+  function automatic void m_load();
+    bit was_in_service[NumBanks];
+    int spares;
+    for (int bank = 0; bank < NumBanks; bank++) was_in_service[bank] = m_in_service(bank);
+    m_test_queue.delete();
+    spares = 0;
+    for (int bank = 0; bank < NumBanks; bank++) begin
+      m_role[bank] = plan_role[bank];
+      m_owner[bank] = plan_owner[bank];
+      m_draining[bank] = 0;
+      m_queued[bank] = 0;
+      m_cleared[bank] = plan_role[bank] == RoleReady;
+      m_suspect[bank] = 0;
+      m_test_seq[bank] = 0;
+      if (plan_role[bank] == RoleTesting) m_test_queue.push_back(bank);
+      if (plan_role[bank] == RoleTesting || plan_role[bank] == RoleReady) spares++;
+      if (m_in_service(bank) && !was_in_service[bank]) m_entered[bank] = now;
+    end
+    for (int channel = 0; channel < NumChannels; channel++) begin
+      m_live[channel] = plan_live[channel];
+      m_readout[channel].delete();
+      if (plan_live[channel]) begin
+        m_accum[channel] = plan_accum[channel];
+        m_readout[channel].push_back(plan_readout[channel]);
+      end else begin
+        m_accum[channel] = -1;
+      end
+    end
+    // the boot controller reports a missing spare, the bank map only shows it
+    m_no_spare = (spares == 0);
   endfunction
 
   // registered view against the model
@@ -501,14 +626,21 @@ module tb_bank_map #(
     end
     for (int channel = 0; channel < NumChannels; channel++) begin
       int listed;
-      listed = m_readout[channel].size() + ((m_accum[channel] >= 0) ? 1 : 0);
-      if (owned[channel] != 2 || listed != 2) begin
+      int expected;
+      listed   = m_readout[channel].size() + ((m_accum[channel] >= 0) ? 1 : 0);
+      expected = m_live[channel] ? 2 : 0;
+      if (owned[channel] != expected || listed != expected) begin
         fail($sformatf("channel %0d owns %0d banks and lists %0d", channel, owned[channel], listed
              ));
       end
     end
-    if (spares != NumSpares) begin
-      fail($sformatf("%0d spare banks", spares));
+    begin
+      int live_count;
+      live_count = 0;
+      for (int channel = 0; channel < NumChannels; channel++) live_count += m_live[channel];
+      if (spares != NumBanks - 2 * live_count) begin
+        fail($sformatf("%0d spare banks with %0d channels in service", spares, live_count));
+      end
     end
   endfunction
 
@@ -681,7 +813,9 @@ module tb_bank_map #(
           new_accum[channel] = -1;
           seals++;
         end
-        if (new_accum[channel] < 0) begin
+        if (!m_live[channel]) begin
+          if (next_enable[channel]) cov_dead_boundary++;
+        end else if (new_accum[channel] < 0) begin
           int late;
           late = m_readout[channel][0];
           if (m_idle(late)) begin
@@ -735,6 +869,13 @@ module tb_bank_map #(
         if (drained[channel] && m_drain_wait[channel]) begin
           m_drain_wait[channel] = 0;
           m_drain_bank[channel] = -1;
+        end
+        if (!m_live[channel] && ctx_in_slot[channel] && ctx_enable[channel]) begin
+          if (ctx_bank_valid[channel]) begin
+            fail($sformatf("channel %0d without banks offers bank %0d", channel, ctx_bank[channel]
+                 ));
+          end
+          cov_dead_event_slot++;
         end
         if (ctx_in_slot[channel] != m_in_slot[channel] || ctx_enable[channel] != m_enable[channel]
             || ctx_length[channel] != m_length[channel]
@@ -824,6 +965,10 @@ module tb_bank_map #(
       if (rotation_enable && any_ready && armed_exchangeable && armed_idle && !boundary[owner]) begin
         int spare;
         spare = m_first_ready();
+        if (!m_live[owner]) begin
+          fail($sformatf("bank %0d exchanged for channel %0d, which has no banks", armed, owner));
+        end
+        if (first_exchange_at < 0) first_exchange_at = now;
         next_role[spare] = m_role[armed];
         next_owner[spare] = owner;
         next_cleared[spare] = 1;
@@ -852,6 +997,11 @@ module tb_bank_map #(
       end
     end else begin
       m_arm_allowed = rotation_enable && any_ready;
+    end
+
+    // no test before init_done has been seen
+    if (test_start != '0 && !m_init_seen) begin
+      fail($sformatf("test started on engines %b before init_done", test_start));
     end
 
     // bank tests: the starts follow from the state of the cycle before, engine 0 first
@@ -909,7 +1059,7 @@ module tb_bank_map #(
             waiting = 1;
           end
         end
-        if (waiting && rotation_enable) begin
+        if (waiting && rotation_enable && m_init_seen) begin
           start_wait++;
           if (start_wait > StartWaitLimit) begin
             fail("bank test not started");
@@ -961,6 +1111,7 @@ module tb_bank_map #(
         next_suspect[bank] = 0;
         m_tests_done++;
         m_test_seq[bank] = m_tests_done;
+        if (first_pass_at < 0) first_pass_at = now;
         tests_passed[bank]++;
         if (phase == PhaseRotation) begin
           longint since;
@@ -1033,7 +1184,7 @@ module tb_bank_map #(
     // what the next cycle's starts are decided on
     m_free_seen  = free_now;
     m_queue_seen = m_test_queue.size() - (exchanged_now ? 1 : 0);
-    m_run_seen   = rotation_enable;
+    m_run_seen   = rotation_enable && m_init_seen;
     begin
       int holding;
       holding = 0;
@@ -1065,6 +1216,13 @@ module tb_bank_map #(
     m_cleared = next_cleared;
     m_suspect = next_suspect;
     m_accum = new_accum;
+
+    // the load replaces the table of the cycle
+    if (assign_load) begin
+      if (m_init_seen) fail("testbench loaded the assignment after init_done");
+      m_load();
+      m_queue_seen = m_test_queue.size();
+    end
   endfunction
 
   // checks and model, in the middle of each cycle
@@ -1100,6 +1258,9 @@ module tb_bank_map #(
   bit fail_all_tests;
   bit pair_ends;
   longint phase_until;
+  longint load_cycle;
+  int unsigned init_delay;
+  int unsigned load_at;
 
   function automatic int unsigned pick_period();
     if (phase == PhaseRotation) return RotationSlot;
@@ -1280,6 +1441,33 @@ module tb_bank_map #(
     drained  <= drained_next;
   end
 
+  // the assignment inputs carry noise while load is low, which the bank map must ignore
+  always @(posedge clk) begin
+    if (now + 1 != load_cycle) begin
+      assign_load <= 1'b0;
+      for (int bank = 0; bank < NumBanks; bank++) begin
+        assign_role[bank]  <= bank_role_e'($urandom_range(4, 0));
+        assign_owner[bank] <= channel_id_t'($urandom_range(NumChannels - 1, 0));
+      end
+      for (int channel = 0; channel < NumChannels; channel++) begin
+        assign_accum[channel]   <= bank_id_t'($urandom_range(NumBanks - 1, 0));
+        assign_readout[channel] <= bank_id_t'($urandom_range(NumBanks - 1, 0));
+      end
+      assign_live <= NumChannels'($urandom());
+    end else begin
+      assign_load <= 1'b1;
+      for (int bank = 0; bank < NumBanks; bank++) begin
+        assign_role[bank]  <= plan_role[bank];
+        assign_owner[bank] <= channel_id_t'(plan_owner[bank]);
+      end
+      for (int channel = 0; channel < NumChannels; channel++) begin
+        assign_accum[channel]   <= bank_id_t'(plan_accum[channel]);
+        assign_readout[channel] <= bank_id_t'(plan_readout[channel]);
+        assign_live[channel]    <= plan_live[channel];
+      end
+    end
+  end
+
   task automatic start_boundaries(longint from, bit random_phase);
     for (int channel = 0; channel < NumChannels; channel++) begin
       if (random_phase) begin
@@ -1296,13 +1484,16 @@ module tb_bank_map #(
   // watchdog
   initial begin
     repeat (CycleLimit) @(posedge clk);
-    $display("FAIL %s: watchdog after %0d cycles", TestName, CycleLimit);
+    $display("FAIL %s: watchdog after %0d cycles", test_name, CycleLimit);
     $fatal(1, "watchdog");
   end
 
   initial begin
     errors = 0;
     now = 0;
+    if (!$value$plusargs("name=%s", test_name)) begin
+      test_name = RepairEnable ? "tb_bank_map_repair" : "tb_bank_map";
+    end
     phase = PhaseInit;
     rst_n = 1'b0;
     init_done = 1'b0;
@@ -1342,11 +1533,34 @@ module tb_bank_map #(
     job_wait = 0;
     rotation_interval_max = 0;
     rotation_interval_bank = -1;
-    m_reset();
+    first_exchange_at = -1;
+    first_pass_at = -1;
+    cov_dead_boundary = 0;
+    cov_dead_event_slot = 0;
+    load_cycle = -1;
 
+    // the banks retired at boot, and the spares' role: ready after a boot test, else testing.
+    // Retired banks with testing spares do not come from the boot controller, but they load a
+    // test queue shorter than the engine count.
+    if (!$value$plusargs("retire=%h", plan_retired)) plan_retired = '0;
+    plan_boot_test = $test$plusargs("boot_test");
+    plan_spare_testing = !plan_boot_test || $test$plusargs("spares_testing");
+    if (plan_retired != '0 && !plan_boot_test && !$test$plusargs("spares_testing")) begin
+      $fatal(1, "banks are retired at boot only by the boot test");
+    end
+    plan_assignment();
+    m_reset();
+    $display("assignment: %0d channels with banks, %0d spares %s, retired banks %h%s",
+             plan_live_count, plan_spares, plan_spare_testing ? "testing" : "ready", plan_retired,
+             plan_is_reset ? " (the reset assignment)" : "");
+
+    // the load comes before init_done, often in the cycle right before it
+    init_delay = $urandom_range(300, 60);
+    load_at = ($urandom_range(1, 0) == 0) ? init_delay - 1 : $urandom_range(init_delay - 1, 0);
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
-    repeat (40) @(posedge clk);
+    load_cycle = now + 1 + load_at;
+    repeat (init_delay) @(posedge clk);
     init_done <= 1'b1;
     repeat (2) @(posedge clk);
 
@@ -1357,7 +1571,9 @@ module tb_bank_map #(
     repeat (RotationSlot * RotationSlots) @(posedge clk);
     rotation_end = now;
     for (int bank = 0; bank < NumBanks; bank++) begin
-      if (last_pass[bank] < 0) begin
+      if (plan_retired[bank] || plan_spares < NumSpares) begin
+        // retired at boot, or one spare or none, for which the bound is not a target
+      end else if (last_pass[bank] < 0) begin
         fail($sformatf("bank %0d never tested in the rotation phase", bank));
       end else if (rotation_end - last_pass[bank] > rotation_interval_max
                    && tests_passed[bank] < 2) begin
@@ -1369,7 +1585,8 @@ module tb_bank_map #(
         "rotation: slot %0d cycles, longest test interval %0d cycles (%0.2f slots, bank %0d), %0d tests",
         RotationSlot, rotation_interval_max, real'(rotation_interval_max) / real'(RotationSlot),
         rotation_interval_bank, m_tests_done);
-    if (rotation_interval_max > longint'(RotationBound) * RotationSlot) begin
+    if (plan_spares == NumSpares
+        && rotation_interval_max > longint'(RotationBound) * RotationSlot) begin
       fail($sformatf(
            "a bank waited %0d cycles for its test, over %0d slots",
            rotation_interval_max,
@@ -1423,9 +1640,25 @@ module tb_bank_map #(
         cov_both_testing, cov_same_end, cov_same_pass);
     $display("coverage: failed tests waiting together %0d, tests per engine %0d %0d",
              cov_two_failed, cov_engine_tests[0], cov_engine_tests[1]);
-    if (cov_both_testing == 0 || cov_same_pass == 0 || cov_engine_tests[0] == 0
-        || cov_engine_tests[1] == 0) begin
+    $display(
+        "coverage: boundaries of channels without banks %0d, their enabled slot cycles %0d, first exchange at %0d, first pass at %0d",
+        cov_dead_boundary, cov_dead_event_slot, first_exchange_at, first_pass_at);
+    if (plan_spares == NumSpares && (cov_both_testing == 0 || cov_same_pass == 0
+        || cov_engine_tests[0] == 0 || cov_engine_tests[1] == 0)) begin
       fail("a required two-engine case was not reached");
+    end
+
+    // the load: channels without banks see slots but no bank, ready spares rotate untested
+    if (plan_live_count < NumChannels && (cov_dead_boundary == 0 || cov_dead_event_slot == 0)) begin
+      fail("no enabled slot of a channel without banks");
+    end
+    if (plan_spares > 0 && !plan_spare_testing
+        && (first_exchange_at < 0 || (first_pass_at >= 0 && first_pass_at <= first_exchange_at))) begin
+      fail("a ready spare loaded at boot was not exchanged ahead of the first test");
+    end
+    if (plan_spares == 0 && (first_exchange_at >= 0 || m_tests_done != 0 || cov_no_spare != 0
+        || !m_no_spare)) begin
+      fail("rotation or a no-spare report without a spare");
     end
     if (RepairEnable) begin
       $display("coverage: retests %0d (engine 0 %0d, engine 1 %0d), passed %0d, failed %0d",
@@ -1438,12 +1671,16 @@ module tb_bank_map #(
     end
 
     if (cov_overrun == 0 || cov_drained_at_boundary == 0 || cov_aligned == 0 || cov_multi_seal == 0
-        || cov_exchange_disabled == 0 || cov_done_at_boundary == 0 || cov_done_before_boundary == 0
-        || cov_armed_boundary == 0 || cov_accum_exchanged == 0 || cov_pair_exchange == 0
-        || cov_pair_rearm == 0 || cov_retire != NumSpares || cov_no_spare != 1
-        || cov_length_change == 0 || cov_disable_commit == 0 || cov_enable_commit == 0
-        || cov_disabled_stalled == 0) begin
+        || cov_length_change == 0 || cov_disable_commit == 0 || cov_enable_commit == 0) begin
       fail("a required case was not reached");
+    end
+    if (plan_spares > 0 && (cov_exchange == 0 || cov_retire != plan_spares || cov_no_spare != 1)) begin
+      fail("a required case of rotation was not reached");
+    end
+    if (plan_spares == NumSpares && (cov_exchange_disabled == 0 || cov_done_at_boundary == 0
+        || cov_done_before_boundary == 0 || cov_armed_boundary == 0 || cov_accum_exchanged == 0
+        || cov_pair_exchange == 0 || cov_pair_rearm == 0 || cov_disabled_stalled == 0)) begin
+      fail("a required case of two spares was not reached");
     end
     if (m_reports.size() != 0) fail($sformatf("%0d reports never seen", m_reports.size()));
     if (u_dut.u_checker.failures != 0) begin
@@ -1451,10 +1688,10 @@ module tb_bank_map #(
     end
 
     if (errors == 0) begin
-      $display("PASS %s", TestName);
+      $display("PASS %s", test_name);
       $finish;
     end else begin
-      $display("FAIL %s: %0d errors", TestName, errors);
+      $display("FAIL %s: %0d errors", test_name, errors);
       $fatal(1, "tb_bank_map failed");
     end
   end

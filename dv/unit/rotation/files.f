@@ -2,6 +2,7 @@ rtl/pcs_pkg.sv
 rtl/if/pcs_slot_if.sv
 rtl/if/pcs_cfg_if.sv
 rtl/if/pcs_role_if.sv
+rtl/if/pcs_assign_if.sv
 rtl/if/pcs_job_if.sv
 rtl/if/pcs_test_if.sv
 rtl/if/pcs_repair_if.sv

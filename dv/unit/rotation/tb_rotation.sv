@@ -21,6 +21,7 @@ module tb_rotation;
   string test_name;
   bit trace;
   int retire_bank;
+  bit ready_spares;
 
   initial clk = 1'b0;
   always #1 clk = ~clk;
@@ -33,6 +34,10 @@ module tb_rotation;
       .NumChannels(NumChannels),
       .NumEngines (NumSpares)
   ) role_bus ();
+  pcs_assign_if #(
+      .NumBanks   (NumBanks),
+      .NumChannels(NumChannels)
+  ) assign_bus ();
   pcs_job_if job_bus ();
   pcs_test_if test_bus[NumSpares] ();
   pcs_repair_if #(.NumEngines(NumSpares)) repair_bus ();
@@ -63,10 +68,33 @@ module tb_rotation;
       .slot       (slot_bus),
       .cfg        (cfg_bus),
       .role       (role_bus),
+      .assignment (assign_bus),
       .job        (job_bus),
       .test       (test_bus),
       .err        (map_err_bus)
   );
+
+  // role assignment, loaded once before init_done: the reset assignment, or with +ready_spares
+  // the one after a boot test that every bank passed, whose spares are ready
+  logic assign_load;
+
+  assign assign_bus.load = assign_load;
+  assign assign_bus.live = '1;
+
+  for (genvar bank = 0; bank < NumBanks; bank++) begin : g_assignment
+    if (bank < 2 * NumChannels) begin : g_channel_bank
+      assign assign_bus.role[bank]  = (bank % 2 == 0) ? RoleAccum : RoleReadout;
+      assign assign_bus.owner[bank] = channel_id_t'(bank / 2);
+    end else begin : g_spare_bank
+      assign assign_bus.role[bank]  = ready_spares ? RoleReady : RoleTesting;
+      assign assign_bus.owner[bank] = '0;
+    end
+  end
+
+  for (genvar channel = 0; channel < NumChannels; channel++) begin : g_assignment_channel
+    assign assign_bus.accum_bank[channel]   = bank_id_t'(2 * channel);
+    assign assign_bus.readout_bank[channel] = bank_id_t'(2 * channel + 1);
+  end
 
   pcs_bank_router #(
       .NumChannels(NumChannels),
@@ -242,6 +270,7 @@ module tb_rotation;
   longint interval_max;
   int interval_bank;
   int unsigned exchanges;
+  int unsigned exchanges_untested;
   int unsigned both_under_test;
   int unsigned tests_total;
 
@@ -304,6 +333,7 @@ module tb_rotation;
       end
       if (u_map.exchange) begin
         exchanges++;
+        if (tests_total == 0 && failed_tests == 0) exchanges_untested++;
         if (trace) begin
           $display("trace %0d slot %0.2f: bank %0d (%s of channel %0d, test_seq %0d) exchanged",
                    now, real'(now) / real'(slot_cycles), role_bus.armed_bank,
@@ -374,6 +404,8 @@ module tb_rotation;
     interval_max = 0;
     interval_bank = -1;
     exchanges = 0;
+    exchanges_untested = 0;
+    assign_load = 1'b0;
     both_under_test = 0;
     tests_total = 0;
     retired_at = -1;
@@ -391,7 +423,8 @@ module tb_rotation;
     if (!$value$plusargs("tests=%d", tests_wanted)) tests_wanted = 2;
     if (!$value$plusargs("exchanges=%d", exchanges_wanted)) exchanges_wanted = 0;
     if (!$value$plusargs("retire_bank=%d", retire_bank)) retire_bank = -1;
-    cycle_limit = longint'(slot_cycles) * 200;
+    ready_spares = $test$plusargs("ready_spares");
+    cycle_limit  = longint'(slot_cycles) * 200;
     if (retire_bank >= 0) cycle_limit = longint'(slot_cycles) * 400;
     if (exchanges_wanted != 0) cycle_limit = 800_000;
 
@@ -413,6 +446,11 @@ module tb_rotation;
 
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
+    repeat (5) @(posedge clk);
+    assign_load <= 1'b1;
+    @(posedge clk);
+    assign_load <= 1'b0;
+    if (init_done) fail("init_done before the assignment was loaded");
     wait (init_done);
     @(posedge clk);
     first_boundary = now + 10;
@@ -439,6 +477,8 @@ module tb_rotation;
              slot_cycles, now, exchanges, tests_total, jobs_done);
     $display("rotation: both spares under test in %0d cycles, fewest tests of a bank %0d",
              both_under_test, fewest_passes());
+    $display("rotation: %0d exchanges before the first test ended, spares loaded %s",
+             exchanges_untested, ready_spares ? "ready" : "testing");
     $display(
         "rotation: longest interval between two tests of one bank %0d cycles, %0.2f slots (bank %0d)",
         interval_max, slots, interval_bank);
@@ -462,6 +502,15 @@ module tb_rotation;
     if (u_router.u_checker.failures != 0)
       fail($sformatf("%0d router assertions failed", u_router.u_checker.failures));
     if (both_under_test == 0) fail("never two tests in flight");
+
+    // ready spares go into service without a test of their own, testing spares only after one
+    if (ready_spares && exchanges_untested != NumSpares) begin
+      fail($sformatf(
+           "%0d exchanges before the first test, expected %0d", exchanges_untested, NumSpares));
+    end
+    if (!ready_spares && exchanges_untested != 0) begin
+      fail($sformatf("%0d exchanges before any test ended", exchanges_untested));
+    end
 
     if (exchanges_wanted != 0) begin
       if (exchanges < exchanges_wanted)
