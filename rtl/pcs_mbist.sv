@@ -186,7 +186,7 @@ module pcs_mbist #(
       .slot       (slot_bus),
       .cfg        (cfg_bus),
       .role       (role_bus),
-      .assign     (assign_bus),
+      .assignment (assign_bus),
       .job        (job_bus),
       .test       (map_test_bus),
       .err        (err_bus[SourceBankMap])
