@@ -229,7 +229,7 @@ module pcs_mbist #(
       .map_repair       (map_repair_bus),
       .alloc_repair     (repair_bus),
       .rowmap           (rowmap_bus),
-      .assign           (assign_bus),
+      .assignment       (assign_bus),
       .err              (err_bus[SourceBoot]),
       .status_o         (boot_status),
       .retired_o        (boot_retired)
