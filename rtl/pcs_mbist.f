@@ -37,6 +37,10 @@ rtl/pcs_bank_router.sv
 rtl/pcs_readout.sv
 rtl/pcs_march.sv
 rtl/pcs_repair.sv
+rtl/pcs_boot_fuse.sv
+rtl/pcs_boot_test.sv
+rtl/pcs_boot_assign.sv
+rtl/pcs_boot.sv
 rtl/pcs_ref_arbiter.sv
 rtl/pcs_ref_segment.sv
 rtl/pcs_ref_store.sv
