@@ -9,3 +9,4 @@ rtl/sva/pcs_err_log_checker.sv
 rtl/sva/pcs_repair_checker.sv
 rtl/sva/pcs_ref_segment_checker.sv
 rtl/sva/pcs_tte_checker.sv
+rtl/sva/pcs_boot_checker.sv
