@@ -1128,8 +1128,10 @@ module tb_boot;
     start_boot();
     wait_done();
     check_outcome();
-    $display("cycle %0d: %s done, boot took %0d cycles, %0d reports", now, name, status.cycles,
-             reports.size());
+    $display(
+        "cycle %0d: %s done in %0d cycles: %0d loaded, %0d refused, %0d soft rows, %0d cam banks, %0d retired, %0d reports",
+        now, name, status.cycles, status.fuse_loaded, status.fuse_refused, status.soft_rows,
+        status.cam_banks, $countones(retired), reports.size());
   endtask
 
   // ---------------------------------------------------------------------------------------------
@@ -1253,6 +1255,51 @@ module tb_boot;
     // one row repaired in spare rows, the retest fails on a word it did not see
     row_fault[17][25] = 1'b1;
     retest_fault[17]  = 7 * RowWords + 7;
+  endfunction
+
+  // random fault maps and fuse records; the cam demand stays within its entries, so that the
+  // order in which failed tests reach the allocator cannot change the outcome
+  function automatic void random_settings();
+    int word_banks;
+    clear_settings();
+    cfg_test   = ($urandom_range(0, 4) != 0);
+    word_banks = 0;
+    for (int word = 0; word < FuseWords; word++) begin
+      int pick;
+      pick = $urandom_range(0, 19);
+      if (pick < 3) begin
+        fuse_map(word / 2, word % 2, FuseKindMap, $urandom_range(0, LogicalRows - 1));
+      end else if (pick < 5) begin
+        fuse_map(word / 2, word % 2, FuseKindBad, 0);
+      end else if (pick < 6) begin
+        fuse_mem[word] = fuse_word_t'($urandom);
+      end
+      fuse_latency[word] = $urandom_range(0, 12);
+    end
+    for (int bank = 0; bank < NumBanks; bank++) begin
+      case ($urandom_range(
+          0, 7
+      ))
+        0: begin
+          repeat ($urandom_range(1, 2)) row_fault[bank][$urandom_range(0, PhysRows-1)] = 1'b1;
+        end
+        1: begin
+          if (word_banks < 3) begin
+            word_banks++;
+            repeat ($urandom_range(
+                1, 5
+            ))
+            word_fault[bank].push_back($urandom_range(0, PhysWords - 1));
+          end
+        end
+        2: begin
+          row_fault[bank][$urandom_range(0, LogicalRows-1)] = 1'b1;
+          if ($urandom_range(0, 1) == 0) retest_fault[bank] = $urandom_range(0, BankWords - 1);
+        end
+        default: begin
+        end
+      endcase
+    end
   endfunction
 
   // hand-written expectations for a few of them, ahead of the model
@@ -1400,6 +1447,12 @@ module tb_boot;
     run_case("no spare left");
     if (load_role[1] != RoleAccum || load_accum[0] != 1 || load_readout[NumChannels-1] != 32) begin
       fail("no spare left by hand");
+    end
+
+    // random fault maps and fuse records
+    for (int index = 0; index < 6; index++) begin
+      random_settings();
+      run_case($sformatf("random %0d", index));
     end
 
     // the reference clear ends long after the roles
