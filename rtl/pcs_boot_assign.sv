@@ -21,7 +21,6 @@ module pcs_boot_assign
 
   // banks placed per cycle of the walk
   localparam int unsigned StepBanks = 2;
-  localparam int unsigned BankIndexWidth = $clog2(NumBanks);
   localparam int unsigned LiveWidth = $clog2(NumChannels + 1);
   localparam int unsigned Steps = (NumBanks + StepBanks - 1) / StepBanks;
   localparam bank_id_t LastStep = bank_id_t'((Steps - 1) * StepBanks);
@@ -42,6 +41,8 @@ module pcs_boot_assign
   bank_id_t channel_banks_q;
   bank_id_t walk_q;
   bank_id_t rank_q;
+  // retired banks from the walk position on
+  logic [NumBanks-1:0] retired_left_q;
 
   bank_role_e [NumBanks-1:0] role_q;
   channel_id_t [NumBanks-1:0] owner_q;
@@ -69,7 +70,7 @@ module pcs_boot_assign
     for (int unsigned offset = 0; offset < StepBanks; offset++) begin
       walk_bank[offset] = walk_q + bank_id_t'(offset);
       walk_in[offset] = walk_bank[offset] < bank_id_t'(NumBanks);
-      walk_retired[offset] = test_run_i && retired_i[walk_bank[offset][BankIndexWidth-1:0]];
+      walk_retired[offset] = retired_left_q[offset];
       walk_pass[offset] = walk_in[offset] && !walk_retired[offset];
       walk_rank[offset] = rank;
       rank = rank + bank_id_t'(walk_pass[offset]);
@@ -85,6 +86,7 @@ module pcs_boot_assign
       channel_banks_q <= '0;
       walk_q <= '0;
       rank_q <= '0;
+      retired_left_q <= '0;
       live_q <= '0;
     end else begin
       case (state_q)
@@ -100,6 +102,7 @@ module pcs_boot_assign
           channel_banks_q <= bank_id_t'({live_count, 1'b0});
           walk_q <= '0;
           rank_q <= '0;
+          retired_left_q <= test_run_i ? retired_i : '0;
           for (int unsigned channel = 0; channel < NumChannels; channel++) begin
             live_q[channel] <= live_count_t'(channel) < live_count;
           end
@@ -110,6 +113,7 @@ module pcs_boot_assign
           end
           walk_q <= walk_q + bank_id_t'(StepBanks);
           rank_q <= walk_rank_next;
+          retired_left_q <= retired_left_q >> StepBanks;
         end
         AsLoad: begin
           state_q <= AsDone;

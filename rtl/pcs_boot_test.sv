@@ -42,7 +42,6 @@ module pcs_boot_test
     output logic       [BootCountWidth-1:0]                cam_banks_o
 );
 
-  localparam int unsigned BankIndexWidth = $clog2(NumBanks);
   localparam int unsigned SpareIdWidth = $clog2(SpareRows);
   localparam int unsigned FoundWidth = $clog2(SpareRows + 2);
   localparam logic [FoundWidth-1:0] FoundMore = FoundWidth'(SpareRows + 1);
@@ -278,6 +277,18 @@ module pcs_boot_test
 
   assign placed_row = found_row_q[placed_q[SpareIdWidth-1:0]];
 
+  // table entries of the bank in service
+  row_entry_t [SpareRows-1:0] service_entry;
+
+  always_comb begin
+    service_entry = '0;
+    for (int unsigned bank = 0; bank < NumBanks; bank++) begin
+      if (service_bank_q == bank_id_t'(bank)) begin
+        service_entry = entry_i[bank];
+      end
+    end
+  end
+
   // service of one failed test at a time
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -322,7 +333,7 @@ module pcs_boot_test
           end
         end
         SvLoad: begin
-          entry_q <= entry_i[service_bank_q];
+          entry_q <= service_entry;
           rows_q  <= fail_rows_i[service_engine_q];
           if (!service_retest_q) begin
             service_q <= SvPlan;
@@ -404,7 +415,11 @@ module pcs_boot_test
         end
         default: begin
           service_q <= SvIdle;
-          retired_q[service_bank_q[BankIndexWidth-1:0]] <= 1'b1;
+          for (int unsigned bank = 0; bank < NumBanks; bank++) begin
+            if (service_bank_q == bank_id_t'(bank)) begin
+              retired_q[bank] <= 1'b1;
+            end
+          end
           retired_count_q <= retired_count_q + 1'b1;
           err_valid_q <= 1'b1;
           err_class_q <= ErrRetire;
