@@ -102,7 +102,6 @@ module tb_boot;
       .retired_o        (retired)
   );
 
-  // ---------------------------------------------------------------------------------------------
   // case settings
   fuse_word_t fuse_mem[128];
   int fuse_latency[128];
@@ -141,7 +140,6 @@ module tb_boot;
     fuse_mem[2*bank+spare] = fuse_record(fuse_addr_t'(2 * bank + spare), kind, row_t'(row));
   endfunction
 
-  // ---------------------------------------------------------------------------------------------
   // fuse macro: answers in cycle latency of a request (cycle 0 is the first), or never; a late
   // answer after the request fell and stray acknowledges must be ignored
   int fuse_index;
@@ -214,7 +212,6 @@ module tb_boot;
     end
   end
 
-  // ---------------------------------------------------------------------------------------------
   // router table
   row_entry_t table_q[NumBanks][SpareRows];
   int table_writes;
@@ -252,7 +249,6 @@ module tb_boot;
     end
   end
 
-  // ---------------------------------------------------------------------------------------------
   // march engine model: a physical fault map seen through a row table and a cam
   function automatic bit cam_has(const ref cam_entry_t cam[$], input int bank, input int word);
     foreach (cam[index]) begin
@@ -310,7 +306,6 @@ module tb_boot;
     return result;
   endfunction
 
-  // ---------------------------------------------------------------------------------------------
   // cam allocator
   cam_entry_t cam[$];
   bit take_open;
@@ -379,7 +374,6 @@ module tb_boot;
     end
   end
 
-  // ---------------------------------------------------------------------------------------------
   // march engines: answer a start after a short random time
   typedef struct {
     int engine;
@@ -485,7 +479,6 @@ module tb_boot;
     end
   end
 
-  // ---------------------------------------------------------------------------------------------
   // bank map side: random requests during boot must have no effect, scripted ones after it
   logic [NumEngines-1:0] map_start;
   bank_id_t [NumEngines-1:0] map_bank;
@@ -550,7 +543,6 @@ module tb_boot;
     end
   end
 
-  // ---------------------------------------------------------------------------------------------
   // straps and clears
   int since_reset;
 
@@ -567,7 +559,6 @@ module tb_boot;
   // the strap is sampled at the end of the fuse load, so it shows the opposite value before it
   assign boot_test = (status.phase == BootClear) ? !cfg_test : cfg_test;
 
-  // ---------------------------------------------------------------------------------------------
   // monitors
   report_t reports[$];
   longint report_cycles[$];
@@ -626,7 +617,6 @@ module tb_boot;
     end
   end
 
-  // ---------------------------------------------------------------------------------------------
   // expected outcome, from the fuse records, the fault map and the allocation rules
   row_entry_t exp_table[NumBanks][SpareRows];
   int exp_loaded;
@@ -815,7 +805,6 @@ module tb_boot;
     exp_no_spare = (live < NumChannels) || (exp_passing - 2 * live == 0);
   endfunction
 
-  // ---------------------------------------------------------------------------------------------
   // run control
   task automatic wait_cycles(int count);
     repeat (count) @(posedge clk);
@@ -1134,7 +1123,6 @@ module tb_boot;
         status.cam_banks, $countones(retired), reports.size());
   endtask
 
-  // ---------------------------------------------------------------------------------------------
   // after boot, the bank map's handshakes reach the engines and the allocator
   task automatic check_pass_through();
     int bank;
@@ -1199,7 +1187,6 @@ module tb_boot;
     scripted = 1'b0;
   endtask
 
-  // ---------------------------------------------------------------------------------------------
   // reset in the middle of a phase: the boot that follows is whole
   task automatic reset_in(string name, boot_phase_e phase, int extra);
     longint limit;
@@ -1212,7 +1199,6 @@ module tb_boot;
     run_case(name);
   endtask
 
-  // ---------------------------------------------------------------------------------------------
   // fault maps of the soft-repair cases
   function automatic void repair_settings();
     clear_settings();
@@ -1335,7 +1321,6 @@ module tb_boot;
     if (load_live[NumChannels-1] || !load_live[NumChannels-2]) fail("live channels by hand");
   endfunction
 
-  // ---------------------------------------------------------------------------------------------
   initial begin
     rst_n = 1'b0;
     now = 0;
