@@ -2,6 +2,7 @@ package pcs_sram_fault_pkg;
 
   localparam int unsigned SramMaxWidth = 128;
   localparam int unsigned TileWords = 64;
+  localparam int unsigned RowWords = 32;
 
   typedef bit [SramMaxWidth-1:0] sram_word_t;
 
@@ -14,7 +15,9 @@ package pcs_sram_fault_pkg;
     FaultCouplingInversion,
     FaultCouplingIdempotent,
     FaultCouplingState,
-    FaultRetention
+    FaultRetention,
+    FaultRowStuck,
+    FaultRowUnwritable
   } sram_fault_kind_e;
 
   // field use per kind is given in the model's documentation
@@ -92,13 +95,28 @@ package pcs_sram_fault_pkg;
 
     // physical cells
 
+    function bit in_row(sram_fault_t fault, int unsigned addr);
+      return addr / RowWords == fault.addr / RowWords;
+    endfunction
+
     function sram_word_t force_stuck(int unsigned addr, sram_word_t word);
       foreach (faults[index]) begin
         if (faults[index].kind == FaultStuckAt && faults[index].addr == addr) begin
           word[faults[index].bit_index] = faults[index].value;
+        end else if (faults[index].kind == FaultRowStuck && in_row(faults[index], addr)) begin
+          word = faults[index].value ? width_mask : '0;
         end
       end
       return word;
+    endfunction
+
+    function bit unwritable(int unsigned addr);
+      foreach (faults[index]) begin
+        if (faults[index].kind == FaultRowUnwritable && in_row(faults[index], addr)) begin
+          return 1;
+        end
+      end
+      return 0;
     endfunction
 
     // retention loss is applied when the cell is next touched, which gives
@@ -130,6 +148,9 @@ package pcs_sram_fault_pkg;
       sram_word_t new_word;
 
       decay(addr);
+      if (unwritable(addr)) begin
+        return;
+      end
       old_word = cells[addr];
       new_word = word & width_mask;
 
@@ -288,6 +309,9 @@ package pcs_sram_fault_pkg;
               fault.addr, fault.partner_addr
           );
         end
+        FaultRowStuck, FaultRowUnwritable: begin
+          return fault.addr % RowWords == 0 && fault.addr + RowWords <= words;
+        end
         default: return 1;
       endcase
     endfunction
@@ -300,6 +324,11 @@ package pcs_sram_fault_pkg;
       faults.push_back(fault);
       if (fault.kind == FaultStuckAt) begin
         cells[fault.addr] = force_stuck(fault.addr, cells[fault.addr]);
+      end
+      if (fault.kind == FaultRowStuck) begin
+        for (int unsigned addr = fault.addr; addr < fault.addr + RowWords; addr++) begin
+          cells[addr] = force_stuck(addr, cells[addr]);
+        end
       end
       return 1;
     endfunction
@@ -379,6 +408,14 @@ package pcs_sram_fault_pkg;
     fault.trigger = 1'b0;
     fault.value = 1'b0;
     fault.cycles = 0;
+    return fault;
+  endfunction
+
+  // a fault on every word of physical row row, addr being the row's first word
+  function automatic sram_fault_t sram_row_fault(sram_fault_kind_e kind, int unsigned row, bit value);
+    sram_fault_t fault;
+    fault = sram_fault(kind, row * RowWords, 0);
+    fault.value = value;
     return fault;
   endfunction
 

@@ -4,7 +4,8 @@ module tb_safety #(
     input logic       clk,
     input logic       rst_n,
     input logic [1:0] fault,
-    input logic       irq
+    input logic       irq,
+    input logic       boot_done
 );
   import tb_pkg::*;
 
@@ -22,6 +23,8 @@ module tb_safety #(
   longint init_faults;
   longint changes;
   longint bad_codes;
+  longint boot_ok_cycle = -1;
+  logic last_boot_done;
 
   // a valid dual-rail code after the first reset cycle, the fault code during reset
   always @(posedge clk) begin
@@ -36,6 +39,7 @@ module tb_safety #(
     end else begin
       if (reset_run > 0) begin
         release_cycle = cycle;
+        boot_ok_cycle = -1;
       end
       reset_run = 0;
       // initialization clears the reference store one word per cycle, with the fault code shown
@@ -49,6 +53,18 @@ module tb_safety #(
                    ));
         end
       end
+      // the fault code stays until boot is done; a fault_o change may lead boot_done_o by two cycles
+      if (boot_done !== 1'b1 && fault === CodeOk && boot_ok_cycle < 0) begin
+        boot_ok_cycle = cycle;
+      end
+      if (boot_done === 1'b1 && last_boot_done !== 1'b1 && boot_ok_cycle >= 0 &&
+          boot_ok_cycle < cycle - 2) begin
+        tb_error($sformatf(
+                 "fault_o showed no fault in cycle %0d, during boot, before boot_done_o rose in %0d",
+                 boot_ok_cycle,
+                 cycle
+                 ));
+      end
       if (fault !== CodeOk && fault !== CodeFault) begin
         bad_codes++;
         tb_error($sformatf("fault_o shows the invalid code %b", fault));
@@ -57,6 +73,7 @@ module tb_safety #(
         tb_error("irq_o unknown");
       end
     end
+    last_boot_done = boot_done;
     if (fault !== last_value) begin
       change_cycle.push_back(cycle);
       change_value.push_back(fault);

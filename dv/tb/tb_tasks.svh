@@ -76,24 +76,30 @@ task automatic apply_reset(input int cycles);
   release_cycle = cycle;
 endtask
 
-task automatic wait_init();
+// boot ends when boot_done_o rises: without the boot test at most 32 cycles after the later of the
+// reference clear and the end of the fuse load; limit, when given, bounds it from reset instead
+task automatic wait_init(input longint limit = -1);
   int unsigned status;
-  longint limit = RefWords + 32;
-  do begin
-    rd(hdr("PCS_STATUS_OFFSET"), status);
-    if (cycle - release_cycle > limit + 64) begin
-      tb_error($sformatf("STATUS.init_done still 0 %0d cycles after reset", cycle - release_cycle));
-      return;
-    end
-  end while (!get_field(
-      status, "PCS_STATUS_INIT_DONE", 1
-  ));
-  init_cycle = apb.last_done;
-  $display("init_done read at %0d cycles after reset (limit %0d)", init_cycle - release_cycle,
-           limit);
-  if (init_cycle - release_cycle > limit + 4) begin
-    tb_error($sformatf(
-             "initialization took %0d cycles, more than %0d", init_cycle - release_cycle, limit));
+  longint bound;
+  while (boot_done_cycle < 0) begin
+    @(negedge clk);
+  end
+  init_cycle = boot_done_cycle;
+  bound = limit;
+  if (limit < 0 && !boot_test) begin
+    bound = (fuse.load_end - release_cycle > RefWords ? fuse.load_end - release_cycle : RefWords) + 32;
+  end
+  $display("boot_done_o rose %0d cycles after reset (limit %0d, fuse load ended at %0d)",
+           init_cycle - release_cycle, bound, fuse.load_end - release_cycle);
+  if (fuse.load_end < 0) begin
+    tb_error("boot ended without a fuse load");
+  end
+  if (bound >= 0 && init_cycle - release_cycle > bound) begin
+    tb_error($sformatf("boot took %0d cycles, more than %0d", init_cycle - release_cycle, bound));
+  end
+  rd(hdr("PCS_STATUS_OFFSET"), status);
+  if (!get_field(status, "PCS_STATUS_INIT_DONE", 1)) begin
+    tb_error("STATUS.init_done reads 0 after boot_done_o rose");
   end
   wait_cycles(8);
 endtask
@@ -101,6 +107,218 @@ endtask
 task automatic reset_and_init();
   apply_reset(4);
   wait_init();
+endtask
+
+// boot registers
+localparam int unsigned BootStatusOffset = 13 * 4;
+localparam int unsigned BootFuseOffset = 14 * 4;
+localparam int unsigned BootRepairOffset = 15 * 4;
+localparam int unsigned BootCyclesOffset = 104 * 4;
+localparam int unsigned BootRetired0Offset = 105 * 4;
+localparam int unsigned BootRetired1Offset = 106 * 4;
+localparam int unsigned RowMapOffset = 544 * 4;
+localparam int BootPhaseClear = 0;
+localparam int BootPhaseFuse = 1;
+localparam int BootPhaseTest = 2;
+localparam int BootPhaseAssign = 3;
+localparam int BootPhaseDone = 4;
+localparam int AlarmFuseBit = 7;
+localparam int ClassFuse = 11;
+
+// fuse records, programmed into the fuse macro model before reset is released
+localparam int FuseKindBlank = 0;
+localparam int FuseKindUnused = 1;
+localparam int FuseKindMap = 2;
+localparam int FuseKindBad = 3;
+localparam int FuseErrCheck = 1;
+localparam int FuseErrDuplicate = 2;
+localparam int FuseErrTimeout = 3;
+
+function automatic int fuse_word(int bank, int spare);
+  return 2 * bank + spare;
+endfunction
+
+function automatic void fuse_map(int bank, int spare, int row);
+  fuse.set_record(fuse_word(bank, spare), fuse.record(fuse_word(bank, spare), FuseKindMap, row));
+endfunction
+
+function automatic void fuse_mark_bad(int bank, int spare);
+  fuse.set_record(fuse_word(bank, spare), fuse.record(fuse_word(bank, spare), FuseKindBad, 0));
+endfunction
+
+function automatic void fuse_unused(int bank, int spare);
+  fuse.set_record(fuse_word(bank, spare), fuse.record(fuse_word(bank, spare), FuseKindUnused, 0));
+endfunction
+
+// a record of the given kind and row with check bit 7 + flip inverted
+function automatic void fuse_bad_check(int bank, int spare, int kind, int row, int flip);
+  logic [15:0] value;
+  value = fuse.record(fuse_word(bank, spare), kind, row);
+  value[7+flip] = !value[7+flip];
+  fuse.set_record(fuse_word(bank, spare), value);
+endfunction
+
+// blank kind with a check that matches, so only the kind refuses it
+function automatic void fuse_blank(int bank, int spare, int row);
+  fuse.set_record(fuse_word(bank, spare), fuse.record(fuse_word(bank, spare), FuseKindBlank, row));
+endfunction
+
+function automatic void fuse_defaults();
+  fuse.reset_records();
+  fuse.mute = 1'b0;
+  fuse.all_zero = 1'b0;
+  fuse.stuck_bit = -1;
+endfunction
+
+// row-repair table entry as ROW_MAP shows it: row [4:0], source [5] (1 soft), valid [6], bad [7]
+function automatic logic [7:0] row_entry(bit valid, bit bad, bit soft_source, int row);
+  return {bad, valid, soft_source, 5'(row)};
+endfunction
+
+// expected outcome of the fuse load, from the words the macro model returns
+typedef struct {
+  logic [7:0] entry[NumBanks][2];
+  int loaded;
+  int refused;
+  int words_read;
+  bit timed_out;
+} fuse_outcome_t;
+
+function automatic void predict_fuse_load(output fuse_outcome_t outcome, input bit expect_reports);
+  for (int bank = 0; bank < NumBanks; bank++) begin
+    outcome.entry[bank][0] = '0;
+    outcome.entry[bank][1] = '0;
+  end
+  outcome.loaded = 0;
+  outcome.refused = 0;
+  outcome.words_read = 0;
+  outcome.timed_out = 1'b0;
+  for (int word = 0; word < 2 * NumBanks; word++) begin
+    logic [15:0] value;
+    int bank = word / 2;
+    int spare = word % 2;
+    int kind;
+    int row;
+    if (fuse.mute) begin
+      outcome.timed_out = 1'b1;
+      if (expect_reports) begin
+        pcs_model_expect_report(ClassFuse, bank, word, FuseErrTimeout);
+      end
+      break;
+    end
+    outcome.words_read++;
+    value = fuse.fetch(word);
+    kind = int'(value[1:0]);
+    row = int'(value[6:2]);
+    if (value !== fuse.record(word, kind, row) || kind == FuseKindBlank) begin
+      outcome.refused++;
+      if (expect_reports) begin
+        pcs_model_expect_report(ClassFuse, bank, word, FuseErrCheck);
+      end
+    end else if (kind == FuseKindBad) begin
+      outcome.entry[bank][spare] = row_entry(1'b0, 1'b1, 1'b0, 0);
+      outcome.loaded++;
+    end else if (kind == FuseKindMap) begin
+      if (spare == 1 && outcome.entry[bank][0][6] && int'(outcome.entry[bank][0][4:0]) == row) begin
+        outcome.refused++;
+        if (expect_reports) begin
+          pcs_model_expect_report(ClassFuse, bank, word, FuseErrDuplicate);
+        end
+      end else begin
+        outcome.entry[bank][spare] = row_entry(1'b1, 1'b0, 1'b0, row);
+        outcome.loaded++;
+      end
+    end
+  end
+endfunction
+
+task automatic read_boot_status(output int phase, output bit test_run, output bit done);
+  int unsigned data;
+  rd(BootStatusOffset, data);
+  phase = int'(data[2:0]);
+  test_run = data[3];
+  done = data[4];
+  if (data[31:5] != 0) begin
+    tb_error($sformatf("BOOT_STATUS 0x%08x has unused bits set", data));
+  end
+endtask
+
+task automatic read_boot_fuse(output int loaded, output int refused);
+  int unsigned data;
+  rd(BootFuseOffset, data);
+  loaded  = int'(data[7:0]);
+  refused = int'(data[15:8]);
+endtask
+
+task automatic read_boot_repair(output int soft_rows, output int cam_banks, output int retired);
+  int unsigned data;
+  rd(BootRepairOffset, data);
+  soft_rows = int'(data[7:0]);
+  cam_banks = int'(data[15:8]);
+  retired = int'(data[23:16]);
+endtask
+
+task automatic read_boot_cycles(output longint cycles);
+  int unsigned data;
+  rd(BootCyclesOffset, data);
+  cycles = longint'(data);
+endtask
+
+task automatic read_boot_retired(output logic [63:0] retired);
+  int unsigned low;
+  int unsigned high;
+  rd(BootRetired0Offset, low);
+  rd(BootRetired1Offset, high);
+  retired = {high, low};
+endtask
+
+task automatic read_row_map(input int bank, output logic [7:0] entry[2]);
+  int unsigned data;
+  rd(RowMapOffset + 4 * (bank / 2), data);
+  entry[0] = data[16*(bank%2)+:8];
+  entry[1] = data[16*(bank%2)+8+:8];
+endtask
+
+// every ROW_MAP entry against the expected table
+task automatic check_row_map(input logic [7:0] expected[NumBanks][2], input string what);
+  for (int bank = 0; bank < NumBanks; bank++) begin
+    logic [7:0] entry[2];
+    read_row_map(bank, entry);
+    for (int spare = 0; spare < 2; spare++) begin
+      if (entry[spare] !== expected[bank][spare]) begin
+        tb_error($sformatf("%s: ROW_MAP bank %0d entry %0d is 0x%02x, expected 0x%02x", what, bank,
+                           spare, entry[spare], expected[bank][spare]));
+      end
+    end
+  end
+endtask
+
+// BOOT_FUSE, BOOT_STATUS after boot and BOOT_CYCLES against the boot_done_o rise
+task automatic check_boot_registers(input int loaded, input int refused, input bit test_run,
+                                    input string what);
+  int phase;
+  bit run;
+  bit done;
+  int seen_loaded;
+  int seen_refused;
+  longint cycles;
+  read_boot_fuse(seen_loaded, seen_refused);
+  if (seen_loaded != loaded || seen_refused != refused) begin
+    tb_error($sformatf("%s: BOOT_FUSE shows %0d loaded, %0d refused, expected %0d and %0d", what,
+                       seen_loaded, seen_refused, loaded, refused));
+  end
+  read_boot_status(phase, run, done);
+  if (phase != BootPhaseDone || run != test_run || !done) begin
+    tb_error($sformatf("%s: BOOT_STATUS phase %0d test_run %0d done %0d, expected %0d %0d 1", what,
+                       phase, run, done, BootPhaseDone, test_run));
+  end
+  read_boot_cycles(cycles);
+  $display("%s: BOOT_CYCLES %0d, boot_done_o rose %0d cycles after reset", what, cycles,
+           boot_done_cycle - release_cycle);
+  if (cycles != boot_done_cycle - release_cycle) begin
+    tb_error($sformatf("%s: BOOT_CYCLES %0d, boot_done_o rose %0d cycles after reset", what, cycles,
+                       boot_done_cycle - release_cycle));
+  end
 endtask
 
 // channel configuration through the shadow registers and a commit

@@ -36,6 +36,13 @@ module tb_top #(
   logic [1:0] fault;
   logic irq;
 
+  logic fuse_req;
+  logic [6:0] fuse_addr;
+  logic fuse_ack;
+  logic [15:0] fuse_data;
+  logic boot_test;
+  logic boot_done;
+
   string test_name;
   longint watchdog_limit;
   int model_verbose;
@@ -50,6 +57,31 @@ module tb_top #(
 
   always @(posedge clk) begin
     tb_pkg::cycle <= tb_pkg::cycle + 1;
+  end
+
+  // boot done: first cycle seen high after each reset, then high until the next reset
+  longint boot_done_cycle = -1;
+  int boot_reset_run;
+  always @(posedge clk) begin
+    if (rst_n !== 1'b1) begin
+      boot_reset_run++;
+      if (boot_reset_run > 1 && boot_done !== 1'b0) begin
+        tb_error("boot_done_o high in reset");
+      end
+      boot_done_cycle = -1;
+    end else begin
+      boot_reset_run = 0;
+      if ($isunknown(boot_done)) begin
+        tb_error("boot_done_o unknown");
+      end else if (boot_done) begin
+        if (boot_done_cycle < 0) begin
+          boot_done_cycle = cycle;
+        end
+      end else if (boot_done_cycle >= 0) begin
+        tb_error($sformatf("boot_done_o fell without a reset, high since %0d", boot_done_cycle));
+        boot_done_cycle = -1;
+      end
+    end
   end
 
   pcs_mbist #(
@@ -78,7 +110,24 @@ module tb_top #(
       .pready_o     (pready),
       .pslverr_o    (pslverr),
       .fault_o      (fault),
-      .irq_o        (irq)
+      .irq_o        (irq),
+      .fuse_req_o   (fuse_req),
+      .fuse_addr_o  (fuse_addr),
+      .fuse_ack_i   (fuse_ack),
+      .fuse_data_i  (fuse_data),
+      .boot_test_i  (boot_test),
+      .boot_done_o  (boot_done)
+  );
+
+  tb_fuse #(
+      .ReadWords(2 * NumBanks)
+  ) fuse (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .req  (fuse_req),
+      .addr (fuse_addr),
+      .ack  (fuse_ack),
+      .data (fuse_data)
   );
 
   tb_tdc #(
@@ -119,10 +168,11 @@ module tb_top #(
   tb_safety #(
       .RefWords(RefWords)
   ) safety (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .fault(fault),
-      .irq  (irq)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .fault    (fault),
+      .irq      (irq),
+      .boot_done(boot_done)
   );
 
   tb_monitor #(
@@ -181,7 +231,12 @@ module tb_top #(
   end
 
   initial begin
+    int strap;
     rst_n = 1'b0;
+    boot_test = 1'b0;
+    if ($value$plusargs("boot_test=%d", strap)) begin
+      boot_test = strap != 0;
+    end
     if (!$value$plusargs("test=%s", test_name)) begin
       test_name = "smoke";
     end
