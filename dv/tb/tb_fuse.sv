@@ -26,8 +26,10 @@ module tb_fuse #(
 
   // programmed block and macro behaviour
   logic [15:0] records[FuseWords];
+  int latency_min = 1;
   int latency_max = 4;
   bit mute;
+  int silent_from = -1;
   bit all_zero;
   int stuck_bit = -1;
   bit stuck_value;
@@ -36,6 +38,7 @@ module tb_fuse #(
   // what the block asked for since the last reset
   fuse_read_t reads[$];
   int requests;
+  longint first_request = -1;
   int timeouts;
   int timeout_addr = -1;
   longint timeout_cycle = -1;
@@ -96,12 +99,16 @@ module tb_fuse #(
     value = value ^ (value >> 27);
     random_state = value;
     value = value * 64'h2545f4914f6cdd1d;
-    return 1 + int'(value % longint'(latency_max));
+    if (latency_max <= latency_min) begin
+      return latency_min;
+    end
+    return latency_min + int'(value % longint'(latency_max - latency_min + 1));
   endfunction
 
   function automatic void clear_log();
     reads.delete();
     requests = 0;
+    first_request = -1;
     timeouts = 0;
     timeout_addr = -1;
     timeout_cycle = -1;
@@ -123,6 +130,7 @@ module tb_fuse #(
         latency_max = 1;
       end
     end
+    void'($value$plusargs("fuse_latency_min=%d", latency_min));
     if (!$value$plusargs("fuse_seed=%d", seed)) begin
       seed = {$urandom(), $urandom()};
     end
@@ -191,6 +199,9 @@ module tb_fuse #(
         // a new word: in order, none after the last word or after a timeout
         requests++;
         request_cycle = cycle;
+        if (first_request < 0) begin
+          first_request = cycle;
+        end
         if (load_over) begin
           tb_error($sformatf("fuse word %0d requested after the load ended", addr));
         end else if (int'(addr) != expected_addr) begin
@@ -214,7 +225,7 @@ module tb_fuse #(
       // the macro answers after its latency, never while the request is low
       ack  <= 1'b0;
       data <= 16'($urandom());
-      if (pending && !mute) begin
+      if (pending && !mute && (silent_from < 0 || int'(addr) < silent_from)) begin
         left--;
         if (left == 0) begin
           ack <= 1'b1;

@@ -123,6 +123,8 @@ localparam int BootPhaseTest = 2;
 localparam int BootPhaseAssign = 3;
 localparam int BootPhaseDone = 4;
 localparam int AlarmFuseBit = 7;
+localparam int PhysWordsPerBank = 1088;
+localparam int FuseTimeoutCycles = 256;
 localparam int ClassFuse = 11;
 
 // fuse records, programmed into the fuse macro model before reset is released
@@ -166,6 +168,7 @@ endfunction
 function automatic void fuse_defaults();
   fuse.reset_records();
   fuse.mute = 1'b0;
+  fuse.silent_from = -1;
   fuse.all_zero = 1'b0;
   fuse.stuck_bit = -1;
 endfunction
@@ -199,7 +202,7 @@ function automatic void predict_fuse_load(output fuse_outcome_t outcome, input b
     int spare = word % 2;
     int kind;
     int row;
-    if (fuse.mute) begin
+    if (fuse.mute || (fuse.silent_from >= 0 && word >= fuse.silent_from)) begin
       outcome.timed_out = 1'b1;
       if (expect_reports) begin
         pcs_model_expect_report(ClassFuse, bank, word, FuseErrTimeout);
@@ -319,6 +322,139 @@ task automatic check_boot_registers(input int loaded, input int refused, input b
     tb_error($sformatf("%s: BOOT_CYCLES %0d, boot_done_o rose %0d cycles after reset", what, cycles,
                        boot_done_cycle - release_cycle));
   end
+endtask
+
+// BOOT_STATUS polled from reset release until it shows boot done
+typedef struct {
+  longint start;
+  longint done;
+  int phase;
+  bit test_run;
+  bit done_bit;
+} boot_sample_t;
+boot_sample_t boot_samples[$];
+
+task automatic poll_boot_status();
+  boot_samples.delete();
+  forever begin
+    boot_sample_t sample;
+    sample.start = cycle;
+    read_boot_status(sample.phase, sample.test_run, sample.done_bit);
+    sample.done = apb.last_done;
+    boot_samples.push_back(sample);
+    if (sample.done_bit) begin
+      break;
+    end
+    if (boot_done_cycle >= 0 && cycle > boot_done_cycle + 16) begin
+      tb_error($sformatf("BOOT_STATUS.done still 0 at %0d, boot_done_o rose at %0d", cycle,
+                         boot_done_cycle));
+      break;
+    end
+  end
+endtask
+
+// phases in order, each seen where the fuse port says it must be, and the done bit with boot_done_o
+task automatic check_boot_phases();
+  int last = -1;
+  bit fuse_seen = 1'b0;
+  string trail = "";
+  if (boot_samples.size() == 0) begin
+    tb_error("BOOT_STATUS never read during boot");
+    return;
+  end
+  foreach (boot_samples[index]) begin
+    boot_sample_t sample = boot_samples[index];
+    if (index == 0 || sample.phase != last) begin
+      trail = {trail, $sformatf(" %0d@%0d", sample.phase, sample.done - release_cycle)};
+    end
+    if (sample.phase < last || sample.phase > BootPhaseDone) begin
+      tb_error($sformatf("BOOT_STATUS.phase %0d at %0d after phase %0d", sample.phase, sample.done,
+                         last));
+    end
+    if (sample.phase == BootPhaseTest && !boot_test) begin
+      tb_error($sformatf("BOOT_STATUS shows the test phase at %0d with the strap low", sample.done));
+    end
+    if (sample.phase == BootPhaseClear && fuse.first_request >= 0 &&
+        sample.done > fuse.first_request + 2) begin
+      tb_error($sformatf("BOOT_STATUS shows the clear phase at %0d, fuse word 0 requested at %0d",
+                         sample.done, fuse.first_request));
+    end
+    if (sample.phase == BootPhaseFuse) begin
+      fuse_seen = 1'b1;
+      if (sample.done < fuse.first_request - 2 || sample.start > fuse.load_end + 2) begin
+        tb_error($sformatf(
+                 "BOOT_STATUS shows the fuse phase at %0d, fuse requests from %0d to %0d",
+                 sample.done,
+                 fuse.first_request,
+                 fuse.load_end
+                 ));
+      end
+    end
+    if (sample.phase > BootPhaseFuse && sample.start < fuse.load_end - 2) begin
+      tb_error($sformatf("BOOT_STATUS shows phase %0d at %0d, the fuse load ended at %0d",
+                         sample.phase, sample.done, fuse.load_end));
+    end
+    if (sample.done_bit && (sample.phase != BootPhaseDone || boot_done_cycle < 0 ||
+                            boot_done_cycle > sample.done)) begin
+      tb_error($sformatf("BOOT_STATUS shows done in phase %0d at %0d, boot_done_o rose at %0d",
+                         sample.phase, sample.done, boot_done_cycle));
+    end
+    if (!sample.done_bit && boot_done_cycle >= 0 && boot_done_cycle < sample.done - 2) begin
+      tb_error($sformatf("BOOT_STATUS shows done 0 at %0d, boot_done_o rose at %0d", sample.done,
+                         boot_done_cycle));
+    end
+    if (sample.test_run && !boot_test) begin
+      tb_error($sformatf("BOOT_STATUS.test_run set at %0d with the strap low", sample.done));
+    end
+    last = sample.phase;
+  end
+  $display("BOOT_STATUS phases (phase@cycles after reset):%s", trail);
+  if (boot_samples[0].phase != BootPhaseClear) begin
+    tb_error($sformatf("BOOT_STATUS.phase %0d in the first cycles after reset",
+                       boot_samples[0].phase));
+  end
+  if (!fuse_seen && fuse.load_end - fuse.first_request >= 8) begin
+    tb_error("BOOT_STATUS never showed the fuse phase");
+  end
+endtask
+
+// the load starts after the 1,088-cycle clear, reads the words in order and takes two cycles per
+// word beyond the macro's latency
+task automatic check_fuse_port(input fuse_outcome_t outcome);
+  if (fuse.first_request < release_cycle + PhysWordsPerBank ||
+      fuse.first_request > release_cycle + PhysWordsPerBank + 16) begin
+    tb_error($sformatf("fuse word 0 requested %0d cycles after reset, the clear takes %0d",
+                       fuse.first_request - release_cycle, PhysWordsPerBank));
+  end
+  if (fuse.reads.size() != outcome.words_read || fuse.timeouts != int'(outcome.timed_out)) begin
+    tb_error($sformatf("%0d fuse words read and %0d timeouts, expected %0d and %0d",
+                       fuse.reads.size(), fuse.timeouts, outcome.words_read, outcome.timed_out));
+  end
+  if (outcome.timed_out && fuse.timeout_addr != outcome.words_read) begin
+    tb_error($sformatf("fuse timeout at word %0d, expected word %0d", fuse.timeout_addr,
+                       outcome.words_read));
+  end
+  for (int index = 1; index < fuse.reads.size(); index++) begin
+    if (fuse.reads[index].requested - fuse.reads[index-1].answered > 2) begin
+      tb_error($sformatf("fuse word %0d requested %0d cycles after word %0d was answered",
+                         fuse.reads[index].addr,
+                         fuse.reads[index].requested - fuse.reads[index-1].answered,
+                         fuse.reads[index-1].addr));
+    end
+  end
+  $display("fuse load: words %0d to %0d cycles after reset, %0d read, %0d timeouts, latency %0d to %0d",
+           fuse.first_request - release_cycle, fuse.load_end - release_cycle, fuse.reads.size(),
+           fuse.timeouts, fuse.latency_low, fuse.latency_high);
+endtask
+
+// reset, boot with the programmed fuse block, and check the phases and the fuse port
+task automatic boot_with_fuses(output fuse_outcome_t outcome);
+  apply_reset(4);
+  predict_fuse_load(outcome, 1'b1);
+  poll_boot_status();
+  wait_init();
+  check_boot_phases();
+  check_fuse_port(outcome);
 endtask
 
 // channel configuration through the shadow registers and a commit
