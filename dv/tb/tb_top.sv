@@ -221,6 +221,12 @@ module tb_top #(
   `include "../tests/test_w1c_cause.svh"
   `include "../tests/test_tte_read_through.svh"
   `include "../tests/test_tte_apb_undo.svh"
+  `include "../tests/test_fuse_repair.svh"
+  `include "../tests/test_fuse_corrupt.svh"
+  `include "../tests/test_fuse_stuck_addr.svh"
+  `include "../tests/test_fuse_all_zero.svh"
+  `include "../tests/test_fuse_timeout.svh"
+  `include "../tests/test_boot_apb.svh"
 
   // cycle watchdog
   always @(posedge clk) begin
@@ -256,7 +262,8 @@ module tb_top #(
         "dr4_ref_race", "dr5_poison", "ecc_errors", "reset_traffic", "random_init",
         "dr8_ref_wait", "tte", "scrub", "repair", "stress", "scrub_lock", "tte_latch",
         "tte_default", "two_tests", "two_tests_repair", "two_tests_retire", "w1c_cause",
-        "tte_read_through", "tte_apb_undo"
+        "tte_read_through", "tte_apb_undo", "fuse_repair", "fuse_corrupt", "fuse_stuck_addr",
+        "fuse_all_zero", "fuse_timeout", "boot_apb"
     })) begin
       tb_error($sformatf("unknown test %s", test_name));
     end
@@ -287,6 +294,12 @@ module tb_top #(
       if (test_name == "w1c_cause") test_w1c_cause();
       if (test_name == "tte_read_through") test_tte_read_through();
       if (test_name == "tte_apb_undo") test_tte_apb_undo();
+      if (test_name == "fuse_repair") test_fuse_repair();
+      if (test_name == "fuse_corrupt") test_fuse_corrupt();
+      if (test_name == "fuse_stuck_addr") test_fuse_stuck_addr();
+      if (test_name == "fuse_all_zero") test_fuse_all_zero();
+      if (test_name == "fuse_timeout") test_fuse_timeout();
+      if (test_name == "boot_apb") test_boot_apb();
     join
     end_test();
   end
