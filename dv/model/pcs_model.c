@@ -15,6 +15,7 @@
 #define SEQ_MASK 0xFFFFu
 #define TIMING_SLACK 3
 #define INIT_MARGIN 32
+#define BOOT_WINDOW 4
 #define DEFAULT_DROP_SLACK 64
 #define MAX_PRINTED_ERRORS 20
 
@@ -139,6 +140,8 @@ typedef struct {
 
   long long skipped_checks;
   long long ignored_starts;
+  long long boot_done;
+  long long last_ignored;
 
   long long extra_class_count[PCS_ERR_CLASSES];
   int tte_seen;
@@ -150,6 +153,7 @@ typedef struct {
 } model_t;
 
 static model_t model;
+static int boot_tracking;
 static int init_finished(long long cycle);
 static void rotation_reset(void);
 static void rotation_enable(int enabled, long long cycle);
@@ -524,6 +528,8 @@ static void reset_state(void) {
   model.verbose = verbose;
   model.last_reset = -1;
   model.release = 0;
+  model.boot_done = -1;
+  model.last_ignored = -1;
   model.active_changed = -100;
   model.global_changed = -100;
   for (index = 0; index < MAX_CHANNELS; index++) {
@@ -578,6 +584,7 @@ void pcs_model_boundary(int channel, long long cycle) {
   state = &model.channel[channel];
   if (init_finished(cycle) == 0) {
     model.ignored_starts++;
+    model.last_ignored = cycle;
     return;
   }
   if (init_finished(cycle) < 0) {
@@ -1401,7 +1408,7 @@ static unsigned register_mask(int reg) {
     case REG_CH_CFG: return 0x7u;
     case REG_REF_ADDR: return 0x3FFFu;
     case REG_REF_WDATA1: return 0xFFFFu;
-    case REG_ALARM_ENABLE: return 0x7Fu;
+    case REG_ALARM_ENABLE: return (1u << PCS_ALARM_BITS) - 1u;
     case REG_IRQ_ENABLE: return 0x1Fu;
     case REG_FAULT_FORCE: return 0x1u;
     case REG_ERR_THRESH: return 0xFFFFu;
@@ -1455,13 +1462,36 @@ static unsigned strobe_mask(int strb) {
   return mask;
 }
 
-/* 1: init certainly finished, 0: certainly not, -1: either */
-static int init_finished(long long cycle) {
+/* 1: the reference clear certainly finished, 0: certainly not, -1: either */
+static int ref_clear_finished(long long cycle) {
   long long earliest = model.release + (long long)ref_words() - TIMING_SLACK;
   long long latest = model.release + (long long)ref_words() + INIT_MARGIN + TIMING_SLACK;
   if (cycle < earliest) return 0;
   if (cycle > latest) return 1;
   return -1;
+}
+
+/* boot done, from the boot_done_o rise that the testbench reports when it tracks boot, and from
+   the reference clear otherwise: 1 certainly, 0 certainly not, -1 either. A slot start within
+   BOOT_WINDOW cycles of the rise may or may not be taken. Until the rise is reported boot is taken
+   as running, and a slot start that turns out to lie in the window is flagged with the report */
+static int init_finished(long long cycle) {
+  if (!boot_tracking) return ref_clear_finished(cycle);
+  if (model.boot_done < 0) return 0;
+  if (cycle < model.boot_done - BOOT_WINDOW) return 0;
+  if (cycle > model.boot_done + BOOT_WINDOW) return 1;
+  return -1;
+}
+
+void pcs_model_track_boot(int enable) { boot_tracking = enable; }
+
+void pcs_model_boot_done(long long cycle) {
+  if (model.boot_done >= 0) return;
+  model.boot_done = cycle;
+  if (model.last_ignored >= cycle - BOOT_WINDOW) {
+    pcs_model_fail("testbench drove a slot start at %lld, too close to the boot_done_o rise at %lld",
+                   model.last_ignored, cycle);
+  }
 }
 
 static int recent(long long change, long long cycle) { return cycle - change <= TIMING_SLACK; }
@@ -1555,7 +1585,7 @@ static int expected_slverr(int write, int reg, unsigned index, unsigned addr, un
   if (!write) return 0;
   if (access == ACCESS_RO) return 1;
   if (reg == REG_REF_CMD) {
-    int done = init_finished(cycle);
+    int done = ref_clear_finished(cycle);
     int bad = (command & 3u) == 0 || (command & 3u) == 3 || model.ref_addr >= ref_words();
     if (bad) return 1;
     return done == 1 ? 0 : (done == 0 ? 1 : -1);
@@ -1588,6 +1618,8 @@ static unsigned expected_read(int reg, unsigned index, unsigned addr, long long 
     case REG_STATUS: {
       unsigned mask = 0;
       int done = init_finished(cycle);
+      /* the rise is reported at the edge that samples it, maybe after this read */
+      if (boot_tracking && model.boot_done < 0 && ref_clear_finished(cycle) != 0) done = -1;
       if (done >= 0) {
         mask |= 1u << PCS_STATUS_INIT_DONE_SHIFT;
         *value |= (unsigned)done << PCS_STATUS_INIT_DONE_SHIFT;

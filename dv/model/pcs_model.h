@@ -55,6 +55,8 @@ long long pcs_model_tte_pattern(int background, int inverse);
 /* block model, inputs in cycle order */
 void pcs_model_configure(int channels, int spares, int drop_slack);
 void pcs_model_reset(long long cycle);
+void pcs_model_track_boot(int enable);
+void pcs_model_boot_done(long long cycle);
 void pcs_model_boundary(int channel, long long cycle);
 void pcs_model_event(int channel, int bin, long long cycle);
 int pcs_model_apb(int write, int addr, int wdata, int strb, int rdata, int slverr, long long cycle);

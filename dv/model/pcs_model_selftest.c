@@ -283,7 +283,7 @@ static void check_histograms(void) {
   EXPECT(pcs_model_errors() == 1, "length code 3 accepted without pslverr");
   pcs_model_clear_errors();
   pcs_model_apb(0, (int)PCS_ID_OFFSET, 0, 0, (int)PCS_ID_RESET, 0, cycle + 401);
-  pcs_model_apb(0, 0x034, 0, 0, 0, 1, cycle + 402);
+  pcs_model_apb(0, 0x0FC, 0, 0, 0, 1, cycle + 402);
   pcs_model_apb(0, (int)PCS_TTE_STATUS_OFFSET, 0, 0, 0, 0, cycle + 402);
   pcs_model_apb(1, (int)PCS_STATUS_OFFSET, 0, 0xF, 0, 1, cycle + 403);
   EXPECT(pcs_model_errors() == 0, "register reads flagged: %s", pcs_model_first_error());

@@ -35,6 +35,8 @@ package tb_pkg;
   );
   import "DPI-C" function void pcs_model_set_verbose(input int level);
   import "DPI-C" function void pcs_model_reset(input longint cycle);
+  import "DPI-C" function void pcs_model_track_boot(input int enable);
+  import "DPI-C" function void pcs_model_boot_done(input longint cycle);
   import "DPI-C" function void pcs_model_boundary(
     input int channel,
     input longint cycle

@@ -76,6 +76,7 @@ module tb_top #(
       end else if (boot_done) begin
         if (boot_done_cycle < 0) begin
           boot_done_cycle = cycle;
+          pcs_model_boot_done(cycle);
         end
       end else if (boot_done_cycle >= 0) begin
         tb_error($sformatf("boot_done_o fell without a reset, high since %0d", boot_done_cycle));
@@ -250,6 +251,7 @@ module tb_top #(
       watchdog_limit = 2_000_000;
     end
     pcs_model_configure(NumChannels, NumSpares, 0);
+    pcs_model_track_boot(1);
     if ($value$plusargs("model_verbose=%d", model_verbose)) begin
       pcs_model_set_verbose(model_verbose);
     end
