@@ -100,7 +100,15 @@ task automatic test_fuse_repair();
   end
   begin_slots(cycle + 20, 12_000, 1'b0, 500);
   start_sampler(400);
-  wait_cycles(130_000);
+
+  // the first spare tests run the reset program with its pauses; exchanges follow them
+  done = 0;
+  while (done < NumSpares && cycle < init_cycle + 260_000) begin
+    wait_cycles(5000);
+    tests_done(done);
+  end
+  $display("fuse_repair: first spare tests passed by %0d cycles after boot", cycle - init_cycle);
+  wait_cycles(60_000);
   stop_sampler();
   tests_done(done);
   flush();
