@@ -36,6 +36,13 @@ module tb_top #(
   logic [1:0] fault;
   logic irq;
 
+  logic fuse_req;
+  logic [6:0] fuse_addr;
+  logic fuse_ack;
+  logic [15:0] fuse_data;
+  logic boot_test;
+  logic boot_done;
+
   string test_name;
   longint watchdog_limit;
   int model_verbose;
@@ -50,6 +57,32 @@ module tb_top #(
 
   always @(posedge clk) begin
     tb_pkg::cycle <= tb_pkg::cycle + 1;
+  end
+
+  // boot done: first cycle seen high after each reset, then high until the next reset
+  longint boot_done_cycle = -1;
+  int boot_reset_run;
+  always @(posedge clk) begin
+    if (rst_n !== 1'b1) begin
+      boot_reset_run++;
+      if (boot_reset_run > 1 && boot_done !== 1'b0) begin
+        tb_error("boot_done_o high in reset");
+      end
+      boot_done_cycle = -1;
+    end else begin
+      boot_reset_run = 0;
+      if ($isunknown(boot_done)) begin
+        tb_error("boot_done_o unknown");
+      end else if (boot_done) begin
+        if (boot_done_cycle < 0) begin
+          boot_done_cycle = cycle;
+          pcs_model_boot_done(cycle);
+        end
+      end else if (boot_done_cycle >= 0) begin
+        tb_error($sformatf("boot_done_o fell without a reset, high since %0d", boot_done_cycle));
+        boot_done_cycle = -1;
+      end
+    end
   end
 
   pcs_mbist #(
@@ -78,7 +111,24 @@ module tb_top #(
       .pready_o     (pready),
       .pslverr_o    (pslverr),
       .fault_o      (fault),
-      .irq_o        (irq)
+      .irq_o        (irq),
+      .fuse_req_o   (fuse_req),
+      .fuse_addr_o  (fuse_addr),
+      .fuse_ack_i   (fuse_ack),
+      .fuse_data_i  (fuse_data),
+      .boot_test_i  (boot_test),
+      .boot_done_o  (boot_done)
+  );
+
+  tb_fuse #(
+      .ReadWords(2 * NumBanks)
+  ) fuse (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .req  (fuse_req),
+      .addr (fuse_addr),
+      .ack  (fuse_ack),
+      .data (fuse_data)
   );
 
   tb_tdc #(
@@ -119,10 +169,11 @@ module tb_top #(
   tb_safety #(
       .RefWords(RefWords)
   ) safety (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .fault(fault),
-      .irq  (irq)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .fault    (fault),
+      .irq      (irq),
+      .boot_done(boot_done)
   );
 
   tb_monitor #(
@@ -171,6 +222,12 @@ module tb_top #(
   `include "../tests/test_w1c_cause.svh"
   `include "../tests/test_tte_read_through.svh"
   `include "../tests/test_tte_apb_undo.svh"
+  `include "../tests/test_fuse_repair.svh"
+  `include "../tests/test_fuse_corrupt.svh"
+  `include "../tests/test_fuse_stuck_addr.svh"
+  `include "../tests/test_fuse_all_zero.svh"
+  `include "../tests/test_fuse_timeout.svh"
+  `include "../tests/test_boot_apb.svh"
 
   // cycle watchdog
   always @(posedge clk) begin
@@ -181,7 +238,12 @@ module tb_top #(
   end
 
   initial begin
+    int strap;
     rst_n = 1'b0;
+    boot_test = 1'b0;
+    if ($value$plusargs("boot_test=%d", strap)) begin
+      boot_test = strap != 0;
+    end
     if (!$value$plusargs("test=%s", test_name)) begin
       test_name = "smoke";
     end
@@ -189,6 +251,7 @@ module tb_top #(
       watchdog_limit = 2_000_000;
     end
     pcs_model_configure(NumChannels, NumSpares, 0);
+    pcs_model_track_boot(1);
     if ($value$plusargs("model_verbose=%d", model_verbose)) begin
       pcs_model_set_verbose(model_verbose);
     end
@@ -201,7 +264,8 @@ module tb_top #(
         "dr4_ref_race", "dr5_poison", "ecc_errors", "reset_traffic", "random_init",
         "dr8_ref_wait", "tte", "scrub", "repair", "stress", "scrub_lock", "tte_latch",
         "tte_default", "two_tests", "two_tests_repair", "two_tests_retire", "w1c_cause",
-        "tte_read_through", "tte_apb_undo"
+        "tte_read_through", "tte_apb_undo", "fuse_repair", "fuse_corrupt", "fuse_stuck_addr",
+        "fuse_all_zero", "fuse_timeout", "boot_apb"
     })) begin
       tb_error($sformatf("unknown test %s", test_name));
     end
@@ -232,6 +296,12 @@ module tb_top #(
       if (test_name == "w1c_cause") test_w1c_cause();
       if (test_name == "tte_read_through") test_tte_read_through();
       if (test_name == "tte_apb_undo") test_tte_apb_undo();
+      if (test_name == "fuse_repair") test_fuse_repair();
+      if (test_name == "fuse_corrupt") test_fuse_corrupt();
+      if (test_name == "fuse_stuck_addr") test_fuse_stuck_addr();
+      if (test_name == "fuse_all_zero") test_fuse_all_zero();
+      if (test_name == "fuse_timeout") test_fuse_timeout();
+      if (test_name == "boot_apb") test_boot_apb();
     join
     end_test();
   end
