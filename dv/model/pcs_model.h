@@ -108,6 +108,13 @@ int pcs_march_fail_overflow(void);
 int pcs_march_fail_word(int index);
 long long pcs_march_operations(void);
 
+/* march outcome with the row table and the CAM, over 1,088 physical words */
+void pcs_march_row_entry(int spare, int entry);
+void pcs_march_cam_word(int word, int present);
+void pcs_march_clear_repairs(void);
+int pcs_march_run_mode(int boot, int spare_rows);
+int pcs_march_fail_row(int row);
+
 /* bank rotation, from stable BANK_STATE snapshots */
 #define MODEL_ROT_SNAPSHOTS 0
 #define MODEL_ROT_TWO_UNDER_TEST 1
