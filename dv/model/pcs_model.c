@@ -4,6 +4,7 @@
 #include <stdlib.h>
 #include <string.h>
 
+#include "pcs_boot.h"
 #include "pcs_model.h"
 #include "pcs_secded.h"
 #include "../../sw/pcs_regs.h"
@@ -34,6 +35,7 @@ typedef struct slot {
   int write_flip_word;
   uint64_t write_flip_mask;
   int dropped;
+  int dead;
   int observed;
   int bank;
   long long done;
@@ -86,6 +88,7 @@ typedef struct {
   long long last_reset;
   long long release;
   int in_reset;
+  long long boot_done;
 
   channel_t channel[MAX_CHANNELS];
 
@@ -151,6 +154,7 @@ typedef struct {
 
 static model_t model;
 static int init_finished(long long cycle);
+static int boot_finished(long long cycle);
 static void rotation_reset(void);
 static void rotation_enable(int enabled, long long cycle);
 static int error_count;
@@ -408,6 +412,11 @@ static slot_t *new_slot(int channel, long long cycle) {
   slot->read_flip_word = -1;
   slot->write_flip_word = -1;
   slot->dropped = slot->enabled ? -1 : 0;
+  /* a channel that boot left without banks rejects every event of an enabled slot as having no bank */
+  if (slot->enabled && model.boot_done >= 0 && !pcs_boot_live(channel)) {
+    slot->dropped = 1;
+    slot->dead = 1;
+  }
   slot->observed = -1;
   slot->bank = -1;
   slot->done = -1;
@@ -524,6 +533,7 @@ static void reset_state(void) {
   model.verbose = verbose;
   model.last_reset = -1;
   model.release = 0;
+  model.boot_done = -1;
   model.active_changed = -100;
   model.global_changed = -100;
   for (index = 0; index < MAX_CHANNELS; index++) {
@@ -548,6 +558,7 @@ void pcs_model_configure(int channels, int spares, int drop_slack) {
   model.channels = channels;
   model.spares = spares;
   model.drop_slack = drop_slack > 0 ? drop_slack : DEFAULT_DROP_SLACK;
+  pcs_boot_configure(channels, spares);
   reset_state();
 }
 
@@ -576,12 +587,12 @@ void pcs_model_boundary(int channel, long long cycle) {
     return;
   }
   state = &model.channel[channel];
-  if (init_finished(cycle) == 0) {
+  if (boot_finished(cycle) == 0) {
     model.ignored_starts++;
     return;
   }
-  if (init_finished(cycle) < 0) {
-    pcs_model_fail("testbench drove a slot start on channel %d at %lld, too close to the end of initialization",
+  if (boot_finished(cycle) < 0) {
+    pcs_model_fail("testbench drove a slot start on channel %d at %lld, too close to the end of boot",
                    channel, cycle);
   }
   if (cycle - state->last_boundary < 64) {
@@ -877,7 +888,7 @@ long long pcs_model_expect(int channel, int counter) {
         if (slot->enabled && slot->dropped != 1) total += slot->poison_hits;
         break;
       case MODEL_OVERRUNS:
-        if (slot->enabled && slot->dropped == 1) total += 1;
+        if (slot->enabled && slot->dropped == 1 && !slot->dead) total += 1;
         break;
       default:
         return -1;
@@ -914,7 +925,7 @@ long long pcs_model_stat(int channel, int which) {
         total += slot->done >= 0;
         break;
       case MODEL_STAT_DROPPED:
-        total += slot->enabled && slot->dropped == 1;
+        total += slot->enabled && slot->dropped == 1 && !slot->dead;
         break;
       case MODEL_STAT_DISABLED_SLOTS:
         total += !slot->enabled;
@@ -932,7 +943,7 @@ long long pcs_model_class_count(int error_class) {
   for (index = 0; index < model.slot_count; index++) {
     slot_t *slot = model.slots[index];
     if (!slot->enabled || slot->dropped == 1) {
-      if (error_class == (int)PCS_CLASS_OVERRUN && slot->enabled && slot->dropped == 1) total++;
+      if (error_class == (int)PCS_CLASS_OVERRUN && slot->enabled && slot->dropped == 1 && !slot->dead) total++;
       continue;
     }
     if (error_class == (int)PCS_CLASS_BANK_CE) total += slot->reports_bank_ce;
@@ -1265,7 +1276,14 @@ enum {
   REG_CAM_ENTRY,
   REG_CAM_STATUS,
   REG_TTE_STATUS,
-  REG_SCRUB_STATUS
+  REG_SCRUB_STATUS,
+  REG_BOOT_STATUS,
+  REG_BOOT_FUSE,
+  REG_BOOT_REPAIR,
+  REG_BOOT_CYCLES,
+  REG_BOOT_RETIRED0,
+  REG_BOOT_RETIRED1,
+  REG_ROW_MAP
 };
 
 enum { ACCESS_RO, ACCESS_RW, ACCESS_WO, ACCESS_W1C };
@@ -1314,7 +1332,17 @@ static int decode_register(unsigned addr, unsigned *index) {
     case PCS_CAM_STATUS_OFFSET: return REG_CAM_STATUS;
     case PCS_TTE_STATUS_OFFSET: return REG_TTE_STATUS;
     case PCS_SCRUB_STATUS_OFFSET: return REG_SCRUB_STATUS;
+    case PCS_BOOT_STATUS_OFFSET: return REG_BOOT_STATUS;
+    case PCS_BOOT_FUSE_OFFSET: return REG_BOOT_FUSE;
+    case PCS_BOOT_REPAIR_OFFSET: return REG_BOOT_REPAIR;
+    case PCS_BOOT_CYCLES_OFFSET: return REG_BOOT_CYCLES;
+    case PCS_BOOT_RETIRED0_OFFSET: return REG_BOOT_RETIRED0;
+    case PCS_BOOT_RETIRED1_OFFSET: return REG_BOOT_RETIRED1;
     default: break;
+  }
+  if (addr >= PCS_ROW_MAP_BASE && addr < PCS_ROW_MAP_BASE + PCS_ROW_MAP_STRIDE * ((banks + 1u) / 2u)) {
+    *index = (addr - PCS_ROW_MAP_BASE) / PCS_ROW_MAP_STRIDE;
+    return REG_ROW_MAP;
   }
   if (addr >= PCS_CH_CFG_BASE && addr < PCS_CH_CFG_BASE + PCS_CH_CFG_STRIDE * (unsigned)model.channels) {
     *index = (addr - PCS_CH_CFG_BASE) / PCS_CH_CFG_STRIDE;
@@ -1401,7 +1429,7 @@ static unsigned register_mask(int reg) {
     case REG_CH_CFG: return 0x7u;
     case REG_REF_ADDR: return 0x3FFFu;
     case REG_REF_WDATA1: return 0xFFFFu;
-    case REG_ALARM_ENABLE: return 0x7Fu;
+    case REG_ALARM_ENABLE: return PCS_ALARM_ENABLE_RESET;
     case REG_IRQ_ENABLE: return 0x1Fu;
     case REG_FAULT_FORCE: return 0x1u;
     case REG_ERR_THRESH: return 0xFFFFu;
@@ -1463,6 +1491,66 @@ static int init_finished(long long cycle) {
   if (cycle > latest) return 1;
   return -1;
 }
+
+/* without the boot test, boot ends at most 32 cycles after the later of the reference clear and
+   the fuse load */
+static long long boot_bound(void) {
+  long long fuse_end = pcs_boot_fuse_end();
+  return (fuse_end > (long long)ref_words() ? fuse_end : (long long)ref_words()) + INIT_MARGIN;
+}
+
+/* boot done as the testbench saw boot_done_o rise; before that, without the boot test, the bound of
+   the specification after the reference clear. 1: certainly done, 0: certainly not, -1: either */
+static int boot_finished(long long cycle) {
+  long long earliest;
+  long long latest;
+  if (model.boot_done >= 0) {
+    if (cycle < model.boot_done - TIMING_SLACK) return 0;
+    if (cycle > model.boot_done + 4 + TIMING_SLACK) return 1;
+    return -1;
+  }
+  earliest = model.release + (long long)ref_words() - TIMING_SLACK;
+  if (cycle < earliest || pcs_boot_value(BOOT_TEST_RUN)) return 0;
+  latest = model.release + boot_bound() + TIMING_SLACK;
+  if (cycle > latest) return 1;
+  return -1;
+}
+
+int pcs_model_boot_done(long long cycle) {
+  int errors_before = error_count;
+  long long cycles = cycle - model.release;
+  long long estimate;
+  long long tolerance;
+  leave_reset(cycle);
+  if (model.boot_done >= 0) {
+    return 0;
+  }
+  model.boot_done = cycle;
+  pcs_boot_predict();
+  estimate = pcs_boot_cycles_estimate((long long)ref_words());
+  tolerance = pcs_boot_cycles_tolerance();
+  if (cycles < (long long)ref_words()) {
+    pcs_model_fail("%lld: boot_done_o rose %lld cycles after reset, before the reference clear of %u cycles ended",
+                   cycle, cycles, ref_words());
+  }
+  if (pcs_boot_value(BOOT_TEST_RUN)) {
+    if (cycles < estimate - tolerance || cycles > estimate + tolerance) {
+      pcs_model_fail("%lld: boot_done_o rose %lld cycles after reset, the model expects %lld +- %lld", cycle, cycles,
+                     estimate, tolerance);
+    }
+  } else if (cycles > boot_bound()) {
+    pcs_model_fail("%lld: boot_done_o rose %lld cycles after reset, more than %lld without the boot test", cycle,
+                   cycles, boot_bound());
+  }
+  if (model.verbose > 0) {
+    printf("model: %lld boot done after %lld cycles, expected about %lld\n", cycle, cycles, estimate);
+    pcs_boot_print();
+  }
+  pcs_boot_expect_reports();
+  return error_count != errors_before;
+}
+
+long long pcs_model_boot_cycles(void) { return model.boot_done >= 0 ? model.boot_done - model.release : -1; }
 
 static int recent(long long change, long long cycle) { return cycle - change <= TIMING_SLACK; }
 
@@ -1587,7 +1675,7 @@ static unsigned expected_read(int reg, unsigned index, unsigned addr, long long 
       return 0xFFFFFFFFu;
     case REG_STATUS: {
       unsigned mask = 0;
-      int done = init_finished(cycle);
+      int done = boot_finished(cycle);
       if (done >= 0) {
         mask |= 1u << PCS_STATUS_INIT_DONE_SHIFT;
         *value |= (unsigned)done << PCS_STATUS_INIT_DONE_SHIFT;
@@ -1672,10 +1760,39 @@ static unsigned expected_read(int reg, unsigned index, unsigned addr, long long 
     }
     case REG_CAM_ENTRY:
       *value = PCS_CAM_ENTRY_RESET;
-      return model.cam_open ? 0u : 0xFFFFFFFFu;
+      return model.cam_open || (boot_finished(cycle) != 0 && pcs_boot_cam_touched()) ? 0u : 0xFFFFFFFFu;
     case REG_CAM_STATUS:
-      *value = PCS_CAM_STATUS_RESET;
-      return model.cam_open ? 0u : 0xFFFFFFFFu;
+      if (boot_finished(cycle) == 1) {
+        *value = PCS_CAM_ENTRIES - (unsigned)pcs_boot_value(BOOT_CAM_USED);
+      } else {
+        *value = PCS_CAM_STATUS_RESET;
+      }
+      return model.cam_open || (boot_finished(cycle) < 0 && pcs_boot_cam_touched()) ? 0u : 0xFFFFFFFFu;
+    /* the boot registers hold their final values from boot done on */
+    case REG_BOOT_STATUS:
+      if (boot_finished(cycle) == 1) {
+        *value = (unsigned)pcs_boot_value(BOOT_STATUS_REG);
+        return 0xFFFFFFFFu;
+      }
+      return boot_finished(cycle) == 0 ? 1u << 4 : 0u;
+    case REG_BOOT_FUSE:
+      *value = (unsigned)pcs_boot_value(BOOT_FUSE_REG);
+      return boot_finished(cycle) == 1 ? 0xFFFFFFFFu : 0u;
+    case REG_BOOT_REPAIR:
+      *value = (unsigned)pcs_boot_value(BOOT_REPAIR_REG);
+      return boot_finished(cycle) == 1 ? 0xFFFFFFFFu : 0u;
+    case REG_BOOT_CYCLES:
+      *value = (unsigned)pcs_model_boot_cycles();
+      return boot_finished(cycle) == 1 && model.boot_done >= 0 ? 0xFFFFFFFFu : 0u;
+    case REG_BOOT_RETIRED0:
+      *value = (unsigned)pcs_boot_value(BOOT_RETIRED0_REG);
+      return boot_finished(cycle) == 1 ? 0xFFFFFFFFu : 0u;
+    case REG_BOOT_RETIRED1:
+      *value = (unsigned)pcs_boot_value(BOOT_RETIRED1_REG);
+      return boot_finished(cycle) == 1 ? 0xFFFFFFFFu : 0u;
+    case REG_ROW_MAP:
+      *value = (unsigned)pcs_boot_row_map((int)index);
+      return boot_finished(cycle) == 1 ? 0xFFFFFFFFu : 0u;
     /* progress of the engines is checked by the tests, only the idle value here */
     case REG_TTE_STATUS:
       *value = PCS_TTE_STATUS_RESET;
@@ -1699,7 +1816,9 @@ static const char *register_name(int reg) {
       "FAULT_FORCE",   "FIFO_STATUS",  "FIFO_LOST",    "FIFO_HEAD",      "FIFO_POP",
       "COUNT_CLEAR",   "ERR_COUNT",    "ERR_THRESH",   "FI_BANK_SEL",    "FI_BANK_MASK0",
       "FI_BANK_MASK1", "FI_BANK_ARM",  "FI_REF_SEL",   "FI_REF_MASK0",   "FI_REF_MASK1",
-      "FI_REF_ARM",    "CAM_ENTRY",    "CAM_STATUS",   "TTE_STATUS",     "SCRUB_STATUS"};
+      "FI_REF_ARM",    "CAM_ENTRY",    "CAM_STATUS",   "TTE_STATUS",     "SCRUB_STATUS",
+      "BOOT_STATUS",   "BOOT_FUSE",    "BOOT_REPAIR",  "BOOT_CYCLES",    "BOOT_RETIRED0",
+      "BOOT_RETIRED1", "ROW_MAP"};
   return names[reg];
 }
 

@@ -115,6 +115,61 @@ void pcs_march_clear_repairs(void);
 int pcs_march_run_mode(int boot, int spare_rows);
 int pcs_march_fail_row(int row);
 
+/* boot outcome from the fuse records, the strap and the fault map */
+#define BOOT_FUSE_LOADED 0
+#define BOOT_FUSE_REFUSED 1
+#define BOOT_FUSE_ERRORS 2
+#define BOOT_SOFT_ROWS 3
+#define BOOT_CAM_BANKS 4
+#define BOOT_RETIRED_BANKS 5
+#define BOOT_TESTS 6
+#define BOOT_RETESTS 7
+#define BOOT_MARCH_FAILS 8
+#define BOOT_NO_SPARE 9
+#define BOOT_LIVE 10
+#define BOOT_PASSING 11
+#define BOOT_CAM_USED 12
+#define BOOT_ALARMS 13
+#define BOOT_TEST_RUN 14
+#define BOOT_STATUS_REG 15
+#define BOOT_FUSE_REG 16
+#define BOOT_REPAIR_REG 17
+#define BOOT_RETIRED0_REG 18
+#define BOOT_RETIRED1_REG 19
+#define BOOT_AMBIGUOUS 20
+#define BOOT_UNDEFINED 21
+#define BOOT_VALUES 22
+/* fuse word that is never answered */
+#define BOOT_FUSE_SILENT (-1)
+
+void pcs_boot_configure(int channels, int spares);
+void pcs_boot_strap(int boot_test);
+int pcs_boot_fuse_record(int word, int kind, int row);
+void pcs_boot_fuse(int word, int data, int latency);
+int pcs_boot_fault(int bank, int kind, int addr, int bit_index, int partner_addr, int partner_bit, int trigger,
+                   int value, long long cycles);
+int pcs_boot_row_fault(int bank, int row, int bit_index, int value);
+void pcs_boot_clear_faults(void);
+int pcs_boot_predict(void);
+int pcs_boot_value(int which);
+int pcs_boot_entry(int bank, int spare);
+int pcs_boot_row_map(int index);
+int pcs_boot_retired(int bank);
+int pcs_boot_role(int bank);
+int pcs_boot_owner(int bank);
+int pcs_boot_live(int channel);
+int pcs_boot_cam(int index);
+int pcs_boot_cam_touched(void);
+long long pcs_boot_cycles_estimate(long long ref_words);
+long long pcs_boot_cycles_tolerance(void);
+long long pcs_boot_fuse_end(void);
+void pcs_boot_expect_reports(void);
+void pcs_boot_print(void);
+
+/* boot as seen by the block model */
+int pcs_model_boot_done(long long cycle);
+long long pcs_model_boot_cycles(void);
+
 /* bank rotation, from stable BANK_STATE snapshots */
 #define MODEL_ROT_SNAPSHOTS 0
 #define MODEL_ROT_TWO_UNDER_TEST 1

@@ -283,7 +283,7 @@ static void check_histograms(void) {
   EXPECT(pcs_model_errors() == 1, "length code 3 accepted without pslverr");
   pcs_model_clear_errors();
   pcs_model_apb(0, (int)PCS_ID_OFFSET, 0, 0, (int)PCS_ID_RESET, 0, cycle + 401);
-  pcs_model_apb(0, 0x034, 0, 0, 0, 1, cycle + 402);
+  pcs_model_apb(0, 0x0C0, 0, 0, 0, 1, cycle + 402);
   pcs_model_apb(0, (int)PCS_TTE_STATUS_OFFSET, 0, 0, 0, 0, cycle + 402);
   pcs_model_apb(1, (int)PCS_STATUS_OFFSET, 0, 0xF, 0, 1, cycle + 403);
   EXPECT(pcs_model_errors() == 0, "register reads flagged: %s", pcs_model_first_error());
@@ -382,6 +382,187 @@ static void check_march(void) {
   pcs_model_set_verbose(0);
 }
 
+
+/* boot outcomes at four channels and two spares, worked by hand from the row-repair contract */
+
+#define ROLE(bank) pcs_boot_role(bank)
+
+static int fuse_map(int word, int row) { return pcs_boot_fuse_record(word, 2, row); }
+
+static void row_fault(int bank, int row) { pcs_boot_row_fault(bank, row, 3, 1); }
+
+static void word_fault(int bank, int addr, int bit_index) {
+  pcs_boot_fault(bank, MARCH_FAULT_STUCK_AT, addr, bit_index, addr, bit_index, 0, 1, 0);
+}
+
+static void check_boot_fuses(void) {
+  /* payload 1, parity 1: check 1,0,0000001 */
+  EXPECT(pcs_boot_fuse_record(0, 1, 0) == 0x8081, "unused record at word 0 is 0x%04x",
+         pcs_boot_fuse_record(0, 1, 0));
+  /* payload 0001110, parity 1, payload xor 5 = 0001011 */
+  EXPECT(fuse_map(5, 3) == 0x858E, "map record of row 3 at word 5 is 0x%04x", fuse_map(5, 3));
+
+  pcs_boot_configure(4, 2);
+  pcs_boot_strap(0);
+  pcs_boot_fuse(0, fuse_map(0, 5), 3);
+  pcs_boot_fuse(1, fuse_map(1, 5), 0);
+  pcs_boot_fuse(2, pcs_boot_fuse_record(2, 3, 0), 7);
+  pcs_boot_fuse(3, pcs_boot_fuse_record(2, 3, 0), 1);
+  pcs_boot_fuse(4, 0x0000, 1);
+  pcs_boot_fuse(5, pcs_boot_fuse_record(5, 0, 0), 1);
+  pcs_boot_fuse(7, fuse_map(7, 5), 1);
+  pcs_boot_fuse(8, fuse_map(8, 1), BOOT_FUSE_SILENT);
+  pcs_boot_fuse(9, fuse_map(9, 2), 1);
+  EXPECT(pcs_boot_predict() == 1, "fuse case not predicted");
+  EXPECT(pcs_boot_value(BOOT_FUSE_LOADED) == 3 && pcs_boot_value(BOOT_FUSE_REFUSED) == 4,
+         "fuse load gives %d loaded, %d refused", pcs_boot_value(BOOT_FUSE_LOADED), pcs_boot_value(BOOT_FUSE_REFUSED));
+  EXPECT(pcs_boot_value(BOOT_FUSE_ERRORS) == 5, "%d fuse errors", pcs_boot_value(BOOT_FUSE_ERRORS));
+  EXPECT(pcs_boot_value(BOOT_FUSE_REG) == 0x0403, "BOOT_FUSE 0x%x", pcs_boot_value(BOOT_FUSE_REG));
+  EXPECT((unsigned)pcs_boot_row_map(0) == 0x00800045u, "ROW_MAP[0] 0x%08x", (unsigned)pcs_boot_row_map(0));
+  EXPECT((unsigned)pcs_boot_row_map(1) == 0x45000000u, "ROW_MAP[1] 0x%08x", (unsigned)pcs_boot_row_map(1));
+  EXPECT(pcs_boot_row_map(4) == 0, "word 9 after the timeout loaded");
+  EXPECT(pcs_boot_value(BOOT_ALARMS) == 0x80, "fuse case alarms 0x%x", pcs_boot_value(BOOT_ALARMS));
+  EXPECT(pcs_boot_value(BOOT_REPAIR_REG) == 0 && pcs_boot_value(BOOT_STATUS_REG) == 0x14,
+         "BOOT_REPAIR 0x%x BOOT_STATUS 0x%x", pcs_boot_value(BOOT_REPAIR_REG), pcs_boot_value(BOOT_STATUS_REG));
+  EXPECT(ROLE(0) == 0 && ROLE(1) == 1 && pcs_boot_owner(7) == 3 && ROLE(8) == 2 && ROLE(9) == 2,
+         "strap low does not give the reset roles");
+  EXPECT(pcs_boot_live(3) && !pcs_boot_live(4), "live channels without retirements");
+  /* clear 1,088, words 0 to 7 at latencies 3, 0, 7, 1, 1, 1, 1, 1 plus two each, the timeout, a step */
+  EXPECT(pcs_boot_cycles_estimate(4096) == 4096 && pcs_boot_cycles_estimate(0) == 1088 + 31 + 258 + 8,
+         "boot without the test estimated at %lld", pcs_boot_cycles_estimate(0));
+}
+
+static void check_boot_repair(void) {
+  /* bank 2: row 7 stuck; bank 4: three single words in rows 3, 10 and 20; bank 5: three rows */
+  pcs_boot_configure(4, 2);
+  pcs_boot_strap(1);
+  row_fault(2, 7);
+  word_fault(4, 97, 0);
+  word_fault(4, 322, 20);
+  word_fault(4, 671, 54);
+  row_fault(5, 1);
+  row_fault(5, 2);
+  row_fault(5, 30);
+  EXPECT(pcs_boot_predict() == 1, "repair case not predicted");
+  EXPECT(pcs_boot_entry(2, 0) == 0x67 && pcs_boot_entry(2, 1) == 0, "bank 2 entries 0x%02x 0x%02x",
+         pcs_boot_entry(2, 0), pcs_boot_entry(2, 1));
+  EXPECT(pcs_boot_entry(4, 0) == 0 && pcs_boot_entry(5, 0) == 0, "rows mapped in banks 4 or 5");
+  EXPECT(pcs_boot_value(BOOT_SOFT_ROWS) == 1 && pcs_boot_value(BOOT_CAM_BANKS) == 1 &&
+             pcs_boot_value(BOOT_RETIRED_BANKS) == 1,
+         "soft rows %d, cam banks %d, retired %d", pcs_boot_value(BOOT_SOFT_ROWS), pcs_boot_value(BOOT_CAM_BANKS),
+         pcs_boot_value(BOOT_RETIRED_BANKS));
+  EXPECT(pcs_boot_value(BOOT_REPAIR_REG) == 0x010101, "BOOT_REPAIR 0x%x", pcs_boot_value(BOOT_REPAIR_REG));
+  EXPECT(pcs_boot_value(BOOT_TESTS) == 10 && pcs_boot_value(BOOT_RETESTS) == 2, "%d tests, %d retests",
+         pcs_boot_value(BOOT_TESTS), pcs_boot_value(BOOT_RETESTS));
+  EXPECT(pcs_boot_value(BOOT_CAM_USED) == 3 && pcs_boot_cam(0) == 4 * 1024 + 97 && pcs_boot_cam(2) == 4 * 1024 + 671,
+         "CAM holds %d entries, first %d", pcs_boot_value(BOOT_CAM_USED), pcs_boot_cam(0));
+  EXPECT(pcs_boot_retired(5) && !pcs_boot_retired(4) && pcs_boot_value(BOOT_RETIRED0_REG) == 0x20,
+         "bank 5 not alone retired");
+  /* nine passing banks: four channels and one ready spare, no no_spare report */
+  EXPECT(pcs_boot_value(BOOT_LIVE) == 4 && ROLE(5) == 4 && ROLE(6) == 1 && pcs_boot_owner(6) == 2 && ROLE(8) == 1 &&
+             pcs_boot_owner(8) == 3 && ROLE(9) == 3,
+         "roles around the retired bank");
+  EXPECT(pcs_boot_value(BOOT_ALARMS) == 0x0C, "repair case alarms 0x%x", pcs_boot_value(BOOT_ALARMS));
+  EXPECT(pcs_boot_value(BOOT_AMBIGUOUS) == 0, "repair case verdicts ambiguous");
+
+  /* a fault-free bank: 70 operations a word over 1,088 words and the clear, five banks per engine */
+  pcs_boot_configure(4, 2);
+  pcs_boot_strap(1);
+  EXPECT(pcs_boot_cycles_estimate(0) == 1088 + 20 * 3 + 5 * (8 + 76160 + 1088) + 8,
+         "boot with the test estimated at %lld", pcs_boot_cycles_estimate(0));
+  EXPECT(pcs_boot_value(BOOT_RETESTS) == 0 && pcs_boot_value(BOOT_ALARMS) == 0, "fault-free boot repairs");
+}
+
+static void check_boot_spares(void) {
+  pcs_boot_configure(4, 2);
+  pcs_boot_strap(1);
+  /* bank 6: fused row 9 on a spare row 0 that has a stuck cell, moved to spare 1 */
+  pcs_boot_fuse(12, fuse_map(12, 9), 1);
+  word_fault(6, 32 * 32 + 4, 0);
+  /* bank 7: a stuck cell in its unused spare row 1 */
+  word_fault(7, 33 * 32 + 30, 40);
+  /* bank 8: fused row 2 on a good spare row, which the first test reaches as row 2 and as row 32,
+     so element 2 reads at row 32 what it wrote at row 2 and the spare is marked bad */
+  pcs_boot_fuse(16, fuse_map(16, 2), 1);
+  EXPECT(pcs_boot_predict() == 1, "spare case not predicted");
+  EXPECT(pcs_boot_entry(6, 0) == 0x89 && pcs_boot_entry(6, 1) == 0x69, "bank 6 entries 0x%02x 0x%02x",
+         pcs_boot_entry(6, 0), pcs_boot_entry(6, 1));
+  EXPECT(pcs_boot_entry(7, 0) == 0 && pcs_boot_entry(7, 1) == 0x80, "bank 7 entries 0x%02x 0x%02x",
+         pcs_boot_entry(7, 0), pcs_boot_entry(7, 1));
+  EXPECT(pcs_boot_entry(8, 0) == 0x82 && pcs_boot_entry(8, 1) == 0x62, "bank 8 entries 0x%02x 0x%02x",
+         pcs_boot_entry(8, 0), pcs_boot_entry(8, 1));
+  EXPECT((unsigned)pcs_boot_row_map(3) == 0x80000000u + 0x6989u, "ROW_MAP[3] 0x%08x", (unsigned)pcs_boot_row_map(3));
+  EXPECT(pcs_boot_value(BOOT_SOFT_ROWS) == 2 && pcs_boot_value(BOOT_RETESTS) == 3 &&
+             pcs_boot_value(BOOT_RETIRED_BANKS) == 0 && pcs_boot_value(BOOT_FUSE_LOADED) == 2,
+         "spare case: soft rows %d, retests %d, retired %d", pcs_boot_value(BOOT_SOFT_ROWS),
+         pcs_boot_value(BOOT_RETESTS), pcs_boot_value(BOOT_RETIRED_BANKS));
+
+  /* the same fused row, the first failing compare: row 9 column 4 in element 2, then row 32 of bank 8 */
+  pcs_march_clear_faults();
+  pcs_march_clear_repairs();
+  pcs_march_row_entry(0, 0x42);
+  EXPECT(pcs_march_run_mode(1, 1) == 0 && pcs_march_first_fail() == 1024 && pcs_march_fail_row(2) &&
+             pcs_march_fail_row(32) && !pcs_march_fail_row(33) && pcs_march_fail_overflow(),
+         "a good fused spare row gives first fail %d", pcs_march_first_fail());
+  EXPECT(pcs_march_operations() == 70 * 1088, "boot test takes %lld operations", pcs_march_operations());
+  EXPECT(pcs_march_run_mode(1, 0) == 1 && pcs_march_operations() == 70 * 1024, "logical rows through the spare");
+  pcs_march_row_entry(0, 0);
+
+  /* a leaky cell in spare row 0, column 0, loses 0 after 3,500 cycles: the first test holds it for
+     at most 3,073 cycles (written in element 6, read in element 7 at index 1,024), the retest of row 0
+     on that spare holds it for 4,093 (element 4 writes index 0 first, element 5 reads it last) */
+  pcs_boot_configure(4, 2);
+  pcs_boot_strap(1);
+  row_fault(0, 0);
+  pcs_boot_fault(0, MARCH_FAULT_RETENTION, 32 * 32, 0, 32 * 32, 0, 0, 0, 3500);
+  EXPECT(pcs_boot_predict() == 1, "retest case not predicted");
+  EXPECT(pcs_boot_entry(0, 0) == 0x60 && pcs_boot_retired(0) && pcs_boot_value(BOOT_SOFT_ROWS) == 1,
+         "bank 0 entry 0x%02x, retired %d", pcs_boot_entry(0, 0), pcs_boot_retired(0));
+  EXPECT(pcs_boot_value(BOOT_MARCH_FAILS) == 2 && pcs_boot_value(BOOT_REPAIR_REG) == 0x010001,
+         "retest case: %d march fails, BOOT_REPAIR 0x%x", pcs_boot_value(BOOT_MARCH_FAILS),
+         pcs_boot_value(BOOT_REPAIR_REG));
+}
+
+static void check_boot_retire(void) {
+  int bank;
+  int row;
+
+  /* banks 1, 3 and 5 retired: seven passing banks, three channels live and one spare */
+  pcs_boot_configure(4, 2);
+  pcs_boot_strap(1);
+  for (bank = 1; bank <= 5; bank += 2) {
+    for (row = 4; row < 7; row++) {
+      row_fault(bank, row);
+    }
+  }
+  EXPECT(pcs_boot_predict() == 1, "retire case not predicted");
+  EXPECT(pcs_boot_value(BOOT_RETIRED0_REG) == 0x2A && pcs_boot_value(BOOT_LIVE) == 3 &&
+             pcs_boot_value(BOOT_NO_SPARE) == 1,
+         "retire case: BOOT_RETIRED0 0x%x, %d live", pcs_boot_value(BOOT_RETIRED0_REG), pcs_boot_value(BOOT_LIVE));
+  EXPECT(ROLE(0) == 0 && ROLE(2) == 1 && pcs_boot_owner(2) == 0 && ROLE(4) == 0 && pcs_boot_owner(4) == 1 &&
+             ROLE(6) == 1 && ROLE(7) == 0 && pcs_boot_owner(7) == 2 && ROLE(8) == 1 && ROLE(9) == 3,
+         "roles with three retired banks");
+  EXPECT(pcs_boot_live(2) && !pcs_boot_live(3), "channel 3 live with three retired banks");
+  EXPECT(pcs_boot_value(BOOT_ALARMS) == 0x1C, "retire case alarms 0x%x", pcs_boot_value(BOOT_ALARMS));
+
+  /* ten failing words in each of banks 0 and 1: their verdicts tie, engine 0 first takes ten entries,
+     and bank 1 does not fit in the six left */
+  pcs_boot_configure(4, 2);
+  pcs_boot_strap(1);
+  for (row = 0; row < 10; row++) {
+    word_fault(0, row * 64 + 3, row);
+    word_fault(1, row * 96 + 5, row + 10);
+  }
+  EXPECT(pcs_boot_predict() == 1, "CAM case not predicted");
+  EXPECT(pcs_boot_value(BOOT_CAM_USED) == 10 && !pcs_boot_retired(0) && pcs_boot_retired(1) &&
+             pcs_boot_value(BOOT_CAM_BANKS) == 1 && pcs_boot_value(BOOT_AMBIGUOUS) == 0,
+         "CAM case: %d entries, retired 0x%x", pcs_boot_value(BOOT_CAM_USED), pcs_boot_value(BOOT_RETIRED0_REG));
+  /* one spare left, so four channels stay live and no no_spare report */
+  EXPECT(pcs_boot_value(BOOT_LIVE) == 4 && pcs_boot_value(BOOT_NO_SPARE) == 0, "CAM case live %d",
+         pcs_boot_value(BOOT_LIVE));
+  pcs_boot_configure(4, 2);
+}
+
 int pcs_model_selftest(void) {
   failures = 0;
   checks = 0;
@@ -390,6 +571,10 @@ int pcs_model_selftest(void) {
   check_tte_patterns();
   check_histograms();
   check_march();
+  check_boot_fuses();
+  check_boot_repair();
+  check_boot_spares();
+  check_boot_retire();
   failures += pcs_model_rotation_selftest();
   pcs_model_set_verbose(0);
   failures += pcs_model_errors();

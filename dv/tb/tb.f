@@ -14,5 +14,6 @@ dv/tb/tb_top.sv
 dv/model/pcs_secded.c
 dv/model/pcs_model.c
 dv/model/pcs_march_model.c
+dv/model/pcs_boot_model.c
 dv/model/pcs_hdr.c
 dv/model/pcs_model_selftest.c

@@ -20,3 +20,4 @@ dv/model/pcs_secded.c
 dv/model/pcs_model.c
 dv/model/pcs_hdr.c
 dv/model/pcs_march_model.c
+dv/model/pcs_boot_model.c
