@@ -16,6 +16,7 @@
 #define SEQ_MASK 0xFFFFu
 #define TIMING_SLACK 3
 #define INIT_MARGIN 32
+#define BOOT_WINDOW 4
 #define DEFAULT_DROP_SLACK 64
 #define MAX_PRINTED_ERRORS 20
 
@@ -88,7 +89,6 @@ typedef struct {
   long long last_reset;
   long long release;
   int in_reset;
-  long long boot_done;
 
   channel_t channel[MAX_CHANNELS];
 
@@ -142,6 +142,8 @@ typedef struct {
 
   long long skipped_checks;
   long long ignored_starts;
+  long long boot_done;
+  long long last_ignored;
 
   long long extra_class_count[PCS_ERR_CLASSES];
   int tte_seen;
@@ -153,8 +155,8 @@ typedef struct {
 } model_t;
 
 static model_t model;
+static int boot_tracking;
 static int init_finished(long long cycle);
-static int boot_finished(long long cycle);
 static void rotation_reset(void);
 static void rotation_enable(int enabled, long long cycle);
 static int error_count;
@@ -534,6 +536,7 @@ static void reset_state(void) {
   model.last_reset = -1;
   model.release = 0;
   model.boot_done = -1;
+  model.last_ignored = -1;
   model.active_changed = -100;
   model.global_changed = -100;
   for (index = 0; index < MAX_CHANNELS; index++) {
@@ -587,11 +590,12 @@ void pcs_model_boundary(int channel, long long cycle) {
     return;
   }
   state = &model.channel[channel];
-  if (boot_finished(cycle) == 0) {
+  if (init_finished(cycle) == 0) {
     model.ignored_starts++;
+    model.last_ignored = cycle;
     return;
   }
-  if (boot_finished(cycle) < 0) {
+  if (init_finished(cycle) < 0) {
     pcs_model_fail("testbench drove a slot start on channel %d at %lld, too close to the end of boot",
                    channel, cycle);
   }
@@ -1429,7 +1433,7 @@ static unsigned register_mask(int reg) {
     case REG_CH_CFG: return 0x7u;
     case REG_REF_ADDR: return 0x3FFFu;
     case REG_REF_WDATA1: return 0xFFFFu;
-    case REG_ALARM_ENABLE: return PCS_ALARM_ENABLE_RESET;
+    case REG_ALARM_ENABLE: return (1u << PCS_ALARM_BITS) - 1u;
     case REG_IRQ_ENABLE: return 0x1Fu;
     case REG_FAULT_FORCE: return 0x1u;
     case REG_ERR_THRESH: return 0xFFFFu;
@@ -1483,13 +1487,36 @@ static unsigned strobe_mask(int strb) {
   return mask;
 }
 
-/* 1: init certainly finished, 0: certainly not, -1: either */
-static int init_finished(long long cycle) {
+/* 1: the reference clear certainly finished, 0: certainly not, -1: either */
+static int ref_clear_finished(long long cycle) {
   long long earliest = model.release + (long long)ref_words() - TIMING_SLACK;
   long long latest = model.release + (long long)ref_words() + INIT_MARGIN + TIMING_SLACK;
   if (cycle < earliest) return 0;
   if (cycle > latest) return 1;
   return -1;
+}
+
+/* boot done, from the boot_done_o rise that the testbench reports when it tracks boot, and from
+   the reference clear otherwise: 1 certainly, 0 certainly not, -1 either. A slot start within
+   BOOT_WINDOW cycles of the rise may or may not be taken. Until the rise is reported boot is taken
+   as running, and a slot start that turns out to lie in the window is flagged with the report */
+static int init_finished(long long cycle) {
+  if (!boot_tracking) return ref_clear_finished(cycle);
+  if (model.boot_done < 0) return 0;
+  if (cycle < model.boot_done - BOOT_WINDOW) return 0;
+  if (cycle > model.boot_done + BOOT_WINDOW) return 1;
+  return -1;
+}
+
+void pcs_model_track_boot(int enable) { boot_tracking = enable; }
+
+void pcs_model_boot_done(long long cycle) {
+  if (model.boot_done >= 0) return;
+  model.boot_done = cycle;
+  if (model.last_ignored >= cycle - BOOT_WINDOW) {
+    pcs_model_fail("testbench drove a slot start at %lld, too close to the boot_done_o rise at %lld",
+                   model.last_ignored, cycle);
+  }
 }
 
 /* without the boot test, boot ends at most 32 cycles after the later of the reference clear and
@@ -1499,54 +1526,36 @@ static long long boot_bound(void) {
   return (fuse_end > (long long)ref_words() ? fuse_end : (long long)ref_words()) + INIT_MARGIN;
 }
 
-/* boot done as the testbench saw boot_done_o rise; before that, without the boot test, the bound of
-   the specification after the reference clear. 1: certainly done, 0: certainly not, -1: either */
-static int boot_finished(long long cycle) {
-  long long earliest;
-  long long latest;
-  if (model.boot_done >= 0) {
-    if (cycle < model.boot_done - TIMING_SLACK) return 0;
-    if (cycle > model.boot_done + 4 + TIMING_SLACK) return 1;
-    return -1;
-  }
-  earliest = model.release + (long long)ref_words() - TIMING_SLACK;
-  if (cycle < earliest || pcs_boot_value(BOOT_TEST_RUN)) return 0;
-  latest = model.release + boot_bound() + TIMING_SLACK;
-  if (cycle > latest) return 1;
-  return -1;
-}
-
-int pcs_model_boot_done(long long cycle) {
+/* the boot time against the prediction, once the testbench has given the model the fuse block and
+   the strap of this boot */
+int pcs_model_boot_check(void) {
   int errors_before = error_count;
-  long long cycles = cycle - model.release;
+  long long cycles = model.boot_done - model.release;
   long long estimate;
   long long tolerance;
-  leave_reset(cycle);
-  if (model.boot_done >= 0) {
-    return 0;
+  if (model.boot_done < 0) {
+    pcs_model_fail("boot time judged before boot_done_o rose");
+    return 1;
   }
-  model.boot_done = cycle;
-  pcs_boot_predict();
   estimate = pcs_boot_cycles_estimate((long long)ref_words());
   tolerance = pcs_boot_cycles_tolerance();
   if (cycles < (long long)ref_words()) {
     pcs_model_fail("%lld: boot_done_o rose %lld cycles after reset, before the reference clear of %u cycles ended",
-                   cycle, cycles, ref_words());
+                   model.boot_done, cycles, ref_words());
   }
   if (pcs_boot_value(BOOT_TEST_RUN)) {
     if (cycles < estimate - tolerance || cycles > estimate + tolerance) {
-      pcs_model_fail("%lld: boot_done_o rose %lld cycles after reset, the model expects %lld +- %lld", cycle, cycles,
-                     estimate, tolerance);
+      pcs_model_fail("%lld: boot_done_o rose %lld cycles after reset, the model expects %lld +- %lld",
+                     model.boot_done, cycles, estimate, tolerance);
     }
   } else if (cycles > boot_bound()) {
-    pcs_model_fail("%lld: boot_done_o rose %lld cycles after reset, more than %lld without the boot test", cycle,
-                   cycles, boot_bound());
+    pcs_model_fail("%lld: boot_done_o rose %lld cycles after reset, more than %lld without the boot test",
+                   model.boot_done, cycles, boot_bound());
   }
   if (model.verbose > 0) {
-    printf("model: %lld boot done after %lld cycles, expected about %lld\n", cycle, cycles, estimate);
+    printf("model: %lld boot done after %lld cycles, expected about %lld\n", model.boot_done, cycles, estimate);
     pcs_boot_print();
   }
-  pcs_boot_expect_reports();
   return error_count != errors_before;
 }
 
@@ -1643,7 +1652,7 @@ static int expected_slverr(int write, int reg, unsigned index, unsigned addr, un
   if (!write) return 0;
   if (access == ACCESS_RO) return 1;
   if (reg == REG_REF_CMD) {
-    int done = init_finished(cycle);
+    int done = ref_clear_finished(cycle);
     int bad = (command & 3u) == 0 || (command & 3u) == 3 || model.ref_addr >= ref_words();
     if (bad) return 1;
     return done == 1 ? 0 : (done == 0 ? 1 : -1);
@@ -1675,7 +1684,9 @@ static unsigned expected_read(int reg, unsigned index, unsigned addr, long long 
       return 0xFFFFFFFFu;
     case REG_STATUS: {
       unsigned mask = 0;
-      int done = boot_finished(cycle);
+      int done = init_finished(cycle);
+      /* the rise is reported at the edge that samples it, maybe after this read */
+      if (boot_tracking && model.boot_done < 0 && ref_clear_finished(cycle) != 0) done = -1;
       if (done >= 0) {
         mask |= 1u << PCS_STATUS_INIT_DONE_SHIFT;
         *value |= (unsigned)done << PCS_STATUS_INIT_DONE_SHIFT;
@@ -1758,41 +1769,41 @@ static unsigned expected_read(int reg, unsigned index, unsigned addr, long long 
       return (1u << PCS_CH_STATE_IN_SLOT_SHIFT) | (1u << PCS_CH_STATE_ENABLE_SHIFT) |
              (3u << PCS_CH_STATE_LENGTH_SHIFT) | (0xFFFFu << PCS_CH_STATE_SEQ_SHIFT);
     }
+    /* boot can leave entries in the CAM, in an order the specification leaves free */
     case REG_CAM_ENTRY:
       *value = PCS_CAM_ENTRY_RESET;
-      return model.cam_open || (boot_finished(cycle) != 0 && pcs_boot_cam_touched()) ? 0u : 0xFFFFFFFFu;
+      return model.cam_open || pcs_boot_cam_touched() ? 0u : 0xFFFFFFFFu;
     case REG_CAM_STATUS:
-      if (boot_finished(cycle) == 1) {
-        *value = PCS_CAM_ENTRIES - (unsigned)pcs_boot_value(BOOT_CAM_USED);
-      } else {
-        *value = PCS_CAM_STATUS_RESET;
+      *value = PCS_CAM_ENTRIES - (unsigned)pcs_boot_value(BOOT_CAM_USED);
+      if (model.cam_open || (pcs_boot_cam_touched() && init_finished(cycle) != 1)) {
+        return 0u;
       }
-      return model.cam_open || (boot_finished(cycle) < 0 && pcs_boot_cam_touched()) ? 0u : 0xFFFFFFFFu;
+      return 0xFFFFFFFFu;
     /* the boot registers hold their final values from boot done on */
     case REG_BOOT_STATUS:
-      if (boot_finished(cycle) == 1) {
+      if (init_finished(cycle) == 1) {
         *value = (unsigned)pcs_boot_value(BOOT_STATUS_REG);
         return 0xFFFFFFFFu;
       }
-      return boot_finished(cycle) == 0 ? 1u << 4 : 0u;
+      return init_finished(cycle) == 0 ? 1u << 4 : 0u;
     case REG_BOOT_FUSE:
       *value = (unsigned)pcs_boot_value(BOOT_FUSE_REG);
-      return boot_finished(cycle) == 1 ? 0xFFFFFFFFu : 0u;
+      return init_finished(cycle) == 1 ? 0xFFFFFFFFu : 0u;
     case REG_BOOT_REPAIR:
       *value = (unsigned)pcs_boot_value(BOOT_REPAIR_REG);
-      return boot_finished(cycle) == 1 ? 0xFFFFFFFFu : 0u;
+      return init_finished(cycle) == 1 ? 0xFFFFFFFFu : 0u;
     case REG_BOOT_CYCLES:
       *value = (unsigned)pcs_model_boot_cycles();
-      return boot_finished(cycle) == 1 && model.boot_done >= 0 ? 0xFFFFFFFFu : 0u;
+      return init_finished(cycle) == 1 && model.boot_done >= 0 ? 0xFFFFFFFFu : 0u;
     case REG_BOOT_RETIRED0:
       *value = (unsigned)pcs_boot_value(BOOT_RETIRED0_REG);
-      return boot_finished(cycle) == 1 ? 0xFFFFFFFFu : 0u;
+      return init_finished(cycle) == 1 ? 0xFFFFFFFFu : 0u;
     case REG_BOOT_RETIRED1:
       *value = (unsigned)pcs_boot_value(BOOT_RETIRED1_REG);
-      return boot_finished(cycle) == 1 ? 0xFFFFFFFFu : 0u;
+      return init_finished(cycle) == 1 ? 0xFFFFFFFFu : 0u;
     case REG_ROW_MAP:
       *value = (unsigned)pcs_boot_row_map((int)index);
-      return boot_finished(cycle) == 1 ? 0xFFFFFFFFu : 0u;
+      return init_finished(cycle) == 1 ? 0xFFFFFFFFu : 0u;
     /* progress of the engines is checked by the tests, only the idle value here */
     case REG_TTE_STATUS:
       *value = PCS_TTE_STATUS_RESET;
