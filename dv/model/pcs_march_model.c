@@ -11,6 +11,9 @@
 #define MARCH_TILE_WORDS 64
 /* the bank's memory before its first boot test was cleared long ago, so every leaky cell has leaked */
 #define MARCH_LONG_AGO (-(1ll << 40))
+/* an unwritable row keeps its power-up contents through the clear: random data, which equals no
+   background or inverse */
+#define MARCH_POWER_UP 0x2C3A5F1E9B4D71ull
 
 static const unsigned reset_program[8] = {PCS_MARCH_ELEM_RESET_0, PCS_MARCH_ELEM_RESET_1, PCS_MARCH_ELEM_RESET_2,
                                           PCS_MARCH_ELEM_RESET_3, PCS_MARCH_ELEM_RESET_4, PCS_MARCH_ELEM_RESET_5,
@@ -59,6 +62,9 @@ static int fault_valid(const march_fault_t *fault) {
       return 1;
     case MARCH_FAULT_RETENTION:
       return fault->cycles >= 0;
+    case MARCH_FAULT_ROW_STUCK:
+    case MARCH_FAULT_ROW_UNWRITABLE:
+      return fault->addr % MARCH_COLUMNS == 0 && fault->addr + MARCH_COLUMNS <= MARCH_PHYS_WORDS;
     case MARCH_FAULT_ADDR_OTHER_CELL:
     case MARCH_FAULT_ADDR_MULTI_CELL:
       return fault->partner_addr >= 0 && fault->partner_addr < MARCH_PHYS_WORDS &&
@@ -91,6 +97,8 @@ int march_bank_add_fault(march_bank_t *bank, const march_fault_t *fault) {
 
 static uint64_t bit_of(int bit_index) { return 1ull << bit_index; }
 
+static int in_row(const march_fault_t *fault, int addr) { return addr / MARCH_COLUMNS == fault->addr / MARCH_COLUMNS; }
+
 static uint64_t force_stuck(const march_bank_t *bank, int addr, uint64_t word) {
   int index;
   for (index = 0; index < bank->fault_count; index++) {
@@ -98,9 +106,22 @@ static uint64_t force_stuck(const march_bank_t *bank, int addr, uint64_t word) {
     if (fault->kind == MARCH_FAULT_STUCK_AT && fault->addr == addr) {
       uint64_t bit = bit_of(fault->bit_index);
       word = fault->value ? (word | bit) : (word & ~bit);
+    } else if (fault->kind == MARCH_FAULT_ROW_STUCK && in_row(fault, addr)) {
+      word = fault->value ? SECDED_WORD_MASK : 0;
     }
   }
   return word;
+}
+
+/* writes through the ports to an unwritable row change nothing */
+static int unwritable(const march_bank_t *bank, int addr) {
+  int index;
+  for (index = 0; index < bank->fault_count; index++) {
+    if (bank->faults[index].kind == MARCH_FAULT_ROW_UNWRITABLE && in_row(&bank->faults[index], addr)) {
+      return 1;
+    }
+  }
+  return 0;
 }
 
 /* a leaky cell is brought up to date whenever its word is touched */
@@ -133,6 +154,9 @@ static void store(march_bank_t *bank, int addr, uint64_t word) {
   int index;
 
   decay(bank, addr);
+  if (unwritable(bank, addr)) {
+    return;
+  }
   old_word = bank->cells[addr];
   word &= SECDED_WORD_MASK;
   for (index = 0; index < bank->fault_count; index++) {
@@ -275,10 +299,14 @@ static void record_fail(march_bank_t *bank, int test_addr) {
   }
 }
 
+static uint64_t cleared(const march_bank_t *bank, int addr) {
+  return force_stuck(bank, addr, unwritable(bank, addr) ? MARCH_POWER_UP : 0);
+}
+
 void march_bank_clear(march_bank_t *bank) {
   int addr;
   for (addr = 0; addr < MARCH_PHYS_WORDS; addr++) {
-    bank->cells[addr] = force_stuck(bank, addr, 0);
+    bank->cells[addr] = cleared(bank, addr);
     bank->written_at[addr] = MARCH_LONG_AGO;
   }
   memset(bank->cam_cells, 0, sizeof(bank->cam_cells));
@@ -387,7 +415,7 @@ void pcs_march_clear_repairs(void) {
 int pcs_march_run_mode(int boot, int spare_rows) {
   int addr;
   for (addr = 0; addr < MARCH_PHYS_WORDS; addr++) {
-    single.cells[addr] = force_stuck(&single, addr, 0);
+    single.cells[addr] = cleared(&single, addr);
     single.written_at[addr] = 0;
   }
   memset(single.cam_cells, 0, sizeof(single.cam_cells));

@@ -33,6 +33,8 @@ extern "C" {
 #define MARCH_FAULT_COUPLING_IDEMPOTENT 6
 #define MARCH_FAULT_COUPLING_STATE 7
 #define MARCH_FAULT_RETENTION 8
+#define MARCH_FAULT_ROW_STUCK 9
+#define MARCH_FAULT_ROW_UNWRITABLE 10
 
 /* diagnostics */
 void pcs_model_fail(const char *format, ...);

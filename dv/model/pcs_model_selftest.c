@@ -561,6 +561,27 @@ static void check_boot_retire(void) {
   EXPECT(pcs_boot_value(BOOT_LIVE) == 4 && pcs_boot_value(BOOT_NO_SPARE) == 0, "CAM case live %d",
          pcs_boot_value(BOOT_LIVE));
 
+  /* row faults of the memory model: a row stuck at 0 fails at its first word when element 4 reads
+     the inverse, an unwritable row keeps its power-up data and fails at the first read */
+  pcs_march_clear_faults();
+  pcs_march_clear_repairs();
+  EXPECT(pcs_march_add_fault(MARCH_FAULT_ROW_STUCK, 5 * 32, 0, 5 * 32, 0, 0, 0, 0) == 1, "row fault refused");
+  EXPECT(pcs_march_run_mode(1, 0) == 0 && pcs_march_first_fail() == 160 && pcs_march_fail_total() == 32 &&
+             pcs_march_fail_row(5) && !pcs_march_fail_row(4),
+         "row stuck at 0: first fail %d, %d words", pcs_march_first_fail(), pcs_march_fail_total());
+  pcs_march_clear_faults();
+  EXPECT(pcs_march_add_fault(MARCH_FAULT_ROW_UNWRITABLE, 33 * 32, 0, 33 * 32, 0, 0, 0, 0) == 1,
+         "unwritable spare row refused");
+  EXPECT(pcs_march_run_mode(1, 0) == 1, "unwritable spare row seen by the logical rows");
+  EXPECT(pcs_march_run_mode(1, 1) == 0 && pcs_march_first_fail() == 1056 && pcs_march_fail_row(33) &&
+             pcs_march_fail_total() == 0,
+         "unwritable spare row: first fail %d", pcs_march_first_fail());
+  pcs_model_set_verbose(-1);
+  EXPECT(pcs_march_add_fault(MARCH_FAULT_ROW_STUCK, 5 * 32 + 1, 0, 5 * 32 + 1, 0, 0, 0, 0) == 0,
+         "row fault off the row start accepted");
+  pcs_model_clear_errors();
+  pcs_model_set_verbose(0);
+  pcs_march_clear_faults();
   pcs_boot_configure(4, 2);
 }
 
