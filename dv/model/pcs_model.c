@@ -832,6 +832,10 @@ void pcs_model_observe_bank(int channel, int has_bank, long long cycle) {
     model.skipped_checks++;
     return;
   }
+  if (slot->dead && has_bank) {
+    pcs_model_fail("channel %d slot %u: an accumulate bank on a channel that boot left without banks", channel,
+                   slot->seq);
+  }
   if (slot->observed >= 0 && slot->observed != has_bank) {
     pcs_model_fail("channel %d slot %u: accumulate bank seen %s after it was seen %s", channel, slot->seq,
                    has_bank ? "present" : "missing", slot->observed ? "present" : "missing");
