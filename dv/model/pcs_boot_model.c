@@ -118,8 +118,10 @@ void pcs_boot_configure(int channels, int spares) {
 }
 
 void pcs_boot_strap(int boot_test) {
-  boot.strap = boot_test != 0;
-  boot.valid = 0;
+  if (boot.strap != (boot_test != 0)) {
+    boot.strap = boot_test != 0;
+    boot.valid = 0;
+  }
 }
 
 void pcs_boot_fuse(int word, int data, int latency) {
@@ -127,9 +129,11 @@ void pcs_boot_fuse(int word, int data, int latency) {
     pcs_model_fail("boot model: fuse word %d", word);
     return;
   }
-  boot.fuse[word] = (unsigned)data & 0xFFFFu;
-  boot.latency[word] = latency;
-  boot.valid = 0;
+  if (boot.fuse[word] != ((unsigned)data & 0xFFFFu) || boot.latency[word] != latency) {
+    boot.fuse[word] = (unsigned)data & 0xFFFFu;
+    boot.latency[word] = latency;
+    boot.valid = 0;
+  }
 }
 
 int pcs_boot_fault(int bank, int kind, int addr, int bit_index, int partner_addr, int partner_bit, int trigger,
