@@ -25,11 +25,11 @@ task automatic test_boot_bad_spare();
   boot_row_stuck(good_bank, good_row, 1'b0);
   boot_with_strap(1'b1, "boot_bad_spare");
   pcs_boot_expect_reports();
-  $display({"boot_bad_spare: model entries bank %0d 0x%02x 0x%02x, bank %0d 0x%02x 0x%02x, ",
-            "bank %0d 0x%02x 0x%02x"}, fused_bank, pcs_boot_entry(fused_bank, 0), pcs_boot_entry(
-             fused_bank, 1), unused_bank, pcs_boot_entry(unused_bank, 0), pcs_boot_entry(
-             unused_bank, 1), good_bank, pcs_boot_entry(good_bank, 0), pcs_boot_entry(good_bank, 1
-             ));
+  $display("boot_bad_spare: model entries bank %0d 0x%02x 0x%02x, bank %0d 0x%02x 0x%02x",
+           fused_bank, pcs_boot_entry(fused_bank, 0), pcs_boot_entry(fused_bank, 1), unused_bank,
+           pcs_boot_entry(unused_bank, 0), pcs_boot_entry(unused_bank, 1));
+  $display("boot_bad_spare: model entries bank %0d 0x%02x 0x%02x", good_bank, pcs_boot_entry(
+           good_bank, 0), pcs_boot_entry(good_bank, 1));
   if (pcs_boot_entry(
           fused_bank, 0
       ) != 'h80 + fused_row || pcs_boot_entry(
@@ -44,14 +44,12 @@ task automatic test_boot_bad_spare();
   read_row_map(fused_bank, entry);
   if (entry[0] !== 8'h80 + 8'(fused_row) || entry[1] !== 8'h60 + 8'(fused_row)) begin
     tb_error($sformatf(
-             {
-               "bank %0d ROW_MAP entries 0x%02x 0x%02x: spare 0 not bad with row %0d kept, ",
-               "or the row not moved to spare 1 as soft"
-             },
+             "bank %0d ROW_MAP entries 0x%02x 0x%02x, expected 0x%02x 0x%02x",
              fused_bank,
              entry[0],
              entry[1],
-             fused_row
+             8'h80 + 8'(fused_row),
+             8'h60 + 8'(fused_row)
              ));
   end
   read_row_map(unused_bank, entry);

@@ -81,9 +81,9 @@ task automatic test_boot_rotation();
   pcs_model_expect_report(hdr("PCS_CLASS_RETIRE"), retire_bank, 0, -1);
   pcs_march_clear_faults();
   pcs_march_clear_repairs();
-  $display({"boot_rotation: model: bank %0d fails at word %0d and is repaired, ",
-            "bank %0d fails on %0d words from %0d and is retired"}, cam_bank, cam_word,
-             retire_bank, retire_words, retire_first);
+  $display("boot_rotation: model: bank %0d fails at word %0d and is repaired", cam_bank, cam_word);
+  $display("boot_rotation: model: bank %0d fails on %0d words from %0d and is retired",
+           retire_bank, retire_words, retire_first);
 
   // traffic and a short program for the retest and every later test
   program_short_march();
