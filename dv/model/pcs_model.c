@@ -4,6 +4,7 @@
 #include <stdlib.h>
 #include <string.h>
 
+#include "pcs_boot.h"
 #include "pcs_model.h"
 #include "pcs_secded.h"
 #include "../../sw/pcs_regs.h"
@@ -35,6 +36,7 @@ typedef struct slot {
   int write_flip_word;
   uint64_t write_flip_mask;
   int dropped;
+  int dead;
   int observed;
   int bank;
   long long done;
@@ -412,6 +414,11 @@ static slot_t *new_slot(int channel, long long cycle) {
   slot->read_flip_word = -1;
   slot->write_flip_word = -1;
   slot->dropped = slot->enabled ? -1 : 0;
+  /* a channel that boot left without banks rejects every event of an enabled slot as having no bank */
+  if (slot->enabled && model.boot_done >= 0 && !pcs_boot_live(channel)) {
+    slot->dropped = 1;
+    slot->dead = 1;
+  }
   slot->observed = -1;
   slot->bank = -1;
   slot->done = -1;
@@ -554,6 +561,7 @@ void pcs_model_configure(int channels, int spares, int drop_slack) {
   model.channels = channels;
   model.spares = spares;
   model.drop_slack = drop_slack > 0 ? drop_slack : DEFAULT_DROP_SLACK;
+  pcs_boot_configure(channels, spares);
   reset_state();
 }
 
@@ -588,7 +596,7 @@ void pcs_model_boundary(int channel, long long cycle) {
     return;
   }
   if (init_finished(cycle) < 0) {
-    pcs_model_fail("testbench drove a slot start on channel %d at %lld, too close to the end of initialization",
+    pcs_model_fail("testbench drove a slot start on channel %d at %lld, too close to the end of boot",
                    channel, cycle);
   }
   if (cycle - state->last_boundary < 64) {
@@ -824,6 +832,10 @@ void pcs_model_observe_bank(int channel, int has_bank, long long cycle) {
     model.skipped_checks++;
     return;
   }
+  if (slot->dead && has_bank) {
+    pcs_model_fail("channel %d slot %u: an accumulate bank on a channel that boot left without banks", channel,
+                   slot->seq);
+  }
   if (slot->observed >= 0 && slot->observed != has_bank) {
     pcs_model_fail("channel %d slot %u: accumulate bank seen %s after it was seen %s", channel, slot->seq,
                    has_bank ? "present" : "missing", slot->observed ? "present" : "missing");
@@ -884,7 +896,7 @@ long long pcs_model_expect(int channel, int counter) {
         if (slot->enabled && slot->dropped != 1) total += slot->poison_hits;
         break;
       case MODEL_OVERRUNS:
-        if (slot->enabled && slot->dropped == 1) total += 1;
+        if (slot->enabled && slot->dropped == 1 && !slot->dead) total += 1;
         break;
       default:
         return -1;
@@ -921,7 +933,7 @@ long long pcs_model_stat(int channel, int which) {
         total += slot->done >= 0;
         break;
       case MODEL_STAT_DROPPED:
-        total += slot->enabled && slot->dropped == 1;
+        total += slot->enabled && slot->dropped == 1 && !slot->dead;
         break;
       case MODEL_STAT_DISABLED_SLOTS:
         total += !slot->enabled;
@@ -939,7 +951,7 @@ long long pcs_model_class_count(int error_class) {
   for (index = 0; index < model.slot_count; index++) {
     slot_t *slot = model.slots[index];
     if (!slot->enabled || slot->dropped == 1) {
-      if (error_class == (int)PCS_CLASS_OVERRUN && slot->enabled && slot->dropped == 1) total++;
+      if (error_class == (int)PCS_CLASS_OVERRUN && slot->enabled && slot->dropped == 1 && !slot->dead) total++;
       continue;
     }
     if (error_class == (int)PCS_CLASS_BANK_CE) total += slot->reports_bank_ce;
@@ -1272,7 +1284,14 @@ enum {
   REG_CAM_ENTRY,
   REG_CAM_STATUS,
   REG_TTE_STATUS,
-  REG_SCRUB_STATUS
+  REG_SCRUB_STATUS,
+  REG_BOOT_STATUS,
+  REG_BOOT_FUSE,
+  REG_BOOT_REPAIR,
+  REG_BOOT_CYCLES,
+  REG_BOOT_RETIRED0,
+  REG_BOOT_RETIRED1,
+  REG_ROW_MAP
 };
 
 enum { ACCESS_RO, ACCESS_RW, ACCESS_WO, ACCESS_W1C };
@@ -1321,7 +1340,17 @@ static int decode_register(unsigned addr, unsigned *index) {
     case PCS_CAM_STATUS_OFFSET: return REG_CAM_STATUS;
     case PCS_TTE_STATUS_OFFSET: return REG_TTE_STATUS;
     case PCS_SCRUB_STATUS_OFFSET: return REG_SCRUB_STATUS;
+    case PCS_BOOT_STATUS_OFFSET: return REG_BOOT_STATUS;
+    case PCS_BOOT_FUSE_OFFSET: return REG_BOOT_FUSE;
+    case PCS_BOOT_REPAIR_OFFSET: return REG_BOOT_REPAIR;
+    case PCS_BOOT_CYCLES_OFFSET: return REG_BOOT_CYCLES;
+    case PCS_BOOT_RETIRED0_OFFSET: return REG_BOOT_RETIRED0;
+    case PCS_BOOT_RETIRED1_OFFSET: return REG_BOOT_RETIRED1;
     default: break;
+  }
+  if (addr >= PCS_ROW_MAP_BASE && addr < PCS_ROW_MAP_BASE + PCS_ROW_MAP_STRIDE * ((banks + 1u) / 2u)) {
+    *index = (addr - PCS_ROW_MAP_BASE) / PCS_ROW_MAP_STRIDE;
+    return REG_ROW_MAP;
   }
   if (addr >= PCS_CH_CFG_BASE && addr < PCS_CH_CFG_BASE + PCS_CH_CFG_STRIDE * (unsigned)model.channels) {
     *index = (addr - PCS_CH_CFG_BASE) / PCS_CH_CFG_STRIDE;
@@ -1493,6 +1522,48 @@ void pcs_model_boot_done(long long cycle) {
                    model.last_ignored, cycle);
   }
 }
+
+/* without the boot test, boot ends at most 32 cycles after the later of the reference clear and
+   the fuse load */
+static long long boot_bound(void) {
+  long long fuse_end = pcs_boot_fuse_end();
+  return (fuse_end > (long long)ref_words() ? fuse_end : (long long)ref_words()) + INIT_MARGIN;
+}
+
+/* the boot time against the prediction, once the testbench has given the model the fuse block and
+   the strap of this boot */
+int pcs_model_boot_check(void) {
+  int errors_before = error_count;
+  long long cycles = model.boot_done - model.release;
+  long long estimate;
+  long long tolerance;
+  if (model.boot_done < 0) {
+    pcs_model_fail("boot time judged before boot_done_o rose");
+    return 1;
+  }
+  estimate = pcs_boot_cycles_estimate((long long)ref_words());
+  tolerance = pcs_boot_cycles_tolerance();
+  if (cycles < (long long)ref_words()) {
+    pcs_model_fail("%lld: boot_done_o rose %lld cycles after reset, before the reference clear of %u cycles ended",
+                   model.boot_done, cycles, ref_words());
+  }
+  if (pcs_boot_value(BOOT_TEST_RUN)) {
+    if (cycles < estimate - tolerance || cycles > estimate + tolerance) {
+      pcs_model_fail("%lld: boot_done_o rose %lld cycles after reset, the model expects %lld +- %lld",
+                     model.boot_done, cycles, estimate, tolerance);
+    }
+  } else if (cycles > boot_bound()) {
+    pcs_model_fail("%lld: boot_done_o rose %lld cycles after reset, more than %lld without the boot test",
+                   model.boot_done, cycles, boot_bound());
+  }
+  if (model.verbose > 0) {
+    printf("model: %lld boot done after %lld cycles, expected about %lld\n", model.boot_done, cycles, estimate);
+    pcs_boot_print();
+  }
+  return error_count != errors_before;
+}
+
+long long pcs_model_boot_cycles(void) { return model.boot_done >= 0 ? model.boot_done - model.release : -1; }
 
 static int recent(long long change, long long cycle) { return cycle - change <= TIMING_SLACK; }
 
@@ -1702,12 +1773,41 @@ static unsigned expected_read(int reg, unsigned index, unsigned addr, long long 
       return (1u << PCS_CH_STATE_IN_SLOT_SHIFT) | (1u << PCS_CH_STATE_ENABLE_SHIFT) |
              (3u << PCS_CH_STATE_LENGTH_SHIFT) | (0xFFFFu << PCS_CH_STATE_SEQ_SHIFT);
     }
+    /* boot can leave entries in the CAM, in an order the specification leaves free */
     case REG_CAM_ENTRY:
       *value = PCS_CAM_ENTRY_RESET;
-      return model.cam_open ? 0u : 0xFFFFFFFFu;
+      return model.cam_open || pcs_boot_cam_touched() ? 0u : 0xFFFFFFFFu;
     case REG_CAM_STATUS:
-      *value = PCS_CAM_STATUS_RESET;
-      return model.cam_open ? 0u : 0xFFFFFFFFu;
+      *value = PCS_CAM_ENTRIES - (unsigned)pcs_boot_value(BOOT_CAM_USED);
+      if (model.cam_open || (pcs_boot_cam_touched() && init_finished(cycle) != 1)) {
+        return 0u;
+      }
+      return 0xFFFFFFFFu;
+    /* the boot registers hold their final values from boot done on */
+    case REG_BOOT_STATUS:
+      if (init_finished(cycle) == 1) {
+        *value = (unsigned)pcs_boot_value(BOOT_STATUS_REG);
+        return 0xFFFFFFFFu;
+      }
+      return init_finished(cycle) == 0 ? 1u << 4 : 0u;
+    case REG_BOOT_FUSE:
+      *value = (unsigned)pcs_boot_value(BOOT_FUSE_REG);
+      return init_finished(cycle) == 1 ? 0xFFFFFFFFu : 0u;
+    case REG_BOOT_REPAIR:
+      *value = (unsigned)pcs_boot_value(BOOT_REPAIR_REG);
+      return init_finished(cycle) == 1 ? 0xFFFFFFFFu : 0u;
+    case REG_BOOT_CYCLES:
+      *value = (unsigned)pcs_model_boot_cycles();
+      return init_finished(cycle) == 1 && model.boot_done >= 0 ? 0xFFFFFFFFu : 0u;
+    case REG_BOOT_RETIRED0:
+      *value = (unsigned)pcs_boot_value(BOOT_RETIRED0_REG);
+      return init_finished(cycle) == 1 ? 0xFFFFFFFFu : 0u;
+    case REG_BOOT_RETIRED1:
+      *value = (unsigned)pcs_boot_value(BOOT_RETIRED1_REG);
+      return init_finished(cycle) == 1 ? 0xFFFFFFFFu : 0u;
+    case REG_ROW_MAP:
+      *value = (unsigned)pcs_boot_row_map((int)index);
+      return init_finished(cycle) == 1 ? 0xFFFFFFFFu : 0u;
     /* progress of the engines is checked by the tests, only the idle value here */
     case REG_TTE_STATUS:
       *value = PCS_TTE_STATUS_RESET;
@@ -1731,7 +1831,9 @@ static const char *register_name(int reg) {
       "FAULT_FORCE",   "FIFO_STATUS",  "FIFO_LOST",    "FIFO_HEAD",      "FIFO_POP",
       "COUNT_CLEAR",   "ERR_COUNT",    "ERR_THRESH",   "FI_BANK_SEL",    "FI_BANK_MASK0",
       "FI_BANK_MASK1", "FI_BANK_ARM",  "FI_REF_SEL",   "FI_REF_MASK0",   "FI_REF_MASK1",
-      "FI_REF_ARM",    "CAM_ENTRY",    "CAM_STATUS",   "TTE_STATUS",     "SCRUB_STATUS"};
+      "FI_REF_ARM",    "CAM_ENTRY",    "CAM_STATUS",   "TTE_STATUS",     "SCRUB_STATUS",
+      "BOOT_STATUS",   "BOOT_FUSE",    "BOOT_REPAIR",  "BOOT_CYCLES",    "BOOT_RETIRED0",
+      "BOOT_RETIRED1", "ROW_MAP"};
   return names[reg];
 }
 
