@@ -341,8 +341,9 @@ task automatic test_two_tests();
   // out of step
   add_stuck_words(second_spare, fault_words, fault_bits);
   apply_reset(4);
-  start_watch[0] = watch_word(first_spare, 0, release_cycle, 1'b1);
-  start_watch[1] = watch_word(second_spare, 0, release_cycle, 1'b1);
+  // the boot clear writes word 0 of every bank in its first cycles, so watch from its end
+  start_watch[0] = watch_word(first_spare, 0, release_cycle + 1088, 1'b1);
+  start_watch[1] = watch_word(second_spare, 0, release_cycle + 1088, 1'b1);
   wait_init();
   pcs_model_cam_open(1);
   read_march_program(elements, control);

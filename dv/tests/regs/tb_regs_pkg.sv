@@ -279,11 +279,11 @@ package tb_regs_pkg;
       logic [31:0] role;
       logic [31:0] volatile_bits;
       // the cleared flag follows initialization, and a testing bank has no owner. Both spares
-      // leave the test queue in bank order as soon as reset ends, spare k on engine k, so they
-      // read as under test from the first access on.
+      // wait in the test queue until boot is done and then go under test, so the under-test
+      // and engine bits depend on when the register is read.
       if (b >= 2 * channels) begin
-        role = 32'd2 | (32'h1 << 13) | (32'(b - 2 * channels) << 14);
-        volatile_bits = 32'h4f0;
+        role = 32'd2;
+        volatile_bits = 32'h64f0;
       end else begin
         role = {24'h0, 4'(b / 2), 1'b0, 3'(b % 2)};
         volatile_bits = 32'h400;

@@ -276,8 +276,8 @@ module tb_router;
     if (addr >= BankWords) return addr;
     for (int spare = 0; spare < SpareRows; spare++) begin
       if (ref_table[bank][spare].valid && !ref_table[bank][spare].bad
-          && int'(ref_table[bank][spare].row) == addr / RowWords) begin
-        return (LogicalRows + spare) * RowWords + addr % RowWords;
+          && int'(ref_table[bank][spare].row) == addr / pcs_pkg::RowWords) begin
+        return (LogicalRows + spare) * pcs_pkg::RowWords + addr % pcs_pkg::RowWords;
       end
     end
     return addr;
@@ -418,13 +418,13 @@ module tb_router;
       if ($urandom_range(3, 0) == 0) return $urandom_range(PhysWords - 1, BankWords);
       return BankWords + $urandom_range(
           SpareRows - 1, 0
-      ) * RowWords + $urandom_range(
+      ) * pcs_pkg::RowWords + $urandom_range(
           HotWords - 1, 0
       );
     end
     if ($urandom_range(3, 0) == 0) return $urandom_range(BankWords - 1, 0);
     row = ($urandom_range(1, 0) == 0) ? 0 : HotRow;
-    return row * RowWords + $urandom_range(HotWords - 1, 0);
+    return row * pcs_pkg::RowWords + $urandom_range(HotWords - 1, 0);
   endfunction
 
   // boundaries, drains, readout done, exchanges and test passes, as the bank map makes them
@@ -797,8 +797,8 @@ module tb_router;
   function automatic int location_without_repair(int bank, int addr);
     for (int spare = 0; spare < SpareRows; spare++) begin
       if (ref_table[bank][spare].valid && !ref_table[bank][spare].bad
-          && int'(ref_table[bank][spare].row) == addr / RowWords) begin
-        return (LogicalRows + spare) * RowWords + addr % RowWords;
+          && int'(ref_table[bank][spare].row) == addr / pcs_pkg::RowWords) begin
+        return (LogicalRows + spare) * pcs_pkg::RowWords + addr % pcs_pkg::RowWords;
       end
     end
     return addr;
@@ -1030,12 +1030,12 @@ module tb_router;
       fail("bank 0 set up without the hot row in spare 1");
     end
     direct = random_word();
-    issue_write(source, 0, BankWords + RowWords + column, direct);
-    read_word(source, 0, HotRow * RowWords + column, data);
+    issue_write(source, 0, BankWords + pcs_pkg::RowWords + column, direct);
+    read_word(source, 0, HotRow * pcs_pkg::RowWords + column, data);
     if (data !== direct) fail($sformatf("row %0d not read from spare row 33", HotRow));
     logical = random_word();
-    issue_write(source, 0, HotRow * RowWords + column + 1, logical);
-    expect_cell(0, BankWords + RowWords + column + 1, logical, "mapped write to spare row 33");
+    issue_write(source, 0, HotRow * pcs_pkg::RowWords + column + 1, logical);
+    expect_cell(0, BankWords + pcs_pkg::RowWords + column + 1, logical, "mapped write to spare row 33");
     check_image(0, "spare rows");
   endtask
 
@@ -1069,8 +1069,8 @@ module tb_router;
     direct = random_word();
     issue_write(source, 2, BankWords + column, direct);
     logical = random_word();
-    issue_write(source, 2, HotRow * RowWords + column, logical);
-    expect_cell(2, HotRow * RowWords + column, logical, "hot row under a bad, valid entry");
+    issue_write(source, 2, HotRow * pcs_pkg::RowWords + column, logical);
+    expect_cell(2, HotRow * pcs_pkg::RowWords + column, logical, "hot row under a bad, valid entry");
     expect_cell(2, BankWords + column, direct, "spare row 32 under a bad, valid entry");
     check_image(1, "bad entry");
     check_image(2, "bad entry");
@@ -1088,7 +1088,7 @@ module tb_router;
 
     connect(1, 1, TimingBank);
     if (ref_table[TimingBank][0].valid) fail("timing bank set up with a mapped spare 0");
-    row_word = word_t'(sram_peek(mem_id_t'(TimingBank), 32'(TimingRow * RowWords + 2)));
+    row_word = word_t'(sram_peek(mem_id_t'(TimingBank), 32'(TimingRow * pcs_pkg::RowWords + 2)));
     spare_word = word_t'(sram_peek(mem_id_t'(TimingBank), 32'(BankWords + 1)));
     early = random_word();
     late = random_word();
@@ -1096,7 +1096,7 @@ module tb_router;
     first.wr = 1;
     first.source = SourceMarch + 1;
     first.bank = TimingBank;
-    first.addr = TimingRow * RowWords + 1;
+    first.addr = TimingRow * pcs_pkg::RowWords + 1;
     first.data = early;
     first.table_wr = 1;
     first.table_bank = TimingBank;
@@ -1106,14 +1106,14 @@ module tb_router;
     second.wr = 1;
     second.source = SourceMarch + 1;
     second.bank = TimingBank;
-    second.addr = TimingRow * RowWords + 2;
+    second.addr = TimingRow * pcs_pkg::RowWords + 2;
     second.data = late;
     shots.push_back(first);
     shots.push_back(second);
     run_shots();
-    expect_cell(TimingBank, TimingRow * RowWords + 1, early, "write in the table write's cycle");
+    expect_cell(TimingBank, TimingRow * pcs_pkg::RowWords + 1, early, "write in the table write's cycle");
     expect_cell(TimingBank, BankWords + 2, late, "write in the cycle after the table write");
-    expect_cell(TimingBank, TimingRow * RowWords + 2, row_word, "row word behind the new entry");
+    expect_cell(TimingBank, TimingRow * pcs_pkg::RowWords + 2, row_word, "row word behind the new entry");
     expect_cell(TimingBank, BankWords + 1, spare_word, "spare word before the new entry");
     check_image(TimingBank, "table timing");
   endtask
@@ -1135,8 +1135,8 @@ module tb_router;
         word_t data;
         word_t read_back;
         if (spare < SpareRows) begin
-          addr = int'(ref_table[bank][spare].row) * RowWords +
-              $urandom_range(RowWords - 1, HotWords);
+          addr = int'(ref_table[bank][spare].row) * pcs_pkg::RowWords +
+              $urandom_range(pcs_pkg::RowWords - 1, HotWords);
         end else begin
           addr = RepairedWord;
         end
