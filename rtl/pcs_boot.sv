@@ -32,6 +32,7 @@ module pcs_boot
   boot_phase_e phase_q;
   logic test_run_q;
   logic boot_done_q;
+  logic cycles_done_q;
   logic [BootCyclesWidth-1:0] cycles_q;
   logic active;
 
@@ -82,9 +83,18 @@ module pcs_boot
       if ((assign_load || phase_q == BootDone) && ref_clear_done_i) begin
         boot_done_q <= 1'b1;
       end
-      if (!boot_done_q) begin
+      if (!cycles_done_q) begin
         cycles_q <= cycles_q + 1'b1;
       end
+    end
+  end
+
+  // the top registers boot_done_o once more, so the count runs one cycle past boot_done_q
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      cycles_done_q <= 1'b0;
+    end else begin
+      cycles_done_q <= boot_done_q;
     end
   end
 

@@ -62,6 +62,7 @@ module pcs_boot_checker
   logic running_q;
   boot_phase_e phase_prev_q;
   logic done_prev_q;
+  logic done_prev2_q;
   logic [BootCyclesWidth-1:0] cycles_prev_q;
   logic [ReqCountWidth-1:0] req_cycles_q;
   logic fuse_seen_q;
@@ -85,6 +86,7 @@ module pcs_boot_checker
       running_q <= 1'b0;
       phase_prev_q <= BootClear;
       done_prev_q <= 1'b0;
+      done_prev2_q <= 1'b0;
       cycles_prev_q <= '0;
       req_cycles_q <= '0;
       fuse_seen_q <= 1'b0;
@@ -100,6 +102,7 @@ module pcs_boot_checker
       running_q <= 1'b1;
       phase_prev_q <= phase_q;
       done_prev_q <= boot_done_q;
+      done_prev2_q <= done_prev_q;
       cycles_prev_q <= cycles_q;
       req_cycles_q <= fuse_req ? req_cycles_q + 1'b1 : '0;
       if (fuse_req) begin
@@ -165,7 +168,7 @@ module pcs_boot_checker
 
   a_cycles :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      running_q |-> cycles_q == (done_prev_q ? cycles_prev_q : cycles_prev_q + 1'b1))
+      running_q |-> cycles_q == (done_prev2_q ? cycles_prev_q : cycles_prev_q + 1'b1))
   else flag($sformatf("boot cycle count %0d after %0d", cycles_q, cycles_prev_q));
 
   // fuse port

@@ -1106,8 +1106,9 @@ module tb_boot;
            ));
     end
     if (status.phase != BootDone) fail("phase not done");
-    if (status.cycles != BootCyclesWidth'(done_cycle - first_cycle)) begin
-      fail($sformatf("boot cycles %0d, expected %0d", status.cycles, done_cycle - first_cycle));
+    // the count runs to the rise of the top's registered boot_done_o, one cycle later
+    if (status.cycles != BootCyclesWidth'(done_cycle - first_cycle + 1)) begin
+      fail($sformatf("boot cycles %0d, expected %0d", status.cycles, done_cycle - first_cycle + 1));
     end
   endfunction
 
