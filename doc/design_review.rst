@@ -220,3 +220,36 @@ marked "not in the suite" is planned and does not exist yet.
      - ``tb_tte`` (APB writes to the partner of a decoder fault while the
        faulty word's segment is locked), segment buffer checker,
        ``tte_apb_undo``
+   * - RR-2
+     - A spare row that holds a fused repair fails later. The failing
+       physical row is a spare row, which the row field of a record cannot
+       name, and mapping the logical row onto the other spare as well gives
+       two entries for one row.
+     - serious
+     - A failure in a spare row in use marks that spare bad and returns its
+       logical row to the failing set, which then takes the other spare if it
+       is free and good. Fuse records can mark a spare row bad. The router's
+       checker asserts that no bank has two usable entries for one row.
+     - ``boot_bad_spare`` (a fused row whose spare row is stuck moves to the
+       other spare as a soft repair, and an unused faulty spare is marked
+       bad), ``tb_boot``, router checker
+   * - RR-3
+     - Fuse records did not depend on their fuse word address, and an
+       all-zero word passed its check. A stuck fuse address line loads
+       another bank's repairs, and an unpowered fuse block loads nothing,
+       both without an error.
+     - serious
+     - The check bits are the payload XOR the fuse word address, with the
+       payload's parity and its inverse on top, so every record read from
+       another address fails, and the all-zero and all-one words fail at
+       every address.
+     - ``fuse_stuck_addr`` (each address bit stuck at 0 and at 1),
+       ``fuse_all_zero``, ``fuse_corrupt``, ``tb_boot``
+   * - RR-4
+     - The review counted one march engine and a boot test of 5.8 ms for 34
+       banks.
+     - minor
+     - There is one engine per spare, so two banks are tested at a time and
+       the estimate is 17 rounds of about 78,000 cycles (3.1 ms). Most
+       top-level tests run with the boot-test strap low.
+     - ``make boot-time`` (full size, strap high)
