@@ -32,7 +32,7 @@ unit_build = $(filter-out pcs_mbist,$(call build_top,$(1)))
 VERILATOR_LINT := verilator --lint-only -Wall
 SLANG_LINT := slang --error-limit 0
 
-.PHONY: help lint elab test test-verilator model model-check mutants mutants-enabled ci tools-check versions clean
+.PHONY: help lint elab test test-verilator boot-time model model-check mutants mutants-enabled ci tools-check versions clean
 
 help:
 	@echo "targets:"
@@ -41,6 +41,7 @@ help:
 	@echo "  test            every test of dv/tests.list under the simulator (TESTS=a,b for a subset)"
 	@echo "  test-verilator  the same tests under Verilator"
 	@echo "  model           the Murphi models of model/"
+	@echo "  boot-time       the full-size boot with the boot test, and its time"
 	@echo "  mutants         every row of dv/mutants/table.tsv against its test"
 	@echo "  mutants-enabled the rows of the units in dv/mutants/enabled.list"
 	@echo "  formal          the SymbiYosys proofs of formal/"
@@ -97,6 +98,12 @@ test:
 
 test-verilator:
 	$(RUN_TESTS) --sim dv/verilator_run.sh --build $(BUILD)/test-verilator
+
+# full-size boot with the boot test, also a test of the list
+boot-time:
+	python3 dv/run_tests.py --list dv/tests.list --known dv/known_issues.list --jobs 1 \
+	  --timeout $(TEST_TIMEOUT) --tests boot_time --sim "$(SIM_CMD)" --build $(BUILD)/test
+	@grep -h '^boot_time:' $(BUILD)/test/boot_time/sim.log
 
 # models, with their runs added as prerequisites of model by model/model.mk
 

@@ -236,6 +236,7 @@ module tb_top #(
   `include "../tests/test_boot_retire_many.svh"
   `include "../tests/test_boot_reset.svh"
   `include "../tests/test_boot_rotation.svh"
+  `include "../tests/test_boot_time.svh"
 
   // cycle watchdog
   always @(posedge clk) begin
@@ -274,7 +275,8 @@ module tb_top #(
         "tte_default", "two_tests", "two_tests_repair", "two_tests_retire", "w1c_cause",
         "tte_read_through", "tte_apb_undo", "fuse_repair", "fuse_corrupt", "fuse_stuck_addr",
         "fuse_all_zero", "fuse_timeout", "boot_apb", "boot_soft_row", "boot_two_rows",
-        "boot_three_rows", "boot_bad_spare", "boot_retire_many", "boot_reset", "boot_rotation"
+        "boot_three_rows", "boot_bad_spare", "boot_retire_many", "boot_reset", "boot_rotation",
+        "boot_time"
     })) begin
       tb_error($sformatf("unknown test %s", test_name));
     end
@@ -318,6 +320,7 @@ module tb_top #(
       if (test_name == "boot_retire_many") test_boot_retire_many();
       if (test_name == "boot_reset") test_boot_reset();
       if (test_name == "boot_rotation") test_boot_rotation();
+      if (test_name == "boot_time") test_boot_time();
     join
     end_test();
   end
