@@ -33,7 +33,15 @@ module pcs_mbist #(
 
     // safety
     output logic [1:0] fault_o,
-    output logic       irq_o
+    output logic       irq_o,
+
+    // fuse macro and boot
+    output logic                                      fuse_req_o,
+    output logic [pcs_pkg::FuseAddrWidth-1:0] fuse_addr_o,
+    input  logic                                      fuse_ack_i,
+    input  logic [pcs_pkg::FuseDataWidth-1:0] fuse_data_i,
+    input  logic                                      boot_test_i,
+    output logic                                      boot_done_o
 );
 
   // the netlist is built for the layout size alone
@@ -70,7 +78,13 @@ module pcs_mbist #(
       .pready_o     (pready_o),
       .pslverr_o    (pslverr_o),
       .fault_o      (fault_o),
-      .irq_o        (irq_o)
+      .irq_o        (irq_o),
+      .fuse_req_o   (fuse_req_o),
+      .fuse_addr_o  (fuse_addr_o),
+      .fuse_ack_i   (fuse_ack_i),
+      .fuse_data_i  (fuse_data_i),
+      .boot_test_i  (boot_test_i),
+      .boot_done_o  (boot_done_o)
   );
 
 endmodule

@@ -31,6 +31,11 @@ module tb_gate_reset;
   logic pslverr;
   logic [1:0] fault;
   logic irq;
+  logic fuse_req;
+  logic [6:0] fuse_addr;
+  logic fuse_ack;
+  logic [15:0] fuse_data;
+  logic boot_done;
 
   int cycle;
   int errors;
@@ -62,8 +67,20 @@ module tb_gate_reset;
       .pready_o     (pready),
       .pslverr_o    (pslverr),
       .fault_o      (fault),
-      .irq_o        (irq)
+      .irq_o        (irq),
+      .fuse_req_o   (fuse_req),
+      .fuse_addr_o  (fuse_addr),
+      .fuse_ack_i   (fuse_ack),
+      .fuse_data_i  (fuse_data),
+      .boot_test_i  (1'b0),
+      .boot_done_o  (boot_done)
   );
+
+  // fuse macro: every word an unused record, acknowledged in the cycle after the request
+  always @(posedge clk) begin
+    fuse_ack <= fuse_req === 1'b1 && fuse_ack !== 1'b1;
+    fuse_data <= pcs_pkg::fuse_record(fuse_addr, pcs_pkg::FuseKindUnused, '0);
+  end
 
   initial begin
     clk = 1'b0;
@@ -78,13 +95,17 @@ module tb_gate_reset;
   // control outputs, checked from the last reset edge on
   always @(negedge clk) begin
     if (cycle >= ResetCycles) begin
-      if ($isunknown({fault, irq, m_axis_tvalid, pready, pslverr})) begin
+      if ($isunknown({fault, irq, m_axis_tvalid, pready, pslverr, fuse_req, boot_done})) begin
         errors++;
         if (errors <= 10) begin
           $error(
-              "cycle %0d: unknown control output: fault_o %b irq_o %b tvalid %b pready %b pslverr %b",
-              cycle, fault, irq, m_axis_tvalid, pready, pslverr);
+              "cycle %0d: unknown control output: fault_o %b irq_o %b tvalid %b pready %b pslverr %b fuse_req_o %b boot_done_o %b",
+              cycle, fault, irq, m_axis_tvalid, pready, pslverr, fuse_req, boot_done);
         end
+      end
+      if (fuse_req === 1'b1 && $isunknown(fuse_addr)) begin
+        errors++;
+        $error("cycle %0d: fuse request with an unknown address", cycle);
       end
       if (m_axis_tvalid === 1'b1 && $isunknown({m_axis_tlast, m_axis_tid})) begin
         errors++;
@@ -134,6 +155,8 @@ module tb_gate_reset;
     pstrb = '0;
     pprot = '0;
     cycle = 0;
+    fuse_ack = 1'b0;
+    fuse_data = '0;
     repeat (ResetCycles) @(posedge clk);
     rst_n <= 1'b1;
     repeat (4) begin
