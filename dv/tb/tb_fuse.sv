@@ -33,6 +33,7 @@ module tb_fuse #(
   bit all_zero;
   int stuck_bit = -1;
   bit stuck_value;
+  bit stray_acks;
   longint unsigned random_state;
 
   // what the block asked for since the last reset
@@ -47,6 +48,7 @@ module tb_fuse #(
   bit load_over;
   int latency_low = -1;
   int latency_high = -1;
+  int strays;
 
   // request state
   bit pending;
@@ -54,6 +56,7 @@ module tb_fuse #(
   int run;
   longint request_cycle;
   int reset_run;
+  int awake;
 
   // a record as the specification defines it: check {^p, ~^p, p ^ a} over the payload p = {row, kind}
   function automatic logic [15:0] record(int word, int kind, int row);
@@ -117,6 +120,7 @@ module tb_fuse #(
     load_over = 1'b0;
     latency_low = -1;
     latency_high = -1;
+    strays = 0;
   endfunction
 
   initial begin
@@ -161,11 +165,13 @@ module tb_fuse #(
       end
       pending = 1'b0;
       run = 0;
+      awake = 0;
       clear_log();
       ack  <= 1'b0;
       data <= 16'($urandom());
     end else begin
       reset_run = 0;
+      awake++;
       if ($isunknown(req) || (req && $isunknown(addr))) begin
         tb_error($sformatf("fuse port unknown: req %b addr %b", req, addr));
       end
@@ -231,6 +237,22 @@ module tb_fuse #(
           ack <= 1'b1;
           data <= fetch(int'(addr));
           pending = 1'b0;
+        end
+      end
+
+      // acknowledges while the request is low, which the block must ignore: in the cycle after
+      // every answer, with a good record of the next word, and now and then before and after the
+      // load
+      if (stray_acks && !pending) begin
+        if (ack === 1'b1 && req === 1'b1) begin
+          ack <= 1'b1;
+          data <= record(int'(addr) + 1, KindMap, 31 - int'(addr) % 32);
+          strays++;
+        end else if (req !== 1'b1 && ((requests == 0 && awake < 1000) || load_over) &&
+                     $urandom_range(7) == 0) begin
+          ack <= 1'b1;
+          data <= record(expected_addr, KindMap, 1);
+          strays++;
         end
       end
     end

@@ -169,6 +169,7 @@ function automatic void fuse_defaults();
   fuse.reset_records();
   fuse.mute = 1'b0;
   fuse.silent_from = -1;
+  fuse.stray_acks = 1'b0;
   fuse.all_zero = 1'b0;
   fuse.stuck_bit = -1;
 endfunction
@@ -334,7 +335,8 @@ typedef struct {
 } boot_sample_t;
 boot_sample_t boot_samples[$];
 
-task automatic poll_boot_status();
+// gap: idle cycles between reads, so that other processes get the APB master
+task automatic poll_boot_status(input int gap = 0);
   boot_samples.delete();
   forever begin
     boot_sample_t sample;
@@ -345,11 +347,12 @@ task automatic poll_boot_status();
     if (sample.done_bit) begin
       break;
     end
-    if (boot_done_cycle >= 0 && cycle > boot_done_cycle + 16) begin
+    if (boot_done_cycle >= 0 && cycle > boot_done_cycle + 16 + gap) begin
       tb_error($sformatf("BOOT_STATUS.done still 0 at %0d, boot_done_o rose at %0d", cycle,
                          boot_done_cycle));
       break;
     end
+    wait_cycles(gap);
   end
 endtask
 

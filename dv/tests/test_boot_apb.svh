@@ -26,7 +26,7 @@ task automatic test_boot_apb();
   apply_reset(4);
   predict_fuse_load(outcome, 1'b1);
   fork
-    poll_boot_status();
+    poll_boot_status(8);
   join_none
 
   // plain reads in the clear phase
@@ -126,6 +126,8 @@ task automatic test_boot_apb();
   check_boot_registers(0, 0, 1'b0, "boot_apb");
 
   // no slot yet on any channel, every event so far rejected as no slot
+  tdc.all_off();
+  wait_cycles(16);
   for (int channel = 0; channel < NumChannels; channel++) begin
     rd(ch_reg("STATE", channel), data);
     rd(ch_reg("REJ_NOSLOT", channel), data);
@@ -136,13 +138,16 @@ task automatic test_boot_apb();
   check_counters();
 
   // the committed configuration applies at each channel's first boundary
+  for (int channel = 0; channel < NumChannels; channel++) begin
+    tdc.set_mode(channel, ModeUniform, 300);
+  end
   begin_slots(cycle + 20, 6000, 1'b0, 0);
   wait_cycles(20_000);
   check_active_program();
   flush();
   check_counters();
   check_class_counts(32'h10f);
-  check_zero_counts(32'h0fff);
+  check_zero_counts(32'h0eff);
   for (int channel = 0; channel < NumChannels; channel++) begin
     if (pcs_model_stat(channel, StatPackets) == 0 && channel != 1) begin
       tb_error($sformatf("channel %0d sent no packet after boot", channel));

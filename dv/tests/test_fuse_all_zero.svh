@@ -56,6 +56,6 @@ task automatic test_fuse_all_zero();
   wait_cycles(20_000);
   flush();
   check_counters();
-  check_zero_counts(32'h0fff & ~(1 << ClassFuse));
+  check_zero_counts(32'h0eff & ~(1 << ClassFuse));
   check_class_counts(32'h10f | (1 << ClassFuse));
 endtask

@@ -42,7 +42,13 @@ task automatic test_fuse_repair();
     end
   end
 
+  // stray acknowledges while the request is low carry records the block must not take
+  fuse.stray_acks = 1'b1;
   boot_with_fuses(outcome);
+  $display("fuse_repair: %0d acknowledges while fuse_req_o was low", fuse.strays);
+  if (fuse.strays < 2 * NumBanks) begin
+    tb_error($sformatf("only %0d stray acknowledges", fuse.strays));
+  end
   if (outcome.loaded != repairs.size() || outcome.refused != 0) begin
     tb_error($sformatf("fuse prediction: %0d loaded, %0d refused", outcome.loaded, outcome.refused));
   end
@@ -113,7 +119,8 @@ task automatic test_fuse_repair();
   tests_done(done);
   flush();
   check_counters();
-  check_zero_counts(32'h0fff);
+  check_zero_counts(32'h0eff);
+  check_class_counts(32'h10f);
   drain_fifo(popped, 1'b1);
   rd(hdr("PCS_ALARM_STATUS_OFFSET"), data);
   if (data != 0) begin

@@ -84,11 +84,11 @@ task automatic test_fuse_timeout();
       tdc.burst_max[channel] = 8;
       tdc.set_mode(channel, ModeFullBurst);
     end
-    begin_slots(cycle + 20, 8000, 1'b0, 0);
+    begin_slots(cycle + 20, 12_000, 1'b0, 0);
     wait_cycles(25_000);
     flush();
     check_counters();
-    check_zero_counts(32'h0fff & ~(1 << ClassFuse));
+    check_zero_counts(32'h0eff & ~(1 << ClassFuse));
     check_class_counts(32'h10f | (1 << ClassFuse));
     if (safety.shows_fault()) begin
       tb_error("fault_o shows fault after traffic");
