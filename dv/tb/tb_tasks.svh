@@ -1018,10 +1018,10 @@ task automatic end_test();
   $display("simulated %0d cycles, %0d packets, %0d beats, %0d APB transfers (longest wait %0d)",
            cycle, axis.packets, axis.beats, apb.transfers, apb.max_waits);
   if (errors == 0 && model_errors == 0) begin
-    $display("PASS %s", test_name);
+    $display("PASS %s", run_name);
     $finish;
   end else begin
-    $display("FAIL %s: %s (%0d testbench errors, %0d model errors)", test_name,
+    $display("FAIL %s: %s (%0d testbench errors, %0d model errors)", run_name,
              errors != 0 ? first_error : pcs_model_first_error(), errors, model_errors);
     $fatal(1, "test failed");
   end

@@ -44,6 +44,7 @@ module tb_top #(
   logic boot_done;
 
   string test_name;
+  string run_name;
   longint watchdog_limit;
   int model_verbose;
   bit finished;
@@ -254,6 +255,9 @@ module tb_top #(
     end
     if (!$value$plusargs("test=%s", test_name)) begin
       test_name = "smoke";
+    end
+    if (!$value$plusargs("name=%s", run_name)) begin
+      run_name = test_name;
     end
     if (!$value$plusargs("watchdog=%d", watchdog_limit)) begin
       watchdog_limit = 2_000_000;

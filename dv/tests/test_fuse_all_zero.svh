@@ -52,8 +52,8 @@ task automatic test_fuse_all_zero();
     tdc.bin_limit[channel] = 1024;
     tdc.set_mode(channel, ModeBurst, 400);
   end
-  begin_slots(cycle + 20, 6000, 1'b0, 0);
-  wait_cycles(20_000);
+  begin_slots(cycle + 20, 1600 * NumChannels, 1'b0, 0);
+  wait_cycles(3 * 1600 * NumChannels + 2000);
   flush();
   check_counters();
   check_zero_counts(32'h0eff & ~(1 << ClassFuse));

@@ -71,6 +71,12 @@ task automatic test_fuse_corrupt();
     end
   end
 
+  // a threshold on the fuse class, written before the first word is answered
+  wr(hdr("PCS_ERR_THRESH_BASE") + ClassFuse * hdr("PCS_ERR_THRESH_STRIDE"), 5);
+  if (fuse.reads.size() != 0) begin
+    tb_error("fuse word answered before the threshold was written");
+  end
+
   // the fuse alarm is set within 16 cycles of the first refused word's acknowledge
   while (boot_done_cycle < 0) begin
     longint started = cycle;
@@ -111,8 +117,8 @@ task automatic test_fuse_corrupt();
     tb_error($sformatf("ALARM_ENABLE 0x%08x, the fuse alarm is not enabled at reset", data));
   end
   rd(hdr("PCS_IRQ_STATUS_OFFSET"), data);
-  if (!data[hdr("PCS_IRQ_ALARM")]) begin
-    tb_error($sformatf("IRQ_STATUS 0x%08x without the alarm interrupt", data));
+  if (!data[hdr("PCS_IRQ_ALARM")] || !data[hdr("PCS_IRQ_THRESHOLD")] || !data[hdr("PCS_IRQ_FIFO")]) begin
+    tb_error($sformatf("IRQ_STATUS 0x%08x, the alarm, threshold and fifo interrupts expected", data));
   end
 
   // fault_o never showed no fault from reset on, and clears with the alarm
