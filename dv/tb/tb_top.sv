@@ -229,6 +229,7 @@ module tb_top #(
   `include "../tests/test_fuse_all_zero.svh"
   `include "../tests/test_fuse_timeout.svh"
   `include "../tests/test_boot_apb.svh"
+  `include "../tests/test_boot_status.svh"
   `include "tb_boot.svh"
   `include "../tests/test_boot_soft_row.svh"
   `include "../tests/test_boot_two_rows.svh"
@@ -277,7 +278,7 @@ module tb_top #(
         "dr8_ref_wait", "tte", "scrub", "repair", "stress", "scrub_lock", "tte_latch",
         "tte_default", "two_tests", "two_tests_repair", "two_tests_retire", "w1c_cause",
         "tte_read_through", "tte_apb_undo", "fuse_repair", "fuse_corrupt", "fuse_stuck_addr",
-        "fuse_all_zero", "fuse_timeout", "boot_apb", "boot_soft_row", "boot_two_rows",
+        "fuse_all_zero", "fuse_timeout", "boot_apb", "boot_status", "boot_soft_row", "boot_two_rows",
         "boot_three_rows", "boot_bad_spare", "boot_retire_many", "boot_reset", "boot_rotation"
     })) begin
       tb_error($sformatf("unknown test %s", test_name));
@@ -315,6 +316,7 @@ module tb_top #(
       if (test_name == "fuse_all_zero") test_fuse_all_zero();
       if (test_name == "fuse_timeout") test_fuse_timeout();
       if (test_name == "boot_apb") test_boot_apb();
+      if (test_name == "boot_status") test_boot_status();
       if (test_name == "boot_soft_row") test_boot_soft_row();
       if (test_name == "boot_two_rows") test_boot_two_rows();
       if (test_name == "boot_three_rows") test_boot_three_rows();
