@@ -1,13 +1,15 @@
+// a fused row repair and the fault on the physical row it replaces: 0 row stuck at 0, 1 stuck at 1,
+// 2 unwritable
+typedef struct {
+  int bank;
+  int spare;
+  int row;
+  int fault;
+} fused_row_t;
+
 // fused row repairs in several banks, every mapped physical row faulty, histograms through them
 task automatic test_fuse_repair();
-  typedef struct {
-    int bank;
-    int spare;
-    int row;
-    int fault;
-  } repair_t;
-  // fault 0: row stuck at 0, 1: stuck at 1, 2: unwritable
-  repair_t repairs[$] = '{
+  fused_row_t repairs[$] = '{
       '{0, 0, 3, 1},
       '{0, 1, 31, 2},
       '{1, 1, 0, 0},
