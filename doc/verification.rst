@@ -43,6 +43,13 @@ components:
        counters, role invariants from ``BANK_STATE`` snapshots
    * - ``tb_sram_probe``
      - bound into the memory model, times corrupt reads for the alarm latency
+   * - ``tb_fuse``
+     - fuse macro: programmable records (unused with a good check by
+       default), a seeded random latency of 1 to ``+fuse_latency_max``
+       cycles (4 by default) per word, a macro that stops answering from a
+       given word, a stuck address bit, an all-zero block and acknowledges
+       while the request is low; asserts the fuse handshake and checks that
+       the words are read once each, in order, and none after a timeout
    * - ``dv/model``
      - C model: SECDED in both variants, acceptance, histograms with
        saturation and poison, sequence numbers, expected packets, reference
@@ -56,8 +63,19 @@ A dropped slot must then have no packet, and every event of the slot must
 appear in ``CH_REJ_NOBANK``.
 
 The behavioral memory model (``dv/models``) injects stuck-at, transition,
-address-decoder, intra-word and inter-word coupling and retention faults and
-bit flips in operation, with backdoor access by memory number.
+address-decoder, intra-word and inter-word coupling and retention faults,
+row faults (a row of 32 words stuck at 0 or 1, or unwritable, in any of the
+34 physical rows of a bank) and bit flips in operation, with backdoor access
+by memory number.
+
+Every top-level test waits for ``boot_done_o`` before its first slot start,
+and checks that it rose at most 32 cycles after the later of the reference
+clear and the end of the fuse load, and that ``fault_o`` showed the fault
+code until then. The boot-test strap comes from ``+boot_test=1`` and is low
+by default. The testbench tells the model the cycle in which
+``boot_done_o`` rose, and the model judges slot starts and
+``STATUS.init_done`` from it and ``REF_CMD`` from the end of the reference
+clear.
 
 Tests
 -----
@@ -293,6 +311,53 @@ Tests
        uncorrectable, which the specification also allows), never its old
        content, the written faulty word reaches its partner's cell with its
        own fold, and no passed-over word is written back
+   * - ``fuse_repair``
+     - top
+     - nine fused row repairs on both spares of seven banks, two of them
+       spare banks, each replaced physical row stuck at 0 or 1 or unwritable,
+       acknowledges while the request is low carrying records of the next
+       word: ``ROW_MAP``, ``BOOT_FUSE``, ``BOOT_CYCLES``, the phases in
+       ``BOOT_STATUS``, every channel an event every cycle in same-word bursts
+       peaked on mapped rows over 4,096 bins with rotation, the replaced rows
+       never accessed after boot and their spare rows written, no error or
+       alarm
+   * - ``fuse_corrupt``
+     - top
+     - bad check bits in a map and a bad-spare record, the all-one word, a
+       blank kind, a duplicate row in the second record, a row already held
+       by a bad entry, a map after a refused first record and unused records:
+       the table worked by hand, ``BOOT_FUSE``, one ``fuse`` report per
+       refused word with its reason, the class counter and threshold, the
+       fuse alarm bit within 16 cycles of the first refused word, ``fault_o``
+       at fault from reset on
+   * - ``fuse_stuck_addr``
+     - top
+     - fuse address bit 1 stuck at 1, bit 4 at 0 and bit 0 at 1 in turn:
+       every record read from another word refused as a fuse error, every
+       other record loaded into its own bank and spare and no other
+   * - ``fuse_all_zero``, ``fuse_all_zero_16``
+     - top
+     - an all-zero fuse block at 4 and 16 channels: every record refused, no
+       entry, the fuse alarm, reports beyond the FIFO counted lost, boot on
+       time and histogramming afterwards
+   * - ``fuse_timeout``
+     - top
+     - a macro that never answers, and one that stops at word 7: one timeout
+       report, the request dropped after 256 cycles, no word read after it,
+       the records before it loaded, boot on time and histogramming through
+       the loaded rows afterwards
+   * - ``boot_apb``
+     - top
+     - APB during a boot whose slow fuse load ends about 1,700 cycles after the
+       reference clear: reads, shadow writes and a commit that the first
+       boundaries apply, ``REF_CMD`` refused until the reference clear ends
+       and working before boot ends, slot starts and events before
+       ``boot_done_o`` rejected as having no slot
+   * - ``boot_status``
+     - top
+     - ``BOOT_STATUS`` read back to back through a boot without the boot
+       test, phase 4 only while ``boot_done_o`` is high, and the boot
+       registers held after boot through traffic
 
 The ``stress`` test runs 1,000,000 cycles of traffic (``+run_cycles=``
 changes the length) with the default march program, retention pauses
