@@ -1,5 +1,8 @@
 // a fused row whose spare row is itself faulty: the boot test marks that spare bad and moves the
-// row to the other spare; an unused faulty spare row is marked bad; a fused row on a good spare
+// row to the other spare; an unused faulty spare row is marked bad. The first boot test reaches a
+// fused spare row twice, through its logical row and directly, so even a good spare row in use
+// fails it: one fused row on a good spare moves to the other spare, and a bank with both spare
+// rows fused is retired
 task automatic test_boot_bad_spare();
   // channel 1's accumulate bank: row 11 fused to spare 0, which has a stuck cell
   int fused_bank = 2;
@@ -9,6 +12,9 @@ task automatic test_boot_bad_spare();
   // channel 3's accumulate bank: row 20 fused to a good spare 1
   int good_bank = 6;
   int good_row = 20;
+  // channel 3's readout bank: rows 4 and 21 fused to good spares 0 and 1
+  int double_bank = 7;
+  int double_rows[2] = '{4, 21};
   int peak[NumChannels];
   int watches[$];
   int popped;
@@ -23,13 +29,19 @@ task automatic test_boot_bad_spare();
   boot_row_unwritable(unused_bank, SpareRowBase + 1);
   fuse_map(good_bank, 1, good_row);
   boot_row_stuck(good_bank, good_row, 1'b0);
+  foreach (double_rows[spare]) begin
+    fuse_map(double_bank, spare, double_rows[spare]);
+    boot_row_stuck(double_bank, double_rows[spare], spare % 2);
+  end
   boot_with_strap(1'b1, "boot_bad_spare");
   pcs_boot_expect_reports();
   $display("boot_bad_spare: model entries bank %0d 0x%02x 0x%02x, bank %0d 0x%02x 0x%02x",
            fused_bank, pcs_boot_entry(fused_bank, 0), pcs_boot_entry(fused_bank, 1), unused_bank,
            pcs_boot_entry(unused_bank, 0), pcs_boot_entry(unused_bank, 1));
-  $display("boot_bad_spare: model entries bank %0d 0x%02x 0x%02x", good_bank, pcs_boot_entry(
-           good_bank, 0), pcs_boot_entry(good_bank, 1));
+  $display("boot_bad_spare: model entries bank %0d 0x%02x 0x%02x, bank %0d 0x%02x 0x%02x%s",
+           good_bank, pcs_boot_entry(good_bank, 0), pcs_boot_entry(good_bank, 1), double_bank,
+           pcs_boot_entry(double_bank, 0), pcs_boot_entry(double_bank, 1), pcs_boot_retired(
+           double_bank) ? ", retired" : "");
   if (pcs_boot_entry(
           fused_bank, 0
       ) != 'h80 + fused_row || pcs_boot_entry(
