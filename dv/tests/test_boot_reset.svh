@@ -5,7 +5,9 @@ task automatic boot_reset_pulse(input string phase);
   bit slverr;
   longint release_at;
   longint asserted;
+  longint done_at;
   @(negedge clk);
+  done_at = boot_done_cycle;
   rst_n = 1'b0;
   asserted = cycle;
   tdc.all_off();
@@ -23,8 +25,10 @@ task automatic boot_reset_pulse(input string phase);
       release_cycle = cycle;
     end
   join
-  $display("boot_reset: reset in the %s phase at %0d, released at %0d, BOOT_STATUS 0x%02x at %0d",
-           phase, asserted, release_at, rdata, apb.last_done);
+  $display("boot_reset: reset in the %s phase at %0d (boot_done_o high from %0d), released at %0d",
+           phase, asserted, done_at, release_at);
+  $display("boot_reset: BOOT_STATUS 0x%02x read in the first cycle after reset, done at %0d",
+           rdata, apb.last_done);
   if (slverr || apb.last_done != release_at + 2) begin
     tb_error($sformatf(
              "%s: the APB access of the first cycle after reset completed at %0d%s",
@@ -80,10 +84,13 @@ task automatic test_boot_reset();
     wait_cycles(1);
   end
   boot_reset_pulse("fuse");
-  wait_init();
-  while (cycle <= boot_done_cycle) begin
-    wait_cycles(1);
+  while (boot_done_cycle < 0 && cycle < release_cycle + 2 * RefWords) begin
+    @(negedge clk);
   end
+  if (boot_done_cycle < 0) begin
+    tb_error("no boot_done_o after the reset in the fuse load");
+  end
+  // in the cycle after boot_done_o rises
   boot_reset_pulse("done");
 
   // strap high: the boot test, after bank 1 has been soft-repaired and is in its retest
