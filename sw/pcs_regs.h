@@ -94,6 +94,48 @@
 #define PCS_SCRUB_STATUS_FIXES_SHIFT 16u
 #define PCS_SCRUB_STATUS_FIXES_WIDTH 16u
 
+/* boot */
+#define PCS_BOOT_STATUS_OFFSET 0x034u
+#define PCS_BOOT_STATUS_RESET 0x00000000u
+#define PCS_BOOT_STATUS_PHASE_SHIFT 0u
+#define PCS_BOOT_STATUS_PHASE_WIDTH 3u
+#define PCS_BOOT_STATUS_TEST_RUN_SHIFT 3u
+#define PCS_BOOT_STATUS_TEST_RUN_WIDTH 1u
+#define PCS_BOOT_STATUS_DONE_SHIFT 4u
+#define PCS_BOOT_STATUS_DONE_WIDTH 1u
+
+#define PCS_BOOT_PHASE_CLEAR 0u
+#define PCS_BOOT_PHASE_FUSE 1u
+#define PCS_BOOT_PHASE_TEST 2u
+#define PCS_BOOT_PHASE_ASSIGN 3u
+#define PCS_BOOT_PHASE_DONE 4u
+
+#define PCS_BOOT_FUSE_OFFSET 0x038u
+#define PCS_BOOT_FUSE_RESET 0x00000000u
+#define PCS_BOOT_FUSE_LOADED_SHIFT 0u
+#define PCS_BOOT_FUSE_LOADED_WIDTH 8u
+#define PCS_BOOT_FUSE_REFUSED_SHIFT 8u
+#define PCS_BOOT_FUSE_REFUSED_WIDTH 8u
+
+#define PCS_BOOT_REPAIR_OFFSET 0x03Cu
+#define PCS_BOOT_REPAIR_RESET 0x00000000u
+#define PCS_BOOT_REPAIR_SOFT_ROWS_SHIFT 0u
+#define PCS_BOOT_REPAIR_SOFT_ROWS_WIDTH 8u
+#define PCS_BOOT_REPAIR_CAM_BANKS_SHIFT 8u
+#define PCS_BOOT_REPAIR_CAM_BANKS_WIDTH 8u
+#define PCS_BOOT_REPAIR_RETIRED_SHIFT 16u
+#define PCS_BOOT_REPAIR_RETIRED_WIDTH 8u
+
+#define PCS_BOOT_CYCLES_OFFSET 0x1A0u
+#define PCS_BOOT_CYCLES_RESET 0x00000000u
+
+/* banks 0 to 31 in BOOT_RETIRED0, banks 32 and up in BOOT_RETIRED1 */
+#define PCS_BOOT_RETIRED0_OFFSET 0x1A4u
+#define PCS_BOOT_RETIRED1_OFFSET 0x1A8u
+#define PCS_BOOT_RETIRED_RESET 0x00000000u
+#define PCS_BOOT_RETIRED_OFFSET(b) (PCS_BOOT_RETIRED0_OFFSET + 4u * ((b) / 32u))
+#define PCS_BOOT_RETIRED_SHIFT(b) ((b) % 32u)
+
 /* per-channel configuration */
 #define PCS_CH_CFG_BASE 0x040u
 #define PCS_CH_CFG_STRIDE 4u
@@ -250,7 +292,7 @@
 #define PCS_ALARM_STATUS_OFFSET 0x600u
 #define PCS_ALARM_STATUS_RESET 0x00000000u
 #define PCS_ALARM_ENABLE_OFFSET 0x604u
-#define PCS_ALARM_ENABLE_RESET 0x0000007Fu
+#define PCS_ALARM_ENABLE_RESET 0x000000FFu
 #define PCS_ALARM_BANK_UE 0u
 #define PCS_ALARM_REF_UE 1u
 #define PCS_ALARM_MARCH_FAIL 2u
@@ -258,7 +300,8 @@
 #define PCS_ALARM_NO_SPARE 4u
 #define PCS_ALARM_SIGNATURE 5u
 #define PCS_ALARM_FORCED 6u
-#define PCS_ALARM_BITS 7u
+#define PCS_ALARM_FUSE 7u
+#define PCS_ALARM_BITS 8u
 
 #define PCS_IRQ_STATUS_OFFSET 0x608u
 #define PCS_IRQ_STATUS_RESET 0x00000000u
@@ -324,6 +367,12 @@
 #define PCS_CLASS_OVERRUN 8u
 #define PCS_CLASS_REPAIR 9u
 #define PCS_CLASS_SCRUB_FIX 10u
+#define PCS_CLASS_FUSE 11u
+
+/* syndrome field of a fuse report */
+#define PCS_FUSE_ERR_CHECK 1u
+#define PCS_FUSE_ERR_DUPLICATE 2u
+#define PCS_FUSE_ERR_TIMEOUT 3u
 
 #define PCS_MEMORY_REF 63u
 
@@ -362,6 +411,38 @@
 #define PCS_CAM_STATUS_RESET 0x00000010u
 #define PCS_CAM_STATUS_FREE_SHIFT 0u
 #define PCS_CAM_STATUS_FREE_WIDTH 5u
+
+/* row-repair table, two banks a word, two entries a bank */
+#define PCS_ROW_MAP_BASE 0x880u
+#define PCS_ROW_MAP_STRIDE 4u
+#define PCS_ROW_MAP_OFFSET(k) (PCS_ROW_MAP_BASE + PCS_ROW_MAP_STRIDE * (k))
+#define PCS_ROW_MAP_RESET 0x00000000u
+#define PCS_ROW_MAP_BANK_OFFSET(b) PCS_ROW_MAP_OFFSET((b) / 2u)
+#define PCS_ROW_MAP_ENTRY_SHIFT(b, s) (16u * ((b) % 2u) + 8u * (s))
+#define PCS_ROW_MAP_ENTRY_WIDTH 8u
+#define PCS_ROW_ENTRY_ROW_SHIFT 0u
+#define PCS_ROW_ENTRY_ROW_WIDTH 5u
+#define PCS_ROW_ENTRY_SOURCE_SHIFT 5u
+#define PCS_ROW_ENTRY_VALID_SHIFT 6u
+#define PCS_ROW_ENTRY_BAD_SHIFT 7u
+#define PCS_ROW_SOURCE_FUSE 0u
+#define PCS_ROW_SOURCE_SOFT 1u
+#define PCS_SPARE_ROWS 2u
+
+/* fuse records, one per spare row at fuse word 2 * bank + spare */
+#define PCS_FUSE_WORD(b, s) (2u * (b) + (s))
+#define PCS_FUSE_KIND_BLANK 0u
+#define PCS_FUSE_KIND_UNUSED 1u
+#define PCS_FUSE_KIND_MAP 2u
+#define PCS_FUSE_KIND_BAD 3u
+#define PCS_FUSE_PAYLOAD(kind, row) ((((row) & 0x1fu) << 2) | ((kind) & 0x3u))
+#define PCS_FUSE_PARITY7(p) \
+  (((p) ^ ((p) >> 1) ^ ((p) >> 2) ^ ((p) >> 3) ^ ((p) >> 4) ^ ((p) >> 5) ^ ((p) >> 6)) & 1u)
+#define PCS_FUSE_CHECK(addr, p) \
+  ((PCS_FUSE_PARITY7(p) << 8) | ((PCS_FUSE_PARITY7(p) ^ 1u) << 7) | (((p) ^ (addr)) & 0x7fu))
+#define PCS_FUSE_RECORD(addr, kind, row) \
+  ((PCS_FUSE_CHECK((addr), PCS_FUSE_PAYLOAD((kind), (row))) << 7) | \
+   PCS_FUSE_PAYLOAD((kind), (row)))
 
 /* readout beat */
 #define PCS_BEAT_HIST_SHIFT 0u

@@ -2,6 +2,7 @@ rtl/pcs_pkg.sv
 rtl/if/pcs_slot_if.sv
 rtl/if/pcs_cfg_if.sv
 rtl/if/pcs_role_if.sv
+rtl/if/pcs_assign_if.sv
 rtl/if/pcs_job_if.sv
 rtl/if/pcs_test_if.sv
 rtl/if/pcs_repair_if.sv
@@ -9,6 +10,7 @@ rtl/if/pcs_err_if.sv
 rtl/if/pcs_bank_if.sv
 rtl/if/pcs_inject_if.sv
 rtl/if/pcs_cam_if.sv
+rtl/if/pcs_rowmap_if.sv
 dv/models/pcs_sram_fault_pkg.sv
 dv/models/pcs_sram_cell.sv
 rtl/common/pcs_fifo.sv
