@@ -288,7 +288,8 @@ module pcs_boot
   end
 
   // status
-  assign status_o.phase = phase_q;
+  // done shows with boot_done_o at the port; until then a finished assignment reads as assign
+  assign status_o.phase = cycles_done_q ? BootDone : (phase_q == BootDone) ? BootAssign : phase_q;
   assign status_o.test_run = test_run_q;
   assign status_o.fuse_loaded = fuse_loaded;
   assign status_o.fuse_refused = fuse_refused;
