@@ -243,8 +243,9 @@ marked "not in the suite" is planned and does not exist yet.
        payload's parity and its inverse on top, so every record read from
        another address fails, and the all-zero and all-one words fail at
        every address.
-     - ``fuse_stuck_addr`` (each address bit stuck at 0 and at 1),
-       ``fuse_all_zero``, ``fuse_corrupt``, ``tb_boot``
+     - ``fuse_stuck_addr`` (address bit 1 stuck at 1, bit 4 at 0 and bit 0
+       at 1),
+       ``fuse_all_zero`` (4 and 16 channels), ``fuse_corrupt``, ``tb_boot``
    * - RR-4
      - The review counted one march engine and a boot test of 5.8 ms for 34
        banks.
