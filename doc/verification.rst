@@ -423,6 +423,10 @@ Each point is counted by the test named and printed in its log.
      - ``ecc_errors``, ``err_log``
    * - W1C clear and new cause in one cycle
      - ``w1c_cause`` (once for each register)
+   * - reset in every boot phase, then an access in the first cycle after it
+     - ``boot_reset`` (clear, fuse, test and done)
+   * - fuse request without an answer, timed out
+     - ``fuse_timeout`` (at word 0 and word 7)
 
 Coverage and formal proofs
 --------------------------

@@ -69,6 +69,8 @@ COVER_COUNTS = [
     ("FIFO full and reports lost", "ecc_errors", r"FIFO_LOST (\d+)"),
     ("FIFO full and reports lost", "err_log", r"popped, (\d+) lost"),
     ("W1C clear and new cause in one cycle", "w1c_cause", r"same-cycle cases (\d+)"),
+    ("reset in every boot phase", "boot_reset", r"^boot_reset: reset in the (\w+) phase"),
+    ("fuse request without an answer", "fuse_timeout", r"^fuse_timeout round \d+: word \d+ (requested)"),
 ]
 
 

@@ -9,11 +9,12 @@ errors are corrected in line, uncorrectable words are poisoned and flag the
 point as invalid, and every error reaches a logger, a dual-rail fault output
 and an interrupt. The design is SystemVerilog for one clock of 425 MHz.
 This is version 1.0, which the version field of the `BUILD` register reads
-as 0x10.
+as 0x10, with row repair from fuses and soft repair at boot added after the
+release.
 
 ```
  evt_*_i ──► pcs_accum x16 ──┐                     ┌──► 34 banks
-                 ▲   slot    │ bank ports           │    1,024 x 55
+                 ▲   slot    │ bank ports           │    1,088 x 55
                  │           ▼                      │
             pcs_bank_map ─role─► pcs_bank_router ───┘
               │   │  ▲                ▲      ▲
@@ -26,6 +27,7 @@ as 0x10.
    APB ──► pcs_regs ──► pcs_ref_store (16,384 x 55, arbiter, address-folded ECC)
                   │
    every unit ──► pcs_err_log ──► fault_o (dual rail), irq_o
+   fuse_*, boot_test_i ──► pcs_boot ──► row table, roles, boot_done_o
 ```
 
 ## Features
@@ -33,7 +35,17 @@ as 0x10.
 - 16 channels (4 for layout), one event per cycle per channel with no stall,
   same-word bursts counted exactly through a seven-deep forwarding window.
 - 34 banks of 1,024 x 55 bits, four 12-bit saturating bins per word under a
-  Hsiao (55,48) SECDED code, poisoning of uncorrectable words.
+  Hsiao (55,48) SECDED code, poisoning of uncorrectable words. Each bank
+  has two spare rows of 32 words (1,088 physical words).
+- Row repair: a two-entry row table per bank in the router, loaded at boot
+  from fuse records whose check bits fold in the fuse word address, so a
+  stuck fuse line or an unpowered fuse block gives fuse errors; a fuse port
+  with variable latency and a timeout.
+- Boot: the clear of every physical word, the fuse load, an optional boot
+  test of every bank on both march engines (strap `boot_test_i`) with the
+  reset-value program, soft repair of failing rows into free spare rows or
+  of failing words into the CAM, retirement, and role assignment from the
+  banks that pass.
 - Slot boundaries per channel, drain tracking, overrun with dropped slots,
   histogram lengths of 1,024, 2,048 and 4,096 bins committed per channel at
   its own boundary through shadow registers.
