@@ -47,7 +47,8 @@ components:
      - C model: SECDED in both variants, acceptance, histograms with
        saturation and poison, sequence numbers, expected packets, reference
        store, register reads and ``pslverr``, expected reports, expected march
-       outcome for stuck-at and transition faults
+       outcome for every fault kind of the memory model through the row table
+       and the CAM, and the boot outcome
 
 Where the specification allows two outcomes (a reference write seen or not
 by a packet in flight, an overrun when the readout finishes near a
@@ -293,6 +294,42 @@ Tests
        uncorrectable, which the specification also allows), never its old
        content, the written faulty word reaches its partner's cell with its
        own fold, and no passed-over word is written back
+   * - ``boot_soft_row``
+     - top
+     - a stuck row found by the boot test and moved to a spare row with
+       source soft, histograms through it, the faulty row never reached after
+       boot
+   * - ``boot_two_rows``
+     - top
+     - a stuck row and an unwritable row in one bank on both spare rows,
+       histograms through both
+   * - ``boot_three_rows``
+     - top
+     - three failing single words in three rows of one bank repaired from the
+       CAM and retested, three stuck rows in another bank overflowing the word
+       log and retiring it, histograms through the CAM words
+   * - ``boot_bad_spare``
+     - top
+     - a fused row whose spare row has a stuck cell moved to the other spare,
+       an unwritable unused spare row marked bad, a fused row on a good spare
+       row, a bank with both spare rows fused to good rows
+   * - ``boot_retire_many``
+     - top
+     - three banks retired at boot: the highest channel without banks rejects
+       its events as having no bank, counts no overrun and sends no packet,
+       no-spare alarm, the other channels histogram
+   * - ``boot_reset``
+     - top
+     - a reset in the clear, in the fuse load, in the boot test and in the
+       cycle after ``boot_done_o`` rises, each with an APB access and an event
+       in the first cycle after it, the table cleared by the reset in the boot
+       test, and the last boot, with the boot test, as the model predicts
+   * - ``boot_rotation``
+     - top
+     - fused rows on both spare banks with the strap low: the runtime march
+       reads the spare rows in use, a stuck cell in one goes to the CAM, a
+       stuck spare row in use retires its bank, the table stays as boot left
+       it, histograms through the repaired bank
 
 The ``stress`` test runs 1,000,000 cycles of traffic (``+run_cycles=``
 changes the length) with the default march program, retention pauses
@@ -321,6 +358,22 @@ partner's cell, whose word or a specified test state of it the model accepts
 on the stream, and must then be uncorrectable. The testbench follows every
 read of a faulty address at the memory with the partner's cell as it stood in
 that cycle, and expects one ``ref_ue`` report with the syndrome of that read.
+
+The boot tests give the C model each fault they add to the memory model and,
+at every boot, the fuse block and the strap of the testbench. The model loads
+the fuse records, runs the reset program without its pauses over the 34 rows
+of every bank on two engines in bank order, applies soft repair, the CAM
+handoff, the retests and the retirements, and assigns the roles. It expects
+``BOOT_STATUS``, ``BOOT_FUSE``, ``BOOT_REPAIR``, ``BOOT_CYCLES``,
+``BOOT_RETIRED``, ``ROW_MAP``, the CAM entries, the alarms, the reports and the
+roles once the ready spares have been exchanged, and it judges the boot time
+against the sum of the test operations with 64 cycles per test. Each boot
+test runs at most one complete boot with the strap high (``+boot_test=1``),
+and ``boot_rotation`` runs with the strap low. At four channels, boot with the
+strap high took 387,503 cycles (0.91 ms at 425 MHz) with three banks retired
+and no retest (``boot_retire_many``), and 459,148 cycles with one retest
+(``boot_soft_row``). The model expects about 387,400 cycles without any
+failure.
 
 Cover points
 ------------
@@ -708,6 +761,14 @@ Not verified
   cycle only. It cannot see a wrong arming that begins and ends between its
   read of the suspect flag and its first read of the roles, and it relies on
   a test lasting longer than one pass over the role registers.
+* The boot model takes every bank's memory as cleared long before its first
+  boot test, with an unwritable row holding power-up data. A fault whose
+  outcome depends on the power-up contents, on the order of the clear or on
+  a leak between the clear and the first test is outside its prediction, and
+  the boot tests use stuck cells and stuck or unwritable rows.
+* The model orders failing verdicts by the operation counts of the tests.
+  Two failures that reach soft repair within 64 cycles of each other, other
+  than the tie of two tests started together, are refused as unpredictable.
 * The ``stress`` thresholds assume its default length of 1,000,000 cycles.
 * Verilator builds the top-level testbench with its gate optimization off,
   which it warns may cause ordering problems. Every test gives the same
