@@ -97,8 +97,9 @@ Tests
    * - ``fifo``, ``sram``, ``sram_tiling``
      - unit
      - FIFO order and full and empty cases, the memory model's fault classes,
-       and the macro tiling of one bank (16 macros) and the full reference
-       store (256 macros): reads across every tile boundary in both
+       and the macro tiling of a 1,024-word array (16 macros), a bank of
+       1,088 words (17 macros, the last holding the spare rows) and the full
+       reference store (256 macros): reads across every tile boundary in both
        directions with a write to the neighbouring word, the held word after
        a cycle without a read, random traffic, and the macro model's write
        mask
@@ -129,7 +130,40 @@ Tests
    * - ``tb_router``
      - unit
      - ownership, latencies of 3 and 1 cycles, dropped illegal requests,
-       injection, initialization clear
+       injection, the 1,088-word clear of every bank with table and CAM set
+       during it, row-table writes and the cycle from which they apply,
+       reads and writes of a mapped row landing in its spare row (checked at
+       the memory model), bad entries never matching, CAM precedence in a
+       mapped row, direct march access to rows 32 and 33 past the CAM and an
+       armed injection, the boot connection override, a full memory image
+       compare against the bench's own reference
+   * - ``tb_boot``
+     - unit
+     - the boot controller against stand-ins of the fuse macro, both march
+       engines, the allocator and the row table, expected outcomes from the
+       bench's own reading of the specification: fuse outcomes (map, bad
+       spare, check failure, duplicate, all-zero block, stuck address bit,
+       timeout), soft repair of one and two rows, a failing spare in use
+       whose row moves, rows that do not fit going to the CAM with a passing
+       and a failing retest, retirement, role assignment with and without
+       live channels, boot time and counters, a reset in each phase, the
+       pass-through after boot, and six random fault maps and record sets;
+       the stand-ins are written by the unit's designer, so this is not an
+       independent check
+   * - ``tb_bank_map_ready``, ``_retired``, ``_dead``, ``_no_spare``,
+       ``_testing``, ``tb_rotation_ready``
+     - unit
+     - the role assignment load: two ready spares exchanged before any test
+       ends, one retired bank, three retired banks with channel 15 without
+       banks (its slot starts give no bank, exchanges skip it), eight retired
+       banks and no spare, a one-entry test queue; no test starts before
+       ``init_done``
+   * - ``regs_boot``, ``regs_boot_4ch``
+     - unit
+     - the boot registers and ``ROW_MAP`` at both sizes: reset values, read
+       only, field layout, retired count, the reference window gated by the
+       reference clear, alarm bit 7 enable and clear, the fuse counter and
+       threshold
    * - ``readout``, ``ref_store``
      - unit
      - beat format, backpressure, invalid flag, clear and done; arbiter order,
@@ -140,7 +174,12 @@ Tests
      - every element form against a model of the operation sequence, 45 cases,
        faults of each class, fail log and overflow, default program length,
        no bank access inside a pause, the two 42,500-cycle pauses in the
-       first background only, retention inside and just beyond the hold
+       first background only, retention inside and just beyond the hold;
+       the boot program whatever the configuration holds, with no pause time
+       (77,258 cycles over 34 rows, 72,714 over 32), the 34-row orders up
+       and down in both addressing modes, the failing-row set for faults in
+       a logical row and in each spare row, the word log without spare-row
+       words, the clear of 1,088 addresses
    * - ``err_log``
      - unit
      - counters and saturation, FIFO order and loss, W1C races, alarm latency
@@ -395,6 +434,11 @@ Tests
        reads the spare rows in use, a stuck cell in one goes to the CAM, a
        stuck spare row in use retires its bank, the table stays as boot left
        it, histograms through the repaired bank
+   * - ``boot_time``
+     - top, 16 channels
+     - boot of all 34 banks with the boot test and no fault, every boot
+       register and the roles against the model, no alarm, and the boot time
+       (``make boot-time`` prints it)
 
 The ``stress`` test runs 1,000,000 cycles of traffic (``+run_cycles=``
 changes the length) with the default march program, retention pauses
