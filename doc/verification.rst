@@ -882,6 +882,21 @@ Not verified
 * The model orders failing verdicts by the operation counts of the tests.
   Two failures that reach soft repair within 64 cycles of each other, other
   than the tie of two tests started together, are refused as unpredictable.
+* ``tb_boot`` checks the boot controller against stand-ins written by its
+  designer, whose engine logs failing words in ascending address order, so
+  it is not independent of the RTL. Its cases keep the CAM from running out
+  during boot on purpose, so an outcome that depends on the order of two
+  CAM allocations at boot is untested there and at the top level.
+* The strap ``boot_test_i`` is sampled at the end of the fuse load. The
+  tests hold it for the whole boot, and ``tb_boot`` changes it only between
+  the clear and the fuse load, not in the cycle of the sample.
+* The fuse alarm's 16-cycle latency is checked through ``ALARM_STATUS``
+  (5 cycles after the refused word), not at ``fault_o``, which shows the
+  fault code for the whole boot.
+* The boot tests run at four channels, except ``boot_time`` and
+  ``fuse_all_zero_16`` at sixteen. A runtime march covers a mapped spare row
+  through its logical row only, so an unmapped spare row is not tested after
+  boot, by design.
 * The ``stress`` thresholds assume its default length of 1,000,000 cycles.
 * Verilator builds the top-level testbench with its gate optimization off,
   which it warns may cause ordering problems. Every test gives the same
