@@ -136,18 +136,21 @@ names the make target that printed it.
 
 | figure | target | measured | result | make target |
 |---|---|---|---|---|
-| events lost or miscounted, 16 channels at one event per cycle with same-word bursts, rotation, scrubber at its shortest interval, transparent test, APB reference traffic and backpressure | none | 0 of 16,395,435 accepted events in 636 packets over 1,000,000 cycles | met | `make test TESTS=stress` |
+| events lost or miscounted, 16 channels at one event per cycle with same-word bursts, rotation, scrubber at its shortest interval, transparent test, APB reference traffic and backpressure | none | 0 of 16,577,645 accepted events in 643 packets over 1,000,000 cycles | met | `make test TESTS=stress` |
 | accept cycles lost at boundaries and exchanges, same run | none | 0, with 12 exchanges | met | `make test TESTS=stress` |
 | longest APB reference read wait, same run | 64 cycles | 8 cycles | met | `make test TESTS=stress` |
-| reference bins wrong or in a transparent test state in any packet, same run | none | 0 of 325,632 beats (330 beats read a word that the memory held in its inverse state) | met | `make test TESTS=stress` |
+| reference bins wrong or in a transparent test state in any packet, same run | none | 0 of 329,472 beats (422 beats read a word that the memory held in its inverse state) | met | `make test TESTS=stress` |
 | reference store against the model after the run | every word equal | 16,384 of 16,384 | met | `make test TESTS=stress` |
-| events lost or miscounted, full rate with rotation only | none | none in 224 packets (16 channels) | met | `make test TESTS=full_rate` |
+| events lost or miscounted, full rate with rotation only | none | none in 240 packets (16 channels) | met | `make test TESTS=full_rate` |
 | default march program with clear, one bank | | 157,714 cycles (1.86 slots of 200 us), two 42,500-cycle pauses included |  | `make test TESTS=tb_march` |
+| boot test of one bank, reset-value program without pauses, with clear | | 77,258 cycles over 34 rows, 72,714 over 32 rows (retest) |  | `make test TESTS=tb_march` |
+| boot time at full size with the boot test, 34 banks without faults | | 1,314,867 cycles (3.09 ms at 425 MHz); the architecture plan estimates 2.9 ms |  | `make boot-time` |
+| boot time at four channels with the boot test | | 387,503 cycles with three banks retired, 459,148 with one retest |  | `make test TESTS=boot_retire_many,boot_soft_row` |
 | longest interval between two completed tests of one bank, real bank map, two march engines, router and 34 banks, default program | 40 slots | 34.82 slots at 200 us slots, 19.26 slots at 400 us slots | met | `make rotation-period` |
 | the same with one spare left, counted from the retirement of bank 33 at its first test (17 stuck words) | 40 slots | 67.06 slots at 200 us slots (missed), 33.88 slots at 400 us slots | missed at 200 us, met at 400 us | `make rotation-period` |
 | the same on the bank map bench, 0.85-slot tests | 40 slots | 34.55 slots | met | `make test TESTS=tb_bank_map` |
 | detection of the default program, 2,000 single faults | 99% | 100% (2,000 of 2,000) | met | `make campaign-march` |
-| detection of the transparent test, 2,000 single faults | 95% | 99.5% (1,990 of 2,000), every reader and store check passed, no read of test data without an uncorrectable flag | met | `make campaign-tte` |
+| detection of the transparent test, 2,000 single faults | 95% | 99.5% (1,990 of 2,000), every reader and store check passed, no read of test data without an uncorrectable flag; run on the release RTL, and the transparent test engine and reference store have not changed since | met | `make campaign-tte` |
 | longest APB reference read wait under continuous readout | 64 cycles | 7 cycles | met | `make test TESTS=dr8_ref_wait` |
 | longest read wait of any arbiter client, all clients saturating | 64 cycles | 33 cycles | met | `make test TESTS=ref_store` |
 | longest read wait of a word written in every cycle by every writer | 64 cycles | 32 cycles | met | `make test TESTS=ref_store` |
@@ -156,15 +159,15 @@ names the make target that printed it.
 | alarm latency, transparent test signature mismatch | 16 cycles from the compare | 8 cycles from the last test read | met | `make test TESTS=tte` |
 | readout throughput, 1,024-word packet with `tready` high | one beat per cycle | 1,024 cycles | met | `make test TESTS=readout` |
 | transparent test, one segment with the default program | | 45,297 cycles locked, 42,500 of them the pause (a sweep of 256 segments takes about 11.6 million cycles) |  | `make test TESTS=tb_tte` |
-| full-size synthesis at the slow corner | 425 MHz | 304,532 cells (52,254 registers), 800 macros, +147 ps setup with ideal clocks, +124 ps by the layout estimate, +2.1 ps hold at the fast corner before hold repair | met | `make synth` |
-| layout-size synthesis at the slow corner | 425 MHz | 124,471 cells (27,665 registers), 224 macros, 69,934 um2 with the macros, +29 ps by the estimate | met by the estimate | `make pnr` |
-| layout at four channels and two spares | every net routed, no router DRC violation, no negative slack at WC and BC | 0 router DRC violations, 0 unrouted nets, setup +331.3 and +1,160.7 ps, hold +42.4 and +12.6 ps at WC and BC on parasitics extracted from the routed layout; 166,636 cells and 224 macros at 31.4% of the core | met | `make pnr` |
+| full-size synthesis at the slow corner | 425 MHz | 316,855 cells (54,302 registers), 834 macros, +61.2 ps setup with ideal clocks, +140 ps by the layout estimate, +1.9 ps hold at the fast corner before hold repair | met | `make synth` |
+| layout-size synthesis at the slow corner | 425 MHz | 133,202 cells (28,660 registers), 234 macros, 73,124 um2 with the macros, +51 ps by the estimate | met by the estimate | `make pnr` |
+| layout at four channels and two spares | every net routed, no router DRC violation, no negative slack at WC and BC | 0 router DRC violations, 0 unrouted nets, setup +384.0 and +1,166.6 ps, hold +38.5 and +11.7 ps at WC and BC on parasitics extracted from the routed layout; 176,732 cells and 234 macros at 31.4% of the core | met | `make pnr` |
 | equivalence of the routed netlist with the RTL | proved | proved (same run) | met | `make pnr` |
 | synthesized layout-size netlist | passes `smoke`, control outputs known after reset from X | both pass on the netlist of the same run | met | `make gate-smoke`, `make gate-reset` |
-| mutants killed | 30 drawn, at most two waived | 28 killed, 2 equivalent and waived | met | `make mutants-enabled` |
+| mutants killed | 30 drawn, at most two waived; later draws add rows | 46 killed of 48 (30 of the first draw, 18 drawn for row repair and boot), 2 equivalent and waived | met | `make mutants-enabled` |
 | formal proofs (bank roles, two-engine exclusivity and exchange, forwarding window, arbiter bound without assumptions) | proved | three unbounded proofs pass | met | `make formal` |
 | Murphi models of the bank handover and the accumulate pipeline | no error; the naive exchange rule fails | no error in 49,450 and 3,710,085 states; the naive rule gives its counterexample | met | `make model` |
-| line and branch coverage of the RTL, every test of the list | 90% each | 99.6% lines, 99.7% branches, every cover point of the test plan hit | met | `make coverage` |
+| line and branch coverage of the RTL, every test of the list | 90% each | 99.5% lines, 99.7% branches, every cover point of the test plan hit | met | `make coverage` |
 
 ## Known issues
 
@@ -173,7 +176,7 @@ names the make target that printed it.
 | the 40-slot rotation target with one spare left | measured 67.06 slots at 200 us slots (33.88 at 400 us). With one spare, tests run one at a time, and 33 tests of 157,716 cycles take 61.2 slots of 200 us before any exchange waits, so only a shorter program could meet the target, and shorter retention pauses would miss retention faults |
 | ten transparent-test campaign misses | eight intra-word coupling faults between neighbouring check bits and a retention fault in check bit 49, left masked because the even-weight patterns keep bit 54 equal to bit 53 in background 1 and leave one check bit uninverted in each inverse, and a retention fault in segment 0 that leaks the content's own value after the copy read; the 95% target is met (99.5%) |
 | reads through a two-cell decoder fault | a decoder fault that reads two cells at once returns their AND or OR, which the code does not always flag, whether one of the cells holds a transparent test state or live data, so such a read can return wrong data as clean or corrected; the specification states this limit, and the last `make campaign-tte` saw it in 38 of its 333 decoder faults. A read that reaches one cell through a one-bit address difference decodes uncorrectable, also in a test state (`secded`, `tte_read_through`, and the transparent campaign, which fails on any unflagged read of test data) |
-| synthesis margin | +147 ps with ideal clocks at full size, while results move by up to about 150 ps between runs after small edits; hold is +2.1 ps before hold repair |
+| synthesis margin | +61.2 ps with ideal clocks at full size, on the register read path from the read index to `prdata`, which the boot registers and the row-map view widened; results move by up to about 150 ps between runs after small edits; hold is +1.9 ps before hold repair |
 | the campaigns run only under the simulator | they are not built under Verilator, so they add no coverage |
 | fast-row order inside a transparent-test segment | the element format defines fast row over 1,024 words; the segment order (0, 32, 1, 33, ...) is the engine's reading |
 | aliasing reference addresses in other segments are not checked by the transparent test | only addresses that differ in one to three bits are guaranteed to decode uncorrectable |
