@@ -503,21 +503,20 @@ ideal clocks. The last runs gave:
      - full size (16 channels)
      - layout size (4 channels)
    * - cells
-     - 304,532
-     - 125,698
+     - 316,855
+     - 133,202
    * - registers
-     - 52,254
-     - 27,653
+     - 54,302
+     - 28,660
    * - macros
-     - 800
-     - 224
+     - 834
+     - 234
    * - worst setup slack, ideal clocks, slow corner
-     - +147 ps
-     - -65 ps, at the write address pins of the 64 store macros, which one
-       unbuffered inverter drives
+     - +61.2 ps, on the register read path from the read index to ``prdata``
+     - not reported by the layout's synthesis step
    * - worst setup slack, layout estimate, slow corner
-     - +124 ps
-     - +146 ps
+     - +140 ps
+     - +51 ps
    * - worst hold slack, ideal clocks, fast corner
      - +2.1 ps, before any hold repair
      - +2.1 ps, before any hold repair
@@ -556,7 +555,7 @@ Longer paths were shortened as follows:
   register of their own, apart from the access address that selects the
   segment buffer word and feeds the injection compare. Without it the layout
   size missed the clock by 640 ps with ideal clocks.
-* Every bank port drives the write address pins of its 16 macros from a
+* Every bank port drives the write address pins of its 17 macros from a
   register of its own, apart from the address that the repair CAM and the
   write injection compare. Without it the full size missed the clock by
   390 ps with ideal clocks, as the 16 macro pins of each address bit slowed
@@ -579,8 +578,9 @@ The memory cell behind ``pcs_ram_1r1w`` is built from ASAP7's 1R1W
 register-file macro (``fakeregfile_64x64``, 64 x 64 with a write mask,
 8.36 x 28.0 um), one macro per 64 words, with both clocks on ``clk_i`` and
 the mask held high. The upper address bits select the macro and the lower six
-the word in it. A bank takes 16 macros and leaves nine bits of each word
-unused, and the reference store takes one macro per 64 words. Arrays of 4,096
+the word in it. A bank of 1,088 words takes 17 macros, the last holding the
+two spare rows, and leaves nine bits of each word unused, and the reference
+store takes one macro per 64 words. Arrays of 4,096
 bits or less, such as the segment buffer and the FIFOs, stay in flops.
 
 .. list-table::
@@ -592,15 +592,15 @@ bits or less, such as the segment buffer and the FIFOs, stay in flops.
      - macros
      - macro area (library)
    * - full (16 channels)
-     - 34 x 16
+     - 34 x 17
      - 16,384 (256 macros)
-     - 800
-     - 183,459 um2
+     - 834
+     - 191,256 um2
    * - layout (4 channels)
-     - 10 x 16
+     - 10 x 17
      - 4,096 (64 macros)
-     - 224
-     - 51,369 um2 (52,434 um2 drawn)
+     - 234
+     - 54,775 um2 drawn
 
 The macro's signal pins lie on M4 along one short edge, in groups on a
 96 nm pitch, and its M4 supply rails start 96 nm in from that edge, clear of
@@ -609,7 +609,7 @@ could not be routed clean, because many of its pins lie level with its own
 rails 24 nm from their ends.
 
 The layout is made at four channels and two spares, so 10 banks and a
-4,096-word reference store on 224 macros, from one configuration and one
+4,096-word reference store on 234 macros, from one configuration and one
 SDC (``syn/layout``) through the stock OpenROAD flow. It is timed at 2.353 ns
 at the slow (WC) and the fast (BC) corner, on the parasitics extracted from
 the routed layout. Every port has a maximum delay of a fifth of the period
