@@ -435,10 +435,9 @@ Two march engines test banks, so that both spares can be under test at once
 and the retention pause of one test overlaps the march of the other. Banks in
 testing wait in one queue, in the order in which they entered testing (the
 spares of the role assignment at boot in increasing bank number). No test
-starts before boot is done; the first can start two cycles after
-``boot_done_o`` rises. Whenever an engine is free and the queue is not empty,
-the head of the queue starts on that engine, engine 0 first when both are
-free. A bank under test is accessed by its own engine
+starts before ``boot_done_o`` is high. Whenever an engine is free and the
+queue is not empty, the head of the queue starts on that engine, engine 0
+first when both are free. A bank under test is accessed by its own engine
 alone. Each engine latches the march program in force when its test starts,
 so after a commit the two tests in flight can run different programs, and
 each engine keeps its own fail log. ``BANK_STATE`` shows which banks are under
