@@ -146,8 +146,10 @@ the redirect to a spare row are made on the selected request before the
 request register, so the memory address pins are still driven straight from
 a register and the port latencies do not change. The CAM and the injection
 compares keep using the registered logical address. The march engines' bank
-ports are 11 bits wide: a row field of 32 or 33 addresses a spare row
-directly, which only a boot test with spare rows does. A runtime march
+ports are 11 bits wide: a row field of 32 + s addresses spare row s when
+its entry is not in use, and the row that the entry replaces when it is, so
+a boot test with spare rows reaches every physical row exactly once. Only the
+boot test uses these addresses. A runtime march
 reaches a mapped spare row through its logical row.
 
 The march engine counts rows and columns separately, so the address orders

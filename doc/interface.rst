@@ -1326,9 +1326,12 @@ Boot test
 Both march engines test the banks in bank order, each taking the next bank
 when it is free, engine 0 first. A boot test runs the reset value of the march
 program with its pause elements skipped, whatever the program registers hold.
-The first test of a bank covers all 34 rows: rows 0 to 31 as logical rows
-through the table, so a mapped row is tested in its spare row, and rows 32
-and 33 directly. The address orders extend to 34 rows: with fast-column
+The first test of a bank covers all 34 physical rows, each exactly once.
+Test rows 0 to 31 are logical rows through the table, so a mapped row is
+tested in its spare row. Test row ``32 + s`` reaches spare row ``s`` when
+entry ``s`` is not in use (not valid, or bad), and the physical row that
+entry ``s`` replaces when it is in use, so the row that a repair took out of
+service is tested in place of its spare. The address orders extend to 34 rows: with fast-column
 addressing the column counts fastest, with fast-row addressing the row
 counts fastest, and a descending element visits the same addresses in reverse
 order. Besides its word log, the engine records the set of failing rows, so a
@@ -1339,8 +1342,11 @@ rotation.
 
 A bank that fails gets soft repair, in this order:
 
-1. A failing spare row is marked bad. When it was mapped, its logical row
-   joins the failing rows.
+1. A failing test row ``x`` below 32 whose entry ``s`` is in use means that
+   spare row ``s`` failed: entry ``s`` is marked bad, and row ``x`` stays in
+   the failing rows. A failing test row ``32 + s`` marks spare row ``s`` bad
+   when entry ``s`` is not in use, and is ignored when it is, because it is
+   the row that the repair replaces.
 2. When the failing logical rows fit in the bank's spare rows that are
    neither mapped nor bad, each row takes one, in ascending order of row and
    of spare, with source soft, and a ``repair`` report is logged per row
