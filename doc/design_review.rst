@@ -254,3 +254,17 @@ marked "not in the suite" is planned and does not exist yet.
        the estimate is 17 rounds of about 78,000 cycles (3.1 ms). Most
        top-level tests run with the boot-test strap low.
      - ``make boot-time`` (full size, strap high)
+   * - RR-5
+     - The first boot test reached a spare row in use twice, through its
+       logical row and again as spare row ``32 + s``, so an element read at
+       one address what it had just written at the other. Every good fused
+       spare failed at every boot with the strap high, was marked bad and
+       moved, and a bank with both spares fused was retired.
+     - serious
+     - Test row ``32 + s`` reaches the physical row that entry ``s``
+       replaces while the entry is in use, so every physical row is tested
+       exactly once. A failing logical row under an entry in use marks that
+       spare bad, and a failing test row ``32 + s`` under an entry in use is
+       ignored.
+     - ``boot_bad_spare`` (two banks with good fused spares keep them),
+       ``tb_router``, ``tb_boot``
