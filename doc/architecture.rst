@@ -445,7 +445,7 @@ to the first two tests and two exchanges, is in the test list.
    * - two
      - 85,000 cycles (200 us)
      - 5,837,190
-     - 34.82 slots
+     - 34.81 slots
      - 40 slots, met
    * - two
      - 170,000 cycles (400 us)
@@ -460,7 +460,7 @@ to the first two tests and two exchanges, is in the test list.
    * - one
      - 170,000 cycles (400 us)
      - 11,356,885
-     - 33.88 slots
+     - 33.87 slots
      - 40 slots, met
 
 Both spares start their tests at reset, pass in the same cycle and are
@@ -471,7 +471,7 @@ which a channel's banks swap roles. An arming rule that took only readout
 banks passed over an oldest bank that was the accumulate bank at several
 pairs in a row and measured 44.53 slots. Arming the oldest bank in service and
 holding the arming until the bank is an idle readout bank removes that skip.
-The measured 34.82 slots are close to the 31.6 slots that 34 banks take
+The measured 34.81 slots are close to the 31.6 slots that 34 banks take
 through the two engines at one pair of tests per 1.86 slots.
 
 With one spare, tests run one at a time on one engine. The 33 banks then take

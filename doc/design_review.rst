@@ -148,7 +148,7 @@ marked "not in the suite" is planned and does not exist yet.
      - serious
      - None in this design: the period with one spare is a listed miss of
        the 40-slot target. Shorter pauses would lose retention detection.
-     - ``make rotation-period`` (67.06 slots at 200 us, 33.88 at 400 us),
+     - ``make rotation-period`` (67.06 slots at 200 us, 33.87 at 400 us),
        listed in the known issues of the README
    * - TR-3
      - Two banks pass in one cycle. The first is exchanged in, and an arming

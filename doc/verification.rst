@@ -856,7 +856,7 @@ Not verified
 * The rotation period with one spare left is measured only on the rotation
   bench, with channels that take no events, one retirement of a spare at its
   first test and one seed. It misses the 40-slot target at 200 us slots
-  (67.06 slots) and meets it at 400 us slots (33.88 slots), as listed in the
+  (67.06 slots) and meets it at 400 us slots (33.87 slots), as listed in the
   known issues. No top-level test measures it.
 * The spare that takes an exchange is the lowest-numbered ready bank. With a
   program much shorter than a slot, tests end before exchanges fall due, and

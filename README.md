@@ -146,8 +146,8 @@ names the make target that printed it.
 | boot test of one bank, reset-value program without pauses, with clear | | 77,258 cycles over 34 rows, 72,714 over 32 rows (retest) |  | `make test TESTS=tb_march` |
 | boot time at full size with the boot test, 34 banks without faults | | 1,314,867 cycles (3.09 ms at 425 MHz); the architecture plan estimates 2.9 ms |  | `make boot-time` |
 | boot time at four channels with the boot test | | 387,503 cycles with three banks retired, 459,148 with one retest |  | `make test TESTS=boot_retire_many,boot_soft_row` |
-| longest interval between two completed tests of one bank, real bank map, two march engines, router and 34 banks, default program | 40 slots | 34.82 slots at 200 us slots, 19.26 slots at 400 us slots | met | `make rotation-period` |
-| the same with one spare left, counted from the retirement of bank 33 at its first test (17 stuck words) | 40 slots | 67.06 slots at 200 us slots (missed), 33.88 slots at 400 us slots | missed at 200 us, met at 400 us | `make rotation-period` |
+| longest interval between two completed tests of one bank, real bank map, two march engines, router and 34 banks, default program | 40 slots | 34.81 slots at 200 us slots, 19.26 slots at 400 us slots | met | `make rotation-period` |
+| the same with one spare left, counted from the retirement of bank 33 at its first test (17 stuck words) | 40 slots | 67.06 slots at 200 us slots (missed), 33.87 slots at 400 us slots | missed at 200 us, met at 400 us | `make rotation-period` |
 | the same on the bank map bench, 0.85-slot tests | 40 slots | 34.55 slots | met | `make test TESTS=tb_bank_map` |
 | detection of the default program, 2,000 single faults | 99% | 100% (2,000 of 2,000) | met | `make campaign-march` |
 | detection of the transparent test, 2,000 single faults | 95% | 99.5% (1,990 of 2,000), every reader and store check passed, no read of test data without an uncorrectable flag; run on the release RTL, and the transparent test engine and reference store have not changed since | met | `make campaign-tte` |
@@ -173,7 +173,7 @@ names the make target that printed it.
 
 | item | reason |
 |---|---|
-| the 40-slot rotation target with one spare left | measured 67.06 slots at 200 us slots (33.88 at 400 us). With one spare, tests run one at a time, and 33 tests of 157,716 cycles take 61.2 slots of 200 us before any exchange waits, so only a shorter program could meet the target, and shorter retention pauses would miss retention faults |
+| the 40-slot rotation target with one spare left | measured 67.06 slots at 200 us slots (33.87 at 400 us). With one spare, tests run one at a time, and 33 tests of 157,716 cycles take 61.2 slots of 200 us before any exchange waits, so only a shorter program could meet the target, and shorter retention pauses would miss retention faults |
 | ten transparent-test campaign misses | eight intra-word coupling faults between neighbouring check bits and a retention fault in check bit 49, left masked because the even-weight patterns keep bit 54 equal to bit 53 in background 1 and leave one check bit uninverted in each inverse, and a retention fault in segment 0 that leaks the content's own value after the copy read; the 95% target is met (99.5%) |
 | reads through a two-cell decoder fault | a decoder fault that reads two cells at once returns their AND or OR, which the code does not always flag, whether one of the cells holds a transparent test state or live data, so such a read can return wrong data as clean or corrected; the specification states this limit, and the last `make campaign-tte` saw it in 38 of its 333 decoder faults. A read that reaches one cell through a one-bit address difference decodes uncorrectable, also in a test state (`secded`, `tte_read_through`, and the transparent campaign, which fails on any unflagged read of test data) |
 | synthesis margin | +61.2 ps with ideal clocks at full size, on the register read path from the read index to `prdata`, which the boot registers and the row-map view widened; results move by up to about 150 ps between runs after small edits; hold is +1.9 ps before hold repair |
