@@ -30,16 +30,23 @@ module pcs_bank_router_port
     output word_t                       rd_data_o
 );
 
-  // physical row of an engine address: a logical row held by a good entry moves to that
-  // entry's spare row, and an address in the spare rows or from the clear is taken as it is
+  // physical row of an engine address: a logical row held by a spare in use moves to that
+  // spare row, and test row 32+s of a spare in use reaches the row it replaced, so that a test
+  // of rows 0..33 meets every physical row once; the clear takes its address as it is
   function automatic phys_addr_t physical(phys_addr_t addr, logic direct,
                                           row_entry_t [SpareRows-1:0] rows);
     phys_addr_t result;
+    logic in_use;
     result = addr;
     for (int spare = SpareRows - 1; spare >= 0; spare--) begin
-      if (!direct && !addr[PhysAddrWidth-1] && rows[spare].valid && !rows[spare].bad
-          && (rows[spare].row == addr[ColumnWidth+:RowWidth])) begin
-        result = {phys_row_t'(LogicalRows + spare), addr[ColumnWidth-1:0]};
+      in_use = rows[spare].valid && !rows[spare].bad;
+      if (!direct && in_use) begin
+        if (!addr[PhysAddrWidth-1] && (rows[spare].row == addr[ColumnWidth+:RowWidth])) begin
+          result = {phys_row_t'(LogicalRows + spare), addr[ColumnWidth-1:0]};
+        end
+        if (addr[PhysAddrWidth-1] && (addr[ColumnWidth+:RowWidth] == row_t'(spare))) begin
+          result = {phys_row_t'(rows[spare].row), addr[ColumnWidth-1:0]};
+        end
       end
     end
     return result;
@@ -103,7 +110,7 @@ module pcs_bank_router_port
   end
 
   // fault injection on the logical address, ahead of the repair substitution so that a repaired
-  // word carries it too; a spare-row address never matches the ten-bit word
+  // word carries it too; a test-row address never matches the ten-bit word
   assign wr_inject_o = wr_inject_arm_i && wr_en_q && wr_engine_q
       && (wr_addr_q == phys_addr_t'(inject_addr_i));
   assign rd_inject_o = rd_inject_arm_i && (|rd_source_q)

@@ -21,6 +21,7 @@ module tb_router;
   localparam int SecondWord = 6;
   localparam int TimingRow = 9;
   localparam int TimingBank = NumBanks - 1;
+  localparam int UnusedColumn = 20;
 
   typedef struct {
     int     source;
@@ -215,6 +216,7 @@ module tb_router;
   int unsigned repaired_writes;
   int unsigned mapped_accesses;
   int unsigned spare_accesses;
+  int unsigned replaced_accesses;
   int unsigned cam_over_mapped;
   int unsigned boot_accesses;
   int unsigned dropped;
@@ -268,12 +270,20 @@ module tb_router;
   endfunction
 
   // where an engine address lands: a repair entry (negative, -1 - entry) before the row table,
-  // the spare row of a good entry holding its row, or the physical word of the same number
+  // the spare row of a good entry holding its row, for test row 32+s the row that a good entry s
+  // holds, or the physical word of the same number
   function automatic int location(int bank, int addr);
     int entry;
     entry = repair_entry(bank, addr);
     if (entry >= 0) return -1 - entry;
-    if (addr >= BankWords) return addr;
+    if (addr >= BankWords) begin
+      int spare;
+      spare = addr / pcs_pkg::RowWords - LogicalRows;
+      if (ref_table[bank][spare].valid && !ref_table[bank][spare].bad) begin
+        return int'(ref_table[bank][spare].row) * pcs_pkg::RowWords + addr % pcs_pkg::RowWords;
+      end
+      return addr;
+    end
     for (int spare = 0; spare < SpareRows; spare++) begin
       if (ref_table[bank][spare].valid && !ref_table[bank][spare].bad
           && int'(ref_table[bank][spare].row) == addr / pcs_pkg::RowWords) begin
@@ -411,7 +421,7 @@ module tb_router;
     return choices[$urandom_range(choices.size()-1, 0)];
   endfunction
 
-  // hot words in an unmapped and a mapped row, the spare rows for the march engines
+  // hot words in an unmapped and a mapped row, the test rows for the march engines
   function automatic int pick_addr(int source);
     int row;
     if (source >= SourceMarch && $urandom_range(7, 0) == 0) begin
@@ -789,8 +799,10 @@ module tb_router;
 
   function automatic void count_access(int bank, int addr, int where);
     if (view_active) boot_accesses++;
-    if (addr >= BankWords) spare_accesses++;
-    else if (where >= BankWords) mapped_accesses++;
+    if (addr >= BankWords) begin
+      spare_accesses++;
+      if (where < BankWords) replaced_accesses++;
+    end else if (where >= BankWords) mapped_accesses++;
     if (where < 0 && location_without_repair(bank, addr) >= BankWords) cam_over_mapped++;
   endfunction
 
@@ -973,8 +985,9 @@ module tb_router;
     manual = 0;
   endtask
 
-  // march engine 0 on bank 0 at boot: the spare rows reached directly, past the repair entry
-  // and the injection of the word with the same low address bits, and read back through the map
+  // march engine 0 on bank 0 at boot, both spares in use: test row 32 reaches row 0 and test row
+  // 33 the hot row, past the repair entry and the injection of the word with the same low
+  // address bits, and the spare rows are reached through the rows they hold alone
   task automatic spare_row_test();
     int source;
     int column;
@@ -982,16 +995,21 @@ module tb_router;
     word_t direct;
     word_t logical;
     word_t data;
+    word_t spare_word;
     int unsigned fired_before;
 
     source = SourceMarch;
     connect(0, 1, 0);
     entry = repair_entry(0, RepairedWord);
-    if (entry < 0 || !ref_table[0][0].valid || int'(ref_table[0][0].row) != 0) begin
+    if (entry < 0 || ref_table[0][0] != entry_of(0, 1, RowSourceFuse, 0)) begin
       fail("bank 0 set up without the repair entry or row 0 in spare 0");
     end
+    if (ref_table[0][1] != entry_of(0, 1, RowSourceSoft, HotRow)) begin
+      fail("bank 0 set up without the hot row in spare 1");
+    end
+    spare_word = word_t'(sram_peek(mem_id_t'(0), 32'(BankWords + RepairedWord)));
 
-    // spare row 0, column of the repaired word, with the injection armed on that word
+    // test row 32, column of the repaired word, with the injection armed on that word
     inject_bank <= '0;
     inject_addr <= bank_addr_t'(RepairedWord);
     inject_mask <= word_t'(1) << $urandom_range(WordWidth - 1, 0);
@@ -1001,9 +1019,10 @@ module tb_router;
     wait_cycles(3);
     direct = random_word();
     issue_write(source, 0, BankWords + RepairedWord, direct);
-    expect_cell(0, BankWords + RepairedWord, direct, "direct write to spare row 32");
-    if (u_dut.u_cam.data_q[entry] !== cam_ref[entry]) fail("direct write reached the repair entry");
-    if (wr_fired_count != fired_before) fail("direct write matched the injection");
+    expect_cell(0, RepairedWord, direct, "test row 32 write to row 0");
+    expect_cell(0, BankWords + RepairedWord, spare_word, "spare row 32 after a test row 32 write");
+    if (u_dut.u_cam.data_q[entry] !== cam_ref[entry]) fail("test row write reached the repair entry");
+    if (wr_fired_count != fired_before) fail("test row write matched the injection");
 
     // the logical word takes the injection and stays in its repair entry
     logical = random_word();
@@ -1014,32 +1033,42 @@ module tb_router;
     if (u_dut.u_cam.data_q[entry] !== (logical ^ inject_mask)) begin
       fail("repair entry does not take precedence over the mapped row");
     end
-    expect_cell(0, BankWords + RepairedWord, direct, "spare row 32 after the repaired write");
+    expect_cell(0, RepairedWord, direct, "row 0 after the repaired write");
+    expect_cell(0, BankWords + RepairedWord, spare_word, "spare row 32 after the repaired write");
     read_word(source, 0, RepairedWord, data);
     if (data !== (logical ^ inject_mask)) fail("repaired word not read from its entry");
     read_word(source, 0, BankWords + RepairedWord, data);
-    if (data !== direct) fail("spare row 32 not read directly");
+    if (data !== direct) fail("test row 32 not read from row 0");
 
-    // mapped rows read from the spare rows: row 0 from spare 0, the hot row from spare 1
+    // a mapped word and its test row word: row 0 lives in spare row 32 and test row 32 in row 0,
+    // the hot row in spare row 33 and test row 33 in the hot row
     column = RepairedWord + 1;
     direct = random_word();
-    issue_write(source, 0, BankWords + column, direct);
-    read_word(source, 0, column, data);
-    if (data !== direct) fail($sformatf("row 0 word %0d not read from spare row 32", column));
-    if (!ref_table[0][1].valid || int'(ref_table[0][1].row) != HotRow) begin
-      fail("bank 0 set up without the hot row in spare 1");
-    end
-    direct = random_word();
-    issue_write(source, 0, BankWords + pcs_pkg::RowWords + column, direct);
-    read_word(source, 0, HotRow * pcs_pkg::RowWords + column, data);
-    if (data !== direct) fail($sformatf("row %0d not read from spare row 33", HotRow));
     logical = random_word();
-    issue_write(source, 0, HotRow * pcs_pkg::RowWords + column + 1, logical);
-    expect_cell(0, BankWords + pcs_pkg::RowWords + column + 1, logical, "mapped write to spare row 33");
-    check_image(0, "spare rows");
+    issue_write(source, 0, BankWords + column, direct);
+    issue_write(source, 0, column, logical);
+    expect_cell(0, column, direct, "test row 32 write to row 0");
+    expect_cell(0, BankWords + column, logical, "row 0 write to spare row 32");
+    read_word(source, 0, BankWords + column, data);
+    if (data !== direct) fail($sformatf("test row 32 word %0d not read from row 0", column));
+    read_word(source, 0, column, data);
+    if (data !== logical) fail($sformatf("row 0 word %0d not read from spare row 32", column));
+
+    direct = random_word();
+    logical = random_word();
+    issue_write(source, 0, BankWords + pcs_pkg::RowWords + column, direct);
+    issue_write(source, 0, HotRow * pcs_pkg::RowWords + column, logical);
+    expect_cell(0, HotRow * pcs_pkg::RowWords + column, direct, "test row 33 write to the hot row");
+    expect_cell(0, BankWords + pcs_pkg::RowWords + column, logical, "hot row write to spare row 33");
+    read_word(source, 0, BankWords + pcs_pkg::RowWords + column, data);
+    if (data !== direct) fail($sformatf("test row 33 not read from row %0d", HotRow));
+    read_word(source, 0, HotRow * pcs_pkg::RowWords + column, data);
+    if (data !== logical) fail($sformatf("row %0d not read from spare row 33", HotRow));
+    check_image(0, "test rows");
   endtask
 
-  // entries that are bad never match, whether or not their valid bit is set
+  // entries that are bad never match, whether or not their valid bit is set, and leave the test
+  // row on its spare row; the test row of the other spare, in use, reaches the row it holds
   task automatic bad_entry_test();
     int source;
     int column;
@@ -1061,6 +1090,14 @@ module tb_router;
     expect_cell(1, BankWords + column, direct, "spare row 32 under a bad entry");
     read_word(source, 1, column, data);
     if (data !== logical) fail("row 0 under a bad entry not read from row 0");
+    read_word(source, 1, BankWords + column, data);
+    if (data !== direct) fail("test row 32 under a bad entry not read from spare row 32");
+    if (ref_table[1][1] != entry_of(0, 1, RowSourceSoft, HotRow)) begin
+      fail("bank 1 set up without the hot row in spare 1");
+    end
+    direct = random_word();
+    issue_write(source, 1, BankWords + pcs_pkg::RowWords + column, direct);
+    expect_cell(1, HotRow * pcs_pkg::RowWords + column, direct, "test row 33 write to the hot row");
 
     connect(1, 1, 2);
     if (!ref_table[2][0].bad || !ref_table[2][0].valid || int'(ref_table[2][0].row) != HotRow) begin
@@ -1072,12 +1109,21 @@ module tb_router;
     issue_write(source, 2, HotRow * pcs_pkg::RowWords + column, logical);
     expect_cell(2, HotRow * pcs_pkg::RowWords + column, logical, "hot row under a bad, valid entry");
     expect_cell(2, BankWords + column, direct, "spare row 32 under a bad, valid entry");
+    if (ref_table[2][1] != entry_of(0, 1, RowSourceFuse, 0)) begin
+      fail("bank 2 set up without row 0 in spare 1");
+    end
+    direct = random_word();
+    issue_write(source, 2, BankWords + pcs_pkg::RowWords + column, direct);
+    expect_cell(2, column, direct, "test row 33 write to row 0");
+    read_word(source, 2, BankWords + pcs_pkg::RowWords + column, data);
+    if (data !== direct) fail("test row 33 not read from row 0");
     check_image(1, "bad entry");
     check_image(2, "bad entry");
   endtask
 
   // a table write applies to the requests of the next cycle on: the write to the row in the
-  // same cycle still lands in the row, the one in the cycle after it in the spare row
+  // same cycle still lands in the row, the one in the cycle after it in the spare row, and the
+  // test row moves from the spare row to the row the entry holds in the same cycle
   task automatic table_timing_test();
     shot_t first;
     shot_t second;
@@ -1085,9 +1131,23 @@ module tb_router;
     word_t late;
     word_t row_word;
     word_t spare_word;
+    word_t unused_word[SpareRows];
+    word_t test_word;
 
     connect(1, 1, TimingBank);
-    if (ref_table[TimingBank][0].valid) fail("timing bank set up with a mapped spare 0");
+    if (ref_table[TimingBank][0] != '0 || ref_table[TimingBank][1] != '0) begin
+      fail("timing bank set up with a table entry");
+    end
+
+    // unused entries: the test rows are the spare rows
+    for (int spare = 0; spare < SpareRows; spare++) begin
+      unused_word[spare] = random_word();
+      issue_write(SourceMarch + 1, TimingBank, BankWords + spare * pcs_pkg::RowWords + UnusedColumn,
+                  unused_word[spare]);
+      expect_cell(TimingBank, BankWords + spare * pcs_pkg::RowWords + UnusedColumn, unused_word[spare],
+                  "test row write under an unused entry");
+    end
+
     row_word = word_t'(sram_peek(mem_id_t'(TimingBank), 32'(TimingRow * pcs_pkg::RowWords + 2)));
     spare_word = word_t'(sram_peek(mem_id_t'(TimingBank), 32'(BankWords + 1)));
     early = random_word();
@@ -1115,6 +1175,51 @@ module tb_router;
     expect_cell(TimingBank, BankWords + 2, late, "write in the cycle after the table write");
     expect_cell(TimingBank, TimingRow * pcs_pkg::RowWords + 2, row_word, "row word behind the new entry");
     expect_cell(TimingBank, BankWords + 1, spare_word, "spare word before the new entry");
+
+    // the same for the test row of spare 1: in the table write's cycle it still reaches spare
+    // row 33, in the cycle after it the row the entry holds
+    early = random_word();
+    late = random_word();
+    first = no_shot();
+    first.wr = 1;
+    first.source = SourceMarch + 1;
+    first.bank = TimingBank;
+    first.addr = BankWords + pcs_pkg::RowWords + 1;
+    first.data = early;
+    first.table_wr = 1;
+    first.table_bank = TimingBank;
+    first.table_spare = 1;
+    first.table_entry = entry_of(0, 1, RowSourceFuse, TimingRow + 1);
+    second = no_shot();
+    second.wr = 1;
+    second.source = SourceMarch + 1;
+    second.bank = TimingBank;
+    second.addr = BankWords + pcs_pkg::RowWords + 2;
+    second.data = late;
+    row_word = word_t'(sram_peek(mem_id_t'(TimingBank), 32'((TimingRow + 1) * pcs_pkg::RowWords + 1)));
+    spare_word = word_t'(sram_peek(mem_id_t'(TimingBank), 32'(BankWords + pcs_pkg::RowWords + 2)));
+    shots.push_back(first);
+    shots.push_back(second);
+    run_shots();
+    expect_cell(TimingBank, BankWords + pcs_pkg::RowWords + 1, early,
+                "test row write in the table write's cycle");
+    expect_cell(TimingBank, (TimingRow + 1) * pcs_pkg::RowWords + 2, late,
+                "test row write in the cycle after the table write");
+    expect_cell(TimingBank, (TimingRow + 1) * pcs_pkg::RowWords + 1, row_word,
+                "row word before the new entry");
+    expect_cell(TimingBank, BankWords + pcs_pkg::RowWords + 2, spare_word,
+                "spare word behind the new entry");
+
+    // both entries in use: the test rows reach the rows they hold, never the spare rows
+    for (int spare = 0; spare < SpareRows; spare++) begin
+      test_word = random_word();
+      issue_write(SourceMarch + 1, TimingBank, BankWords + spare * pcs_pkg::RowWords + UnusedColumn,
+                  test_word);
+      expect_cell(TimingBank, (TimingRow + spare) * pcs_pkg::RowWords + UnusedColumn, test_word,
+                  "test row write under an entry in use");
+      expect_cell(TimingBank, BankWords + spare * pcs_pkg::RowWords + UnusedColumn, unused_word[spare],
+                  "spare row behind an entry in use");
+    end
     check_image(TimingBank, "table timing");
   endtask
 
@@ -1209,6 +1314,7 @@ module tb_router;
     repaired_writes = 0;
     mapped_accesses = 0;
     spare_accesses = 0;
+    replaced_accesses = 0;
     cam_over_mapped = 0;
     boot_accesses = 0;
     cam_valid = '0;
@@ -1387,12 +1493,13 @@ module tb_router;
     $display("repair: %0d entries, %0d reads and %0d writes of repaired words",
              $countones(cam_valid), repaired_reads, repaired_writes);
     $display(
-        "row map: %0d accesses to mapped rows, %0d to the spare rows directly, %0d repaired words in mapped rows, %0d at boot",
-        mapped_accesses, spare_accesses, cam_over_mapped, boot_accesses);
+        "row map: %0d accesses to mapped rows, %0d to the test rows (%0d in the rows they replace), %0d repaired words in mapped rows, %0d at boot",
+        mapped_accesses, spare_accesses, replaced_accesses, cam_over_mapped, boot_accesses);
     if (repaired_reads < 100 || repaired_writes < 100) fail("too few accesses to repaired words");
-    if (mapped_accesses < 1000 || spare_accesses < 100 || cam_over_mapped < 100
+    if (mapped_accesses < 1000 || spare_accesses < 100 || replaced_accesses < 50
+        || spare_accesses - replaced_accesses < 50 || cam_over_mapped < 100
         || boot_accesses < 1000) begin
-      fail("too few accesses to mapped rows, spare rows or at boot");
+      fail("too few accesses to mapped rows, test rows or at boot");
     end
     if (reads.size() != 0) fail($sformatf("%0d reads never returned", reads.size()));
 
