@@ -239,7 +239,8 @@ module pcs_boot_test
     end
   end
 
-  // soft repair plan: spare rows that failed turn bad and give back their rows
+  // soft repair plan: a spare in use is judged by its logical row, which stays failing, because
+  // its test row reached the row it replaced, and a spare not in use by its test row
   row_entry_t [SpareRows-1:0] plan_entry;
   logic [SpareRows-1:0] plan_mark;
   logic [SpareRows-1:0] plan_free;
@@ -250,14 +251,15 @@ module pcs_boot_test
   always_comb begin
     plan_rows = rows_q[LogicalRows-1:0];
     for (int unsigned spare = 0; spare < SpareRows; spare++) begin
-      plan_mark[spare]  = rows_q[LogicalRows+spare];
       plan_entry[spare] = entry_q[spare];
+      if (entry_q[spare].valid && !entry_q[spare].bad) begin
+        plan_mark[spare] = plan_rows[entry_q[spare].row];
+      end else begin
+        plan_mark[spare] = rows_q[LogicalRows+spare];
+      end
       if (plan_mark[spare]) begin
         plan_entry[spare].bad   = 1'b1;
         plan_entry[spare].valid = 1'b0;
-        if (entry_q[spare].valid) begin
-          plan_rows[entry_q[spare].row] = 1'b1;
-        end
       end
       plan_free[spare] = !plan_entry[spare].valid && !plan_entry[spare].bad;
     end

@@ -288,7 +288,14 @@ module tb_boot;
         failing = !cam_has(cam, bank, addr) &&
             (phys_faulty(bank, phys) || (!spare_rows && addr == retest_fault[bank]));
       end else begin
-        failing = phys_faulty(bank, addr);
+        // test row 32+s is the spare row itself when the spare is not in use, and the row it
+        // replaced when it is
+        int spare;
+        spare = addr / RowWords - LogicalRows;
+        if (entries[spare].valid && !entries[spare].bad) begin
+          phys = int'(entries[spare].row) * RowWords + addr % RowWords;
+        end
+        failing = phys_faulty(bank, phys);
       end
       if (failing) begin
         result.rows[addr/RowWords] = 1'b1;
@@ -727,10 +734,16 @@ module tb_boot;
       bit used_cam;
       first = march_model(bank, 1'b1, exp_table[bank], model_cam);
       if (first.pass) continue;
+      // a spare in use fails with the row it holds, which stays failing; the test row of a
+      // spare in use reached the replaced row and says nothing about the spare
       failing = first.rows[LogicalRows-1:0];
       for (int spare = 0; spare < SpareRows; spare++) begin
-        if (first.rows[LogicalRows+spare]) begin
-          if (exp_table[bank][spare].valid) failing[exp_table[bank][spare].row] = 1'b1;
+        bit in_use;
+        bit spare_failed;
+        in_use = exp_table[bank][spare].valid && !exp_table[bank][spare].bad;
+        spare_failed = in_use ? first.rows[exp_table[bank][spare].row] :
+            first.rows[LogicalRows+spare];
+        if (spare_failed) begin
           exp_table[bank][spare].bad   = 1'b1;
           exp_table[bank][spare].valid = 1'b0;
         end
@@ -1242,6 +1255,20 @@ module tb_boot;
     // one row repaired in spare rows, the retest fails on a word it did not see
     row_fault[17][25] = 1'b1;
     retest_fault[17]  = 7 * RowWords + 7;
+    // a fused row on a good spare, the row it replaced faulty: only test row 32 fails, which
+    // is ignored, so the retest passes with the fuse map as it was
+    fuse_map(20, 0, FuseKindMap, 14);
+    row_fault[20][14] = 1'b1;
+    // a fused row on a good spare over a good row: the first test passes
+    fuse_map(21, 1, FuseKindMap, 7);
+    // a fused spare row fails over a good row: the row moves to the other spare
+    fuse_map(22, 0, FuseKindMap, 9);
+    row_fault[22][32] = 1'b1;
+    // test row 33 fails under spare 1 in use and is ignored, so the other failing row takes
+    // the free spare 0
+    fuse_map(23, 1, FuseKindMap, 4);
+    row_fault[23][4]  = 1'b1;
+    row_fault[23][10] = 1'b1;
   endfunction
 
   // random fault maps and fuse records; the cam demand stays within its entries, so that the
@@ -1316,9 +1343,36 @@ module tb_boot;
     end
     if (table_q[15][1] != entry(1, 0, RowSourceFuse, 0) || table_q[15][0] != '0)
       fail("bank 15 by hand");
+    if (table_q[20][0] != entry(0, 1, RowSourceFuse, 14) || table_q[20][1] != '0)
+      fail("bank 20 by hand");
+    if (table_q[21][1] != entry(0, 1, RowSourceFuse, 7) || table_q[21][0] != '0)
+      fail("bank 21 by hand");
+    if (table_q[22][0] != entry(
+            1, 0, RowSourceFuse, 9
+        ) || table_q[22][1] != entry(
+            0, 1, RowSourceSoft, 9
+        )) begin
+      fail("bank 22 by hand");
+    end
+    if (table_q[23][1] != entry(
+            0, 1, RowSourceFuse, 4
+        ) || table_q[23][0] != entry(
+            0, 1, RowSourceSoft, 10
+        )) begin
+      fail("bank 23 by hand");
+    end
+    begin
+      int retests[NumBanks];
+      for (int bank = 0; bank < NumBanks; bank++) retests[bank] = 0;
+      foreach (starts[index]) begin
+        if (starts[index].active && !starts[index].spare_rows) retests[starts[index].bank]++;
+      end
+      if (retests[20] != 1 || retests[21] != 0 || retests[22] != 1 || retests[23] != 1)
+        fail("retests of the fused banks by hand");
+    end
     if (retired != (NumBanks'(1) << 11 | NumBanks'(1) << 13 | NumBanks'(1) << 17))
       fail("retired banks by hand");
-    if (status.soft_rows != 6 || status.cam_banks != 3) fail("repair counters by hand");
+    if (status.soft_rows != 8 || status.cam_banks != 3) fail("repair counters by hand");
     if (load_live[NumChannels-1] || !load_live[NumChannels-2]) fail("live channels by hand");
   endfunction
 
