@@ -4,7 +4,7 @@ interface pcs_bank_if #(
   import pcs_pkg::*;
 
   // request, driven from engine flops
-  // a march engine's port is PhysAddrWidth wide and reaches the spare rows directly
+  // a march engine's port is PhysAddrWidth wide and reaches the spare rows through rows 32 and 33
   logic                 rd_en;
   bank_id_t             rd_bank;
   logic [AddrWidth-1:0] rd_addr;

@@ -7,6 +7,8 @@ interface pcs_test_if;
   // boot test: reset-value program without its pauses; spare_rows adds rows 32 and 33
   logic                                     boot;
   logic                                     spare_rows;
+  // with spare_rows, spare test rows left out because their spare row is in use
+  logic [SpareRows-1:0]                     skip_rows;
 
   // march engine result, done is a one-cycle pulse
   logic                                     busy;
@@ -22,6 +24,7 @@ interface pcs_test_if;
       output bank,
       output boot,
       output spare_rows,
+      output skip_rows,
       input busy,
       input done,
       input pass,
@@ -36,6 +39,7 @@ interface pcs_test_if;
       input bank,
       input boot,
       input spare_rows,
+      input skip_rows,
       output busy,
       output done,
       output pass,
