@@ -147,9 +147,10 @@ request register, so the memory address pins are still driven straight from
 a register and the port latencies do not change. The CAM and the injection
 compares keep using the registered logical address. The march engines' bank
 ports are 11 bits wide: a row field of 32 + s addresses spare row s when
-its entry is not in use, and the row that the entry replaces when it is, so
-a boot test with spare rows reaches every physical row exactly once. Only the
-boot test uses these addresses. A runtime march
+its entry is not in use, and the row that the entry replaces when it is.
+Only the boot test uses these addresses, and it steps over the test row of a
+spare in use (``skip_rows`` of the test handshake), so a replaced row is never
+accessed and a mapped spare row is reached once, through its logical row. A runtime march
 reaches a mapped spare row through its logical row.
 
 The march engine counts rows and columns separately, so the address orders

@@ -261,10 +261,10 @@ marked "not in the suite" is planned and does not exist yet.
        spare failed at every boot with the strap high, was marked bad and
        moved, and a bank with both spares fused was retired.
      - serious
-     - Test row ``32 + s`` reaches the physical row that entry ``s``
-       replaces while the entry is in use, so every physical row is tested
-       exactly once. A failing logical row under an entry in use marks that
-       spare bad, and a failing test row ``32 + s`` under an entry in use is
-       ignored.
+     - The test row ``32 + s`` of a spare in use is stepped over, so the
+       spare row is tested once, through its logical row, and the row it
+       replaced is never accessed (testing it would fail every healthy
+       fused bank on its bad row). A failing logical row under an entry in
+       use marks that spare bad.
      - ``boot_bad_spare`` (two banks with good fused spares keep them),
-       ``tb_router``, ``tb_boot``
+       ``tb_march`` (skipped rows), ``tb_boot``

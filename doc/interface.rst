@@ -1326,12 +1326,13 @@ Boot test
 Both march engines test the banks in bank order, each taking the next bank
 when it is free, engine 0 first. A boot test runs the reset value of the march
 program with its pause elements skipped, whatever the program registers hold.
-The first test of a bank covers all 34 physical rows, each exactly once.
-Test rows 0 to 31 are logical rows through the table, so a mapped row is
-tested in its spare row. Test row ``32 + s`` reaches spare row ``s`` when
-entry ``s`` is not in use (not valid, or bad), and the physical row that
-entry ``s`` replaces when it is in use, so the row that a repair took out of
-service is tested in place of its spare. The address orders extend to 34 rows: with fast-column
+The first test of a bank covers rows 0 to 31 as logical rows through the
+table, so a mapped row is tested in its spare row, and each spare row that is
+not in use (its entry not valid, or bad) as test row ``32 + s``. The test
+rows of spare rows in use are stepped over: their cycles pass without an
+access, so the order and timing of every other address stay the same, and a
+row that a repair took out of service is never accessed again. Every row in
+use is thus tested exactly once. The address orders extend to 34 rows: with fast-column
 addressing the column counts fastest, with fast-row addressing the row
 counts fastest, and a descending element visits the same addresses in reverse
 order. Besides its word log, the engine records the set of failing rows, so a
@@ -1344,9 +1345,8 @@ A bank that fails gets soft repair, in this order:
 
 1. A failing test row ``x`` below 32 whose entry ``s`` is in use means that
    spare row ``s`` failed: entry ``s`` is marked bad, and row ``x`` stays in
-   the failing rows. A failing test row ``32 + s`` marks spare row ``s`` bad
-   when entry ``s`` is not in use, and is ignored when it is, because it is
-   the row that the repair replaces.
+   the failing rows. A failing test row ``32 + s`` marks spare row ``s``
+   bad.
 2. When the failing logical rows fit in the bank's spare rows that are
    neither mapped nor bad, each row takes one, in ascending order of row and
    of spare, with source soft, and a ``repair`` report is logged per row
