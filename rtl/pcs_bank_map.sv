@@ -364,6 +364,7 @@ module pcs_bank_map
     assign test[engine].bank = held_bank[engine];
     assign test[engine].boot = 1'b0;
     assign test[engine].spare_rows = 1'b0;
+    assign test[engine].skip_rows = '0;
   end
 
   pcs_bank_map_tests #(

@@ -139,6 +139,7 @@ module pcs_boot
   logic [NumEngines-1:0] boot_start;
   bank_id_t [NumEngines-1:0] boot_bank;
   logic [NumEngines-1:0] boot_spare_rows;
+  logic [NumEngines-1:0][SpareRows-1:0] boot_skip_rows;
   logic [NumEngines-1:0] engine_busy;
   logic [NumEngines-1:0] engine_done;
   logic [NumEngines-1:0] engine_pass;
@@ -176,6 +177,7 @@ module pcs_boot
       .start_o         (boot_start),
       .bank_o          (boot_bank),
       .spare_rows_o    (boot_spare_rows),
+      .skip_rows_o     (boot_skip_rows),
       .busy_i          (engine_busy),
       .done_i          (engine_done),
       .pass_i          (engine_pass),
@@ -240,6 +242,8 @@ module pcs_boot
     assign engine_test[engine].boot = active || map_test[engine].boot;
     assign engine_test[engine].spare_rows = active ? boot_spare_rows[engine]
         : map_test[engine].spare_rows;
+    assign engine_test[engine].skip_rows = active ? boot_skip_rows[engine]
+        : map_test[engine].skip_rows;
 
     assign map_test[engine].busy = !active && engine_test[engine].busy;
     assign map_test[engine].done = !active && engine_test[engine].done;

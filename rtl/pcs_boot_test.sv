@@ -13,6 +13,7 @@ module pcs_boot_test
     output logic       [    NumEngines-1:0]                start_o,
     output bank_id_t   [    NumEngines-1:0]                bank_o,
     output logic       [    NumEngines-1:0]                spare_rows_o,
+    output logic       [    NumEngines-1:0][SpareRows-1:0] skip_rows_o,
     input  logic       [    NumEngines-1:0]                busy_i,
     input  logic       [    NumEngines-1:0]                done_i,
     input  logic       [    NumEngines-1:0]                pass_i,
@@ -90,6 +91,7 @@ module pcs_boot_test
   logic [NumEngines-1:0] lead_q;
   logic [NumEngines-1:0] start_q;
   logic [NumEngines-1:0] retest_q;
+  logic [NumEngines-1:0][SpareRows-1:0] skip_q;
   logic [NumEngines-1:0] cam_q;
   logic [NumEngines-1:0] pending_q;
   bank_id_t next_bank_q;
@@ -173,6 +175,22 @@ module pcs_boot_test
     end
   end
 
+  // spares in use of each engine's bank, their test rows are left out of the first test
+  logic [NumEngines-1:0][SpareRows-1:0] in_use;
+
+  always_comb begin
+    in_use = '0;
+    for (int unsigned engine = 0; engine < NumEngines; engine++) begin
+      for (int unsigned bank = 0; bank < NumBanks; bank++) begin
+        if (bank_q[engine] == bank_id_t'(bank)) begin
+          for (int unsigned spare = 0; spare < SpareRows; spare++) begin
+            in_use[engine][spare] = entry_i[bank][spare].valid && !entry_i[bank][spare].bad;
+          end
+        end
+      end
+    end
+  end
+
   // engine state; the test bank is shown two cycles before the start
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -181,6 +199,7 @@ module pcs_boot_test
       lead_q <= '0;
       start_q <= '0;
       retest_q <= '0;
+      skip_q <= '0;
       cam_q <= '0;
       pending_q <= '0;
       next_bank_q <= '0;
@@ -208,6 +227,7 @@ module pcs_boot_test
           end
           EngLead: begin
             lead_q[engine] <= 1'b1;
+            skip_q[engine] <= retest_q[engine] ? '0 : in_use[engine];
             if (lead_q[engine] && !busy_i[engine]) begin
               state_q[engine] <= EngRun;
               start_q[engine] <= 1'b1;
@@ -239,8 +259,8 @@ module pcs_boot_test
     end
   end
 
-  // soft repair plan: a spare in use is judged by its logical row, which stays failing, because
-  // its test row reached the row it replaced, and a spare not in use by its test row
+  // soft repair plan: a spare in use is judged by its logical row, and a spare not in use by its
+  // test row (the first test leaves out the test row of a spare in use)
   row_entry_t [SpareRows-1:0] plan_entry;
   logic [SpareRows-1:0] plan_mark;
   logic [SpareRows-1:0] plan_free;
@@ -449,6 +469,7 @@ module pcs_boot_test
     assign start_o[engine] = start_q[engine];
     assign bank_o[engine] = bank_q[engine];
     assign spare_rows_o[engine] = !retest_q[engine];
+    assign skip_rows_o[engine] = skip_q[engine];
     assign test_valid_o[engine] = (state_q[engine] != EngIdle);
   end
 

@@ -87,6 +87,7 @@ module pcs_march
   logic                                                 pass_q;
   bank_id_t                                             bank_q;
   phys_row_t                                            last_row_q;
+  logic       [        SpareRows-1:0]                   skip_q;
   element_t   [      MaxElements-1:0]                   program_q;
   logic       [   NumBackgrounds-1:0]                   bg_mask_q;
   logic       [      MaxElements-1:0]                   run_first_q;
@@ -204,6 +205,7 @@ module pcs_march
   // issue stage
   march_op_t                    op;
   phys_addr_t                   issue_addr;
+  logic                         issue_skip;
   logic                         issue_rd;
   logic                         issue_wr;
   logic                         row_end;
@@ -220,8 +222,10 @@ module pcs_march
   always_comb begin
     op = current_q.ops[current_op_q];
     issue_addr = {current_row_q, current_column_q};
-    issue_rd = current_valid_q && !current_q.pause && !op.write;
-    issue_wr = current_valid_q && !current_q.pause && op.write;
+    // rows 32 and 33 are the only rows with the top bit set
+    issue_skip = current_row_q[RowWidth] && skip_q[current_row_q[0]];
+    issue_rd = current_valid_q && !current_q.pause && !issue_skip && !op.write;
+    issue_wr = current_valid_q && !current_q.pause && !issue_skip && op.write;
 
     // row and column counters, each counting in the element's direction
     row_end = current_q.down ? (current_row_q == '0) : (current_row_q == last_row_q);
@@ -260,6 +264,7 @@ module pcs_march
       pass_q <= 1'b0;
       bank_q <= '0;
       last_row_q <= '0;
+      skip_q <= '0;
       bg_mask_q <= '0;
       run_first_q <= '0;
       run_other_q <= '0;
@@ -273,6 +278,7 @@ module pcs_march
             pass_q <= 1'b0;
             bank_q <= test.bank;
             last_row_q <= test.spare_rows ? phys_row_t'(PhysRows - 1) : phys_row_t'(LogicalRows - 1);
+            skip_q <= test.spare_rows ? test.skip_rows : '0;
             bg_mask_q <= start_backgrounds;
             run_first_q <= cfg_in_range & cfg_runs;
             run_other_q <= cfg_in_range & cfg_runs & ~cfg_first_only;

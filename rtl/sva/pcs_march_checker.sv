@@ -7,6 +7,7 @@ module pcs_march_checker
     input bank_id_t                                              bank_i,
     input logic                                                  boot_i,
     input logic                                                  spare_rows_i,
+    input logic       [        SpareRows-1:0]                    skip_rows_i,
     input logic                                                  busy_i,
     input logic                                                  done_i,
     input logic                                                  pass_i,
@@ -35,6 +36,9 @@ module pcs_march_checker
   bank_id_t  bank_q;
   logic      boot_q;
   phys_row_t rows_q;
+  row_set_t  skip_q;
+  logic      read_skipped;
+  logic      write_skipped;
   logic      duplicate;
   logic      bad_count;
   logic      rows_missing;
@@ -49,6 +53,7 @@ module pcs_march_checker
       bank_q <= '0;
       boot_q <= 1'b0;
       rows_q <= '0;
+      skip_q <= '0;
     end else begin
       if (accept) begin
         open_q <= 1'b1;
@@ -56,6 +61,7 @@ module pcs_march_checker
         bank_q <= bank_i;
         boot_q <= boot_i;
         rows_q <= spare_rows_i ? phys_row_t'(PhysRows) : phys_row_t'(LogicalRows);
+        skip_q <= spare_rows_i ? row_set_t'({skip_rows_i, LogicalRows'(0)}) : '0;
       end else begin
         if (done_i) begin
           open_q <= 1'b0;
@@ -65,6 +71,16 @@ module pcs_march_checker
         end
       end
     end
+  end
+
+  // skipped spare test rows by full row compare
+  always_comb begin
+    phys_row_t read_row;
+    phys_row_t write_row;
+    read_row = rd_addr_i[PhysAddrWidth-1:ColumnWidth];
+    write_row = wr_addr_i[PhysAddrWidth-1:ColumnWidth];
+    read_skipped = (read_row < phys_row_t'(PhysRows)) && skip_q[read_row];
+    write_skipped = (write_row < phys_row_t'(PhysRows)) && skip_q[write_row];
   end
 
   always_comb begin
@@ -110,6 +126,10 @@ module pcs_march_checker
   a_write_row :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       wr_en_i |-> wr_addr_i[PhysAddrWidth-1:ColumnWidth] < rows_q);
+  a_read_skipped :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_en_i |-> !read_skipped);
+  a_write_skipped :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wr_en_i |-> !write_skipped);
   // a port narrower than PhysAddrWidth would fold the spare rows onto rows 0 and 1
   a_port_width :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -170,6 +190,7 @@ bind pcs_march pcs_march_checker u_pcs_march_checker (
     .bank_i(test.bank),
     .boot_i(test.boot),
     .spare_rows_i(test.spare_rows),
+    .skip_rows_i(test.skip_rows),
     .busy_i(test.busy),
     .done_i(test.done),
     .pass_i(test.pass),
