@@ -206,6 +206,7 @@ module pcs_march
   march_op_t                    op;
   phys_addr_t                   issue_addr;
   logic                         issue_skip;
+  logic                         issue_read_slot;
   logic                         issue_rd;
   logic                         issue_wr;
   logic                         row_end;
@@ -224,7 +225,8 @@ module pcs_march
     issue_addr = {current_row_q, current_column_q};
     // rows 32 and 33 are the only rows with the top bit set
     issue_skip = current_row_q[RowWidth] && skip_q[current_row_q[0]];
-    issue_rd = current_valid_q && !current_q.pause && !issue_skip && !op.write;
+    issue_read_slot = current_valid_q && !current_q.pause && !op.write;
+    issue_rd = issue_read_slot && !issue_skip;
     issue_wr = current_valid_q && !current_q.pause && !issue_skip && op.write;
 
     // row and column counters, each counting in the element's direction
@@ -251,9 +253,23 @@ module pcs_march
         (!current_valid_q || current_finish);
   end
 
-  // read pipeline empty
-  logic compare_idle;
-  assign compare_idle = !request_rd_q && (expect_valid_q == '0) && !compare_fail_q && !insert_valid_q;
+  // read pipeline empty; a skipped read holds the drain as an issued one would, so that a
+  // test takes the same time with or without skipped rows
+  logic                       slot_request_q;
+  logic [BankReadLatency-1:0] slot_expect_q;
+  logic                       compare_idle;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      slot_request_q <= 1'b0;
+      slot_expect_q  <= '0;
+    end else begin
+      slot_request_q <= issue_read_slot;
+      slot_expect_q  <= {slot_expect_q[BankReadLatency-2:0], slot_request_q};
+    end
+  end
+
+  assign compare_idle = !slot_request_q && (slot_expect_q == '0) && !compare_fail_q && !insert_valid_q;
 
   // control
   always_ff @(posedge clk_i) begin

@@ -347,11 +347,12 @@ module tb_march;
     return options;
   endfunction
 
-  // boot and spare_rows come from the model; the engine must take them with
-  // the start alone, so they change randomly in every later cycle
+  // boot, spare_rows and skip_rows come from the model; the engine must take
+  // them with the start alone, so they change randomly in every later cycle
   task automatic scramble_mode();
     test.boot <= 1'($urandom());
     test.spare_rows <= 1'($urandom());
+    test.skip_rows <= 2'($urandom());
   endtask
 
   task automatic run_test(string name, march_model model, sram_fault_t faults[$], options_t options,
@@ -390,6 +391,7 @@ module tb_march;
     test.bank <= expected_bank;
     test.boot <= model.boot;
     test.spare_rows <= model.rows == ModelRows;
+    test.skip_rows <= model.skip;
     test.start <= 1'b1;
     if (options.release_reset) begin
       rst_n <= 1'b1;
@@ -486,9 +488,12 @@ module tb_march;
       end
     end
 
-    // every word of the test space, and no other, takes the same number of operations
+    // every word of the test space, and no other, takes the same number of operations,
+    // and a skipped word none
     if (model.program_ops > 0) begin
       int unsigned touched[];
+      int unsigned per_word;
+      per_word = model.program_ops / model.accessed_words();
       touched = new[PhysWords];
       for (index = 0; index < model.program_ops; index++) begin
         if (requests[index].addr >= model.words()) begin
@@ -504,13 +509,13 @@ module tb_march;
         touched[requests[index].addr]++;
       end
       for (int unsigned addr = 0; addr < model.words(); addr++) begin
-        if (touched[addr] != model.program_ops / model.words()) begin
+        if (touched[addr] != (model.skipped(addr) ? 0 : per_word)) begin
           fail($sformatf(
                "%s: word %0d takes %0d operations, %0d expected",
                name,
                addr,
                touched[addr],
-               model.program_ops / model.words()
+               model.skipped(addr) ? 0 : per_word
                ));
           break;
         end
@@ -578,20 +583,28 @@ module tb_march;
       fail($sformatf("%s: %0d read returns for %0d reads", name, responses.size(), reads));
     end
 
-    // clear of a passing bank, one zero write per word of the test space in increasing order
+    // clear of a passing bank, one zero write per word of the test space in increasing order,
+    // skipped words left out
     if (model.pass) begin
+      int unsigned clear_addr[$];
+      for (int unsigned addr = 0; addr < model.words(); addr++) begin
+        if (!model.skipped(addr)) begin
+          clear_addr.push_back(addr);
+        end
+      end
       seen = new[model.words()];
-      if (requests.size() != model.program_ops + model.words()) begin
+      if (requests.size() != model.program_ops + clear_addr.size()) begin
         fail($sformatf(
              "%s: %0d requests after the program, %0d expected",
              name,
              requests.size() - model.program_ops,
-             model.words()
+             clear_addr.size()
              ));
       end else begin
         for (index = model.program_ops; index < requests.size(); index++) begin
           if (!requests[index].write || requests[index].data !== '0 ||
-              seen[requests[index].addr] || requests[index].addr != index - model.program_ops) begin
+              seen[requests[index].addr] ||
+              requests[index].addr != clear_addr[index-model.program_ops]) begin
             fail($sformatf("%s: clear request %0d is not a fresh zero write", name, index));
             break;
           end
@@ -607,7 +620,11 @@ module tb_march;
       end
       if (options.clean_memory) begin
         for (int unsigned addr = 0; addr < model.words(); addr++) begin
-          if (sram_peek(MemIndex, addr) != '0) begin
+          if (model.skipped(addr) && sram_peek(MemIndex, addr) != model.cells[addr]) begin
+            fail($sformatf("%s: skipped word %0d changed", name, addr));
+            break;
+          end
+          if (!model.skipped(addr) && sram_peek(MemIndex, addr) != '0) begin
             fail($sformatf("%s: word %0d not cleared", name, addr));
             break;
           end
@@ -1190,6 +1207,89 @@ module tb_march;
     run_test("boot, 32 rows, fault in spare row 32", model, faults, options, total);
   endtask
 
+  // skipped spare test rows: stepped over without an access, in the cycles they would take
+  task automatic test_skip();
+    march_model model;
+    sram_fault_t none[$];
+    sram_fault_t faults[$];
+    options_t options;
+    longint unsigned total;
+    longint unsigned plain_total;
+
+    model = boot_model(1'b1);
+    run_test("boot, 34 rows, no skip", model, none, default_options(), plain_total);
+    for (int unsigned pattern = 1; pattern < 4; pattern++) begin
+      logic [1:0] skip;
+      string name;
+      int unsigned hits;
+      int unsigned words;
+      skip = 2'(pattern);
+      name = $sformatf("boot, 34 rows, skip %b", skip);
+      model = boot_model(1'b1);
+      model.skip = skip;
+      options = default_options();
+      options.scramble_after = 1000;
+      run_test(name, model, none, options, total);
+
+      // counted at the bank port, apart from the model
+      hits = 0;
+      foreach (requests[index]) begin
+        if (requests[index].addr >= 1024 && skip[(requests[index].addr-1024)/32]) begin
+          hits++;
+        end
+      end
+      words = 1088 - 32 * $countones(skip);
+      if (hits != 0) begin
+        fail($sformatf("%s: %0d requests to skipped rows", name, hits));
+      end
+      if (requests.size() != (7 * 10 + 1) * words) begin
+        fail($sformatf("%s: %0d requests, %0d expected", name, requests.size(), (7 * 10 + 1) * words));
+      end
+      if (total != plain_total) begin
+        fail($sformatf("%s: %0d cycles, %0d without skips", name, total, plain_total));
+      end
+
+      // a fault in a skipped row never fails the test, one in a spare row under test does
+      options = default_options();
+      options.clean_memory = 1'b0;
+      for (int unsigned spare = 0; spare < 2; spare++) begin
+        faults = '{fault_at(FaultStuckAt, 1024 + 32 * spare + 5 + 7 * spare, 13 + spare, spare[0])};
+        model = boot_model(1'b1);
+        model.skip = skip;
+        run_test($sformatf("%s, fault in row %0d", name, 32 + spare), model, faults, options, total);
+        if (skip[spare] && (!results[0].pass || results[0].rows != '0)) begin
+          fail($sformatf("%s: fault in skipped row %0d fails the test", name, 32 + spare));
+        end
+        if (!skip[spare] && (results[0].pass || results[0].rows != row_set_t'(1) << (32 + spare))) begin
+          fail($sformatf("%s: fault in row %0d under test, rows %h", name, 32 + spare,
+                         results[0].rows));
+        end
+      end
+      faults = '{fault_at(FaultStuckAt, 31 * 32 + 30, 2, 1'b1)};
+      model = boot_model(1'b1);
+      model.skip = skip;
+      run_test($sformatf("%s, fault in row 31", name), model, faults, options, total);
+      if (results[0].pass || results[0].rows != row_set_t'(1) << 31) begin
+        fail($sformatf("%s: fault in row 31, rows %h", name, results[0].rows));
+      end
+    end
+
+    // without spare rows the skip set has no effect
+    model = boot_model(1'b0);
+    model.skip = 2'b11;
+    run_test("boot, 32 rows, skip 11 ignored", model, none, default_options(), total);
+
+    // any program over 34 rows skips the same way
+    for (int unsigned index = 0; index < 3; index++) begin
+      model = new_model(0, 7'(1 << $urandom_range(0, NumBackgrounds - 1)));
+      model.rows = ModelRows;
+      random_program(model, 1'b1, 5);
+      model.skip = 2'($urandom_range(1, 3));
+      run_test($sformatf("34 rows, skip %b, random %0d", model.skip, index), model, none,
+               default_options(), total);
+    end
+  endtask
+
   // reset in mid-test, then a start in the first cycle after reset
   task automatic test_reset();
     march_model model;
@@ -1204,6 +1304,7 @@ module tb_march;
     test.bank <= expected_bank;
     test.boot <= 1'b0;
     test.spare_rows <= 1'b1;
+    test.skip_rows <= '0;
     test.start <= 1'b1;
     @(posedge clk);
     test.start <= 1'b0;
@@ -1241,6 +1342,7 @@ module tb_march;
     test.bank = '0;
     test.boot = 1'b0;
     test.spare_rows = 1'b0;
+    test.skip_rows = '0;
     cfg.next_enable = '0;
     cfg.next_length = '{default: Len1024};
     cfg.boundary = '0;
@@ -1269,6 +1371,7 @@ module tb_march;
     test_spare_order();
     test_boot();
     test_fail_rows();
+    test_skip();
     test_reset();
 
     if (errors == 0) begin

@@ -78,6 +78,8 @@ package tb_march_model_pkg;
     // rows under test (32 or 34); a boot test runs no pause
     int unsigned            rows;
     bit                     boot;
+    // spare test rows stepped over without an access (34 rows only)
+    bit              [ 1:0] skip;
 
     model_word_t            cells           [   ModelWords];
     longint                 written         [   ModelWords];
@@ -104,6 +106,7 @@ package tb_march_model_pkg;
       bg_mask = '0;
       rows = ModelLogicalRows;
       boot = 0;
+      skip = '0;
       for (int unsigned addr = 0; addr < ModelWords; addr++) begin
         cells[addr]   = '0;
         written[addr] = 0;
@@ -222,6 +225,25 @@ package tb_march_model_pkg;
       return rows * ModelRowWords;
     endfunction
 
+    function bit skipped(int unsigned addr);
+      if (rows != ModelRows || addr < ModelLogicalWords || addr >= ModelWords) begin
+        return 0;
+      end
+      return skip[addr/ModelRowWords-ModelLogicalRows];
+    endfunction
+
+    // words of the test space that take operations
+    function int unsigned accessed_words();
+      int unsigned count;
+      count = 0;
+      for (int unsigned addr = 0; addr < words(); addr++) begin
+        if (!skipped(addr)) begin
+          count++;
+        end
+      end
+      return count;
+    endfunction
+
     // operation sequence
 
     function void push(bit write, int unsigned addr, model_word_t data, longint unsigned offset,
@@ -278,6 +300,11 @@ package tb_march_model_pkg;
           for (int unsigned position = 0; position < words(); position++) begin
             int unsigned addr;
             addr = visit_addr(word[0], word[1], rows, position);
+            // a skipped word keeps its cycles, idle
+            if (skipped(addr)) begin
+              offset += longint'(count);
+              continue;
+            end
             for (int unsigned index = 0; index < count; index++) begin
               model_word_t data;
               data = pattern(bg) ^ (word[8+2*index] ? '1 : '0);
