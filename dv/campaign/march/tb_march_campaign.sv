@@ -411,6 +411,7 @@ module tb_march_campaign;
     test_bus.bank = '0;
     test_bus.boot = 1'b0;
     test_bus.spare_rows = 1'b0;
+    test_bus.skip_rows = '0;
     cfg_bus.next_enable = '0;
     cfg_bus.next_length = '{default: Len1024};
     cfg_bus.boundary = '0;

@@ -265,7 +265,17 @@ module tb_boot;
     return 1'b0;
   endfunction
 
+  // spares in use, whose test rows the first test skips
+  function automatic logic [SpareRows-1:0] in_use(input row_entry_t entries[SpareRows]);
+    logic [SpareRows-1:0] spares;
+    for (int spare = 0; spare < SpareRows; spare++) begin
+      spares[spare] = entries[spare].valid && !entries[spare].bad;
+    end
+    return spares;
+  endfunction
+
   function automatic result_t march_model(input int bank, input bit spare_rows,
+                                          input logic [SpareRows-1:0] skip,
                                           input row_entry_t entries[SpareRows],
                                           const ref cam_entry_t cam[$]);
     result_t result;
@@ -289,13 +299,13 @@ module tb_boot;
             (phys_faulty(bank, phys) || (!spare_rows && addr == retest_fault[bank]));
       end else begin
         // test row 32+s is the spare row itself when the spare is not in use, and the row it
-        // replaced when it is
+        // replaced when it is; a skipped test row is not accessed at all
         int spare;
         spare = addr / RowWords - LogicalRows;
         if (entries[spare].valid && !entries[spare].bad) begin
           phys = int'(entries[spare].row) * RowWords + addr % RowWords;
         end
-        failing = phys_faulty(bank, phys);
+        failing = !skip[spare] && phys_faulty(bank, phys);
       end
       if (failing) begin
         result.rows[addr/RowWords] = 1'b1;
@@ -387,6 +397,7 @@ module tb_boot;
     int bank;
     bit boot;
     bit spare_rows;
+    logic [SpareRows-1:0] skip_rows;
     bit active;
   } start_t;
   start_t starts[$];
@@ -406,12 +417,15 @@ module tb_boot;
   bank_id_t [NumEngines-1:0] engine_start_bank;
   logic [NumEngines-1:0] engine_boot;
   logic [NumEngines-1:0] engine_spare_rows;
+  logic [NumEngines-1:0][SpareRows-1:0] engine_skip_rows;
+  logic [NumEngines-1:0][SpareRows-1:0] map_skip_rows;
 
   for (genvar engine = 0; engine < NumEngines; engine++) begin : g_engine
     assign engine_start[engine] = engine_test_bus[engine].start;
     assign engine_start_bank[engine] = engine_test_bus[engine].bank;
     assign engine_boot[engine] = engine_test_bus[engine].boot;
     assign engine_spare_rows[engine] = engine_test_bus[engine].spare_rows;
+    assign engine_skip_rows[engine] = engine_test_bus[engine].skip_rows;
     assign engine_test_bus[engine].busy = engine_busy[engine];
     assign engine_test_bus[engine].done = engine_done[engine];
     assign engine_test_bus[engine].pass = engine_pass[engine];
@@ -447,18 +461,35 @@ module tb_boot;
 
         if (engine_start[engine] && !engine_busy[engine]) begin
           row_entry_t entries[SpareRows];
+          logic [SpareRows-1:0] skip;
+          bit tested;
           int bank;
           bank = int'(engine_start_bank[engine]);
+          for (int spare = 0; spare < SpareRows; spare++) entries[spare] = table_q[bank][spare];
+          // skip set: the spares in use at the first boot test of the bank, none at its retest,
+          // the bank map's value after boot
+          tested = 1'b0;
+          foreach (starts[index]) begin
+            if (starts[index].active && starts[index].bank == bank) tested = 1'b1;
+          end
+          if (!rowmap_bus.active) skip = map_skip_rows[engine];
+          else if (tested) skip = '0;
+          else skip = in_use(entries);
+          if (engine_skip_rows[engine] !== skip) begin
+            fail($sformatf("engine %0d bank %0d %s: skip rows %b, expected %b", engine, bank,
+                           !rowmap_bus.active ? "after boot" : tested ? "retest" : "first test",
+                           engine_skip_rows[engine], skip));
+          end
           starts.push_back('{engine: engine, bank: bank, boot: engine_boot[engine],
-                           spare_rows: engine_spare_rows[engine], active: rowmap_bus.active});
+                           spare_rows: engine_spare_rows[engine],
+                           skip_rows: engine_skip_rows[engine], active: rowmap_bus.active});
           if (rowmap_bus.active && !(lead_valid[engine] == 2'b11 && rowmap_bus.test_valid[engine]
               && lead_bank[engine][0] == bank_id_t'(bank) && lead_bank[engine][1] == bank_id_t'(bank)
               && rowmap_bus.test_bank[engine] == bank_id_t'(bank))) begin
             fail($sformatf("engine %0d started on bank %0d without a two-cycle lead", engine, bank
                  ));
           end
-          for (int spare = 0; spare < SpareRows; spare++) entries[spare] = table_q[bank][spare];
-          engine_result[engine] = march_model(bank, engine_spare_rows[engine], entries, cam);
+          engine_result[engine] = march_model(bank, engine_spare_rows[engine], skip, entries, cam);
           engine_bank[engine] <= bank_id_t'(bank);
           engine_busy[engine] <= 1'b1;
           engine_left[engine] <= $urandom_range(2, 14);
@@ -513,6 +544,7 @@ module tb_boot;
     assign map_test_bus[engine].bank = map_bank[engine];
     assign map_test_bus[engine].boot = map_boot[engine];
     assign map_test_bus[engine].spare_rows = map_spare_rows[engine];
+    assign map_test_bus[engine].skip_rows = map_skip_rows[engine];
   end
   assign map_repair_bus.take = map_take;
   assign map_repair_bus.take_engine = map_take_engine;
@@ -527,6 +559,7 @@ module tb_boot;
           map_bank[engine] <= bank_id_t'($urandom_range(0, NumBanks - 1));
           map_boot[engine] <= 1'($urandom);
           map_spare_rows[engine] <= 1'($urandom);
+          map_skip_rows[engine] <= 2'($urandom);
         end
         map_take <= ($urandom_range(0, 7) == 0);
         map_take_engine <= 1'($urandom);
@@ -732,10 +765,10 @@ module tb_boot;
       int free[$];
       bit retest;
       bit used_cam;
-      first = march_model(bank, 1'b1, exp_table[bank], model_cam);
+      first = march_model(bank, 1'b1, in_use(exp_table[bank]), exp_table[bank], model_cam);
       if (first.pass) continue;
       // a spare in use fails with the row it holds, which stays failing; the test row of a
-      // spare in use reached the replaced row and says nothing about the spare
+      // spare in use is skipped
       failing = first.rows[LogicalRows-1:0];
       for (int spare = 0; spare < SpareRows; spare++) begin
         bit in_use;
@@ -773,7 +806,7 @@ module tb_boot;
       end
       if (retest) begin
         exp_retests[bank] = 1;
-        second = march_model(bank, 1'b0, exp_table[bank], model_cam);
+        second = march_model(bank, 1'b0, '0, exp_table[bank], model_cam);
         if (second.pass) continue;
         if (used_cam) begin
           exp_takes.push_back('{bank: bank, retest: 1'b1});
@@ -1151,18 +1184,20 @@ module tb_boot;
       map_bank[engine] <= bank_id_t'(bank + engine);
       map_boot[engine] <= 1'b0;
       map_spare_rows[engine] <= 1'b0;
+      map_skip_rows[engine] <= 2'(engine + 1);
       @(negedge clk);
       map_start[engine] <= 1'b0;
       if (starts.size() != started + 1) begin
         fail($sformatf("bank map start did not reach engine %0d", engine));
       end else if (starts[$].bank != bank + engine || starts[$].boot || starts[$].spare_rows
-                   || starts[$].engine != engine) begin
+                   || starts[$].skip_rows != 2'(engine + 1) || starts[$].engine != engine) begin
         fail($sformatf(
-             "engine %0d got bank %0d boot %0d spare rows %0d",
+             "engine %0d got bank %0d boot %0d spare rows %0d skip rows %b",
              engine,
              starts[$].bank,
              starts[$].boot,
-             starts[$].spare_rows
+             starts[$].spare_rows,
+             starts[$].skip_rows
              ));
       end
       waited = 0;
@@ -1255,8 +1290,8 @@ module tb_boot;
     // one row repaired in spare rows, the retest fails on a word it did not see
     row_fault[17][25] = 1'b1;
     retest_fault[17]  = 7 * RowWords + 7;
-    // a fused row on a good spare, the row it replaced faulty: only test row 32 fails, which
-    // is ignored, so the retest passes with the fuse map as it was
+    // a fused row on a good spare, the row it replaced faulty: test row 32 is skipped, so the
+    // first test passes with the fuse map as it was
     fuse_map(20, 0, FuseKindMap, 14);
     row_fault[20][14] = 1'b1;
     // a fused row on a good spare over a good row: the first test passes
@@ -1264,8 +1299,8 @@ module tb_boot;
     // a fused spare row fails over a good row: the row moves to the other spare
     fuse_map(22, 0, FuseKindMap, 9);
     row_fault[22][32] = 1'b1;
-    // test row 33 fails under spare 1 in use and is ignored, so the other failing row takes
-    // the free spare 0
+    // test row 33 is skipped under spare 1 in use, so only row 10 fails and takes the free
+    // spare 0
     fuse_map(23, 1, FuseKindMap, 4);
     row_fault[23][4]  = 1'b1;
     row_fault[23][10] = 1'b1;
@@ -1367,7 +1402,7 @@ module tb_boot;
       foreach (starts[index]) begin
         if (starts[index].active && !starts[index].spare_rows) retests[starts[index].bank]++;
       end
-      if (retests[20] != 1 || retests[21] != 0 || retests[22] != 1 || retests[23] != 1)
+      if (retests[20] != 0 || retests[21] != 0 || retests[22] != 1 || retests[23] != 1)
         fail("retests of the fused banks by hand");
     end
     if (retired != (NumBanks'(1) << 11 | NumBanks'(1) << 13 | NumBanks'(1) << 17))
