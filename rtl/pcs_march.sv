@@ -87,6 +87,7 @@ module pcs_march
   logic                                                 pass_q;
   bank_id_t                                             bank_q;
   phys_row_t                                            last_row_q;
+  logic       [        SpareRows-1:0]                   skip_q;
   element_t   [      MaxElements-1:0]                   program_q;
   logic       [   NumBackgrounds-1:0]                   bg_mask_q;
   logic       [      MaxElements-1:0]                   run_first_q;
@@ -204,6 +205,8 @@ module pcs_march
   // issue stage
   march_op_t                    op;
   phys_addr_t                   issue_addr;
+  logic                         issue_skip;
+  logic                         issue_read_slot;
   logic                         issue_rd;
   logic                         issue_wr;
   logic                         row_end;
@@ -220,8 +223,11 @@ module pcs_march
   always_comb begin
     op = current_q.ops[current_op_q];
     issue_addr = {current_row_q, current_column_q};
-    issue_rd = current_valid_q && !current_q.pause && !op.write;
-    issue_wr = current_valid_q && !current_q.pause && op.write;
+    // rows 32 and 33 are the only rows with the top bit set
+    issue_skip = current_row_q[RowWidth] && skip_q[current_row_q[0]];
+    issue_read_slot = current_valid_q && !current_q.pause && !op.write;
+    issue_rd = issue_read_slot && !issue_skip;
+    issue_wr = current_valid_q && !current_q.pause && !issue_skip && op.write;
 
     // row and column counters, each counting in the element's direction
     row_end = current_q.down ? (current_row_q == '0) : (current_row_q == last_row_q);
@@ -247,9 +253,23 @@ module pcs_march
         (!current_valid_q || current_finish);
   end
 
-  // read pipeline empty
-  logic compare_idle;
-  assign compare_idle = !request_rd_q && (expect_valid_q == '0) && !compare_fail_q && !insert_valid_q;
+  // read pipeline empty; a skipped read holds the drain as an issued one would, so that a
+  // test takes the same time with or without skipped rows
+  logic                       slot_request_q;
+  logic [BankReadLatency-1:0] slot_expect_q;
+  logic                       compare_idle;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      slot_request_q <= 1'b0;
+      slot_expect_q  <= '0;
+    end else begin
+      slot_request_q <= issue_read_slot;
+      slot_expect_q  <= {slot_expect_q[BankReadLatency-2:0], slot_request_q};
+    end
+  end
+
+  assign compare_idle = !slot_request_q && (slot_expect_q == '0) && !compare_fail_q && !insert_valid_q;
 
   // control
   always_ff @(posedge clk_i) begin
@@ -260,6 +280,7 @@ module pcs_march
       pass_q <= 1'b0;
       bank_q <= '0;
       last_row_q <= '0;
+      skip_q <= '0;
       bg_mask_q <= '0;
       run_first_q <= '0;
       run_other_q <= '0;
@@ -273,6 +294,7 @@ module pcs_march
             pass_q <= 1'b0;
             bank_q <= test.bank;
             last_row_q <= test.spare_rows ? phys_row_t'(PhysRows - 1) : phys_row_t'(LogicalRows - 1);
+            skip_q <= test.spare_rows ? test.skip_rows : '0;
             bg_mask_q <= start_backgrounds;
             run_first_q <= cfg_in_range & cfg_runs;
             run_other_q <= cfg_in_range & cfg_runs & ~cfg_first_only;
