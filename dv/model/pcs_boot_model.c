@@ -246,13 +246,15 @@ static int soft_repair(int bank, int *used_cam) {
   int spare;
   int row;
 
+  /* a failing logical row on a spare in use is that spare row's failure, and the row stays failing;
+     a failing test row 32+s is the replaced physical row while entry s is in use, and ignored */
   *used_cam = 0;
   for (spare = 0; spare < MARCH_SPARES; spare++) {
     unsigned entry = boot.entry[bank][spare];
-    if ((failing >> (MARCH_ROWS + spare)) & 1u) {
-      if (entry & ROW_ENTRY_VALID) {
-        rows |= 1u << (entry & ROW_ENTRY_ROW_MASK);
-      }
+    int in_use = (entry & ROW_ENTRY_VALID) && !(entry & ROW_ENTRY_BAD);
+    int logical_failed = in_use && ((rows >> (entry & ROW_ENTRY_ROW_MASK)) & 1u);
+    int test_row_failed = (failing >> (MARCH_ROWS + spare)) & 1u;
+    if (logical_failed || (!in_use && test_row_failed)) {
       boot.entry[bank][spare] = (entry | ROW_ENTRY_BAD) & ~ROW_ENTRY_VALID;
     }
   }
@@ -275,7 +277,8 @@ static int soft_repair(int bank, int *used_cam) {
       for (spare = 0; spare < MARCH_SPARES; spare++) {
         unsigned entry = boot.entry[bank][spare];
         if ((entry & ROW_ENTRY_VALID) && !(entry & ROW_ENTRY_BAD) && (int)(entry & ROW_ENTRY_ROW_MASK) == row) {
-          /* the contract does not say what happens to a row that is already mapped to a good spare */
+          /* the bad marks above leave no failing row on a spare in use; a duplicate mapping would
+             follow otherwise */
           boot.values[BOOT_UNDEFINED]++;
         }
       }
@@ -480,8 +483,7 @@ int pcs_boot_predict(void) {
   }
   boot.valid = 1;
   if (boot.values[BOOT_UNDEFINED]) {
-    pcs_model_fail("boot model: a case that the contract leaves open (a failing row already mapped to a good "
-                   "spare)");
+    pcs_model_fail("boot model: a failing row still mapped to a spare in use after the bad marks");
   }
   return boot.values[BOOT_UNDEFINED] == 0;
 }

@@ -235,17 +235,26 @@ static void memory_write(march_bank_t *bank, int addr, uint64_t word) {
   }
 }
 
-/* physical word of a test address: rows 0 to 31 through the table, rows 32 and 33 directly */
+static int entry_in_use(unsigned entry) { return (entry & ROW_ENTRY_VALID) && !(entry & ROW_ENTRY_BAD); }
+
+/* physical word of a test address: rows 0 to 31 through the table; test row 32+s reaches spare row s
+   when entry s is not in use and the physical row that entry s replaces when it is, so every
+   physical row is reached exactly once */
 int march_translate(const march_bank_t *bank, int test_addr) {
   int row = test_addr / MARCH_COLUMNS;
+  int column = test_addr % MARCH_COLUMNS;
   int spare;
   if (row >= MARCH_ROWS) {
+    unsigned entry = bank->entry[row - MARCH_ROWS];
+    if (entry_in_use(entry)) {
+      return (int)(entry & ROW_ENTRY_ROW_MASK) * MARCH_COLUMNS + column;
+    }
     return test_addr;
   }
   for (spare = 0; spare < MARCH_SPARES; spare++) {
     unsigned entry = bank->entry[spare];
-    if ((entry & ROW_ENTRY_VALID) && !(entry & ROW_ENTRY_BAD) && (int)(entry & ROW_ENTRY_ROW_MASK) == row) {
-      return (MARCH_ROWS + spare) * MARCH_COLUMNS + test_addr % MARCH_COLUMNS;
+    if (entry_in_use(entry) && (int)(entry & ROW_ENTRY_ROW_MASK) == row) {
+      return (MARCH_ROWS + spare) * MARCH_COLUMNS + column;
     }
   }
   return test_addr;

@@ -1,6 +1,7 @@
 #include <stdint.h>
 #include <stdio.h>
 
+#include "pcs_march.h"
 #include "pcs_model.h"
 #include "pcs_secded.h"
 #include "../../sw/pcs_regs.h"
@@ -474,38 +475,97 @@ static void check_boot_repair(void) {
 }
 
 static void check_boot_spares(void) {
+  static march_bank_t table;
+
+  /* translation of the 34 test rows: row 2 on spare 0, spare 1 unused */
+  march_bank_init(&table);
+  table.entry[0] = 0x42;
+  EXPECT(march_translate(&table, 2 * 32 + 5) == 32 * 32 + 5 && march_translate(&table, 32 * 32 + 5) == 2 * 32 + 5 &&
+             march_translate(&table, 33 * 32 + 7) == 33 * 32 + 7 && march_translate(&table, 3 * 32) == 3 * 32,
+         "test rows 2, 32, 33 and 3 reach physical rows %d, %d, %d and %d", march_translate(&table, 2 * 32 + 5) / 32,
+         march_translate(&table, 32 * 32 + 5) / 32, march_translate(&table, 33 * 32 + 7) / 32,
+         march_translate(&table, 3 * 32) / 32);
+  /* a bad entry is not in use: both rows direct */
+  table.entry[0] = 0x82;
+  table.entry[1] = 0x75;
+  EXPECT(march_translate(&table, 2 * 32 + 5) == 2 * 32 + 5 && march_translate(&table, 32 * 32 + 5) == 32 * 32 + 5 &&
+             march_translate(&table, 21 * 32 + 1) == 33 * 32 + 1 && march_translate(&table, 33 * 32 + 1) == 21 * 32 + 1,
+         "bad spare 0 and soft row 21 on spare 1 mistranslated");
+
   pcs_boot_configure(4, 2);
   pcs_boot_strap(1);
-  /* bank 6: fused row 9 on a spare row 0 that has a stuck cell, moved to spare 1 */
+  /* bank 5: row 30 fused to a good spare 1 over a good physical row: passes its first test */
+  pcs_boot_fuse(11, fuse_map(11, 30), 1);
+  /* bank 6: fused row 9 on a spare row 0 with a stuck cell, physical row 9 faulty as well: test row 9
+     fails, so spare 0 is marked bad and row 9 moves to spare 1; test row 32 (physical row 9) fails
+     and is ignored */
   pcs_boot_fuse(12, fuse_map(12, 9), 1);
   word_fault(6, 32 * 32 + 4, 0);
-  /* bank 7: a stuck cell in its unused spare row 1 */
+  row_fault(6, 9);
+  /* bank 7: a stuck cell in its unused spare row 1, which is marked bad; the retest clears the bank */
   word_fault(7, 33 * 32 + 30, 40);
-  /* bank 8: fused row 2 on a good spare row, which the first test reaches as row 2 and as row 32,
-     so element 2 reads at row 32 what it wrote at row 2 and the spare is marked bad */
+  /* bank 8: fused row 2 on a good spare 0, physical row 2 faulty: the failing test row 32 is ignored,
+     so the bank fails its first test with no row to repair, passes its retest and the row stays fused */
   pcs_boot_fuse(16, fuse_map(16, 2), 1);
+  row_fault(8, 2);
+  /* bank 9: rows 4 and 21 fused to good spares 0 and 1, both physical rows faulty: as bank 8, keeps both */
+  pcs_boot_fuse(18, fuse_map(18, 4), 1);
+  pcs_boot_fuse(19, fuse_map(19, 21), 1);
+  row_fault(9, 4);
+  row_fault(9, 21);
   EXPECT(pcs_boot_predict() == 1, "spare case not predicted");
   EXPECT(pcs_boot_entry(6, 0) == 0x89 && pcs_boot_entry(6, 1) == 0x69, "bank 6 entries 0x%02x 0x%02x",
          pcs_boot_entry(6, 0), pcs_boot_entry(6, 1));
   EXPECT(pcs_boot_entry(7, 0) == 0 && pcs_boot_entry(7, 1) == 0x80, "bank 7 entries 0x%02x 0x%02x",
          pcs_boot_entry(7, 0), pcs_boot_entry(7, 1));
-  EXPECT(pcs_boot_entry(8, 0) == 0x82 && pcs_boot_entry(8, 1) == 0x62, "bank 8 entries 0x%02x 0x%02x",
+  EXPECT(pcs_boot_entry(5, 0) == 0 && pcs_boot_entry(5, 1) == 0x5E, "bank 5 entries 0x%02x 0x%02x",
+         pcs_boot_entry(5, 0), pcs_boot_entry(5, 1));
+  EXPECT(pcs_boot_entry(8, 0) == 0x42 && pcs_boot_entry(8, 1) == 0, "bank 8 entries 0x%02x 0x%02x",
          pcs_boot_entry(8, 0), pcs_boot_entry(8, 1));
-  EXPECT((unsigned)pcs_boot_row_map(3) == 0x80000000u + 0x6989u, "ROW_MAP[3] 0x%08x", (unsigned)pcs_boot_row_map(3));
-  EXPECT(pcs_boot_value(BOOT_SOFT_ROWS) == 2 && pcs_boot_value(BOOT_RETESTS) == 3 &&
-             pcs_boot_value(BOOT_RETIRED_BANKS) == 0 && pcs_boot_value(BOOT_FUSE_LOADED) == 2,
-         "spare case: soft rows %d, retests %d, retired %d", pcs_boot_value(BOOT_SOFT_ROWS),
-         pcs_boot_value(BOOT_RETESTS), pcs_boot_value(BOOT_RETIRED_BANKS));
+  EXPECT(pcs_boot_entry(9, 0) == 0x44 && pcs_boot_entry(9, 1) == 0x55, "bank 9 entries 0x%02x 0x%02x",
+         pcs_boot_entry(9, 0), pcs_boot_entry(9, 1));
+  EXPECT((unsigned)pcs_boot_row_map(3) == 0x80006989u, "ROW_MAP[3] 0x%08x", (unsigned)pcs_boot_row_map(3));
+  EXPECT((unsigned)pcs_boot_row_map(4) == 0x55440042u, "ROW_MAP[4] 0x%08x", (unsigned)pcs_boot_row_map(4));
+  /* first tests fail in banks 6 to 9, each is retested once */
+  EXPECT(pcs_boot_value(BOOT_SOFT_ROWS) == 1 && pcs_boot_value(BOOT_RETESTS) == 4 &&
+             pcs_boot_value(BOOT_MARCH_FAILS) == 4 && pcs_boot_value(BOOT_RETIRED_BANKS) == 0 &&
+             pcs_boot_value(BOOT_FUSE_LOADED) == 5 && pcs_boot_value(BOOT_TESTS) == 10 &&
+             pcs_boot_value(BOOT_CAM_BANKS) == 0,
+         "spare case: soft rows %d, retests %d, march fails %d, retired %d, loaded %d, cam banks %d",
+         pcs_boot_value(BOOT_SOFT_ROWS), pcs_boot_value(BOOT_RETESTS), pcs_boot_value(BOOT_MARCH_FAILS),
+         pcs_boot_value(BOOT_RETIRED_BANKS), pcs_boot_value(BOOT_FUSE_LOADED), pcs_boot_value(BOOT_CAM_BANKS));
+  EXPECT(pcs_boot_value(BOOT_REPAIR_REG) == 0x000001 && pcs_boot_value(BOOT_FUSE_REG) == 0x0005 &&
+             pcs_boot_value(BOOT_ALARMS) == (1 << PCS_ALARM_MARCH_FAIL),
+         "spare case: BOOT_REPAIR 0x%x, BOOT_FUSE 0x%x, alarms 0x%x", pcs_boot_value(BOOT_REPAIR_REG),
+         pcs_boot_value(BOOT_FUSE_REG), pcs_boot_value(BOOT_ALARMS));
+  EXPECT(!pcs_boot_retired(8) && !pcs_boot_retired(9) && ROLE(8) == 3 && ROLE(9) == 3 && ROLE(7) == 1 &&
+             pcs_boot_owner(7) == 3,
+         "spare case: roles of banks 7 to 9 are %d %d %d", ROLE(7), ROLE(8), ROLE(9));
+  EXPECT(pcs_boot_value(BOOT_AMBIGUOUS) == 0, "spare case verdicts ambiguous");
 
-  /* the same fused row, the first failing compare: row 9 column 4 in element 2, then row 32 of bank 8 */
+  /* one bank, row 2 on a good spare 0: every physical row is reached once, so the first test passes */
   pcs_march_clear_faults();
   pcs_march_clear_repairs();
   pcs_march_row_entry(0, 0x42);
-  EXPECT(pcs_march_run_mode(1, 1) == 0 && pcs_march_first_fail() == 1024 && pcs_march_fail_row(2) &&
-             pcs_march_fail_row(32) && !pcs_march_fail_row(33) && pcs_march_fail_overflow(),
-         "a good fused spare row gives first fail %d", pcs_march_first_fail());
-  EXPECT(pcs_march_operations() == 70 * 1088, "boot test takes %lld operations", pcs_march_operations());
+  EXPECT(pcs_march_run_mode(1, 1) == 1 && pcs_march_operations() == 70 * 1088,
+         "a good fused spare row fails first at %d after %lld operations", pcs_march_first_fail(),
+         pcs_march_operations());
   EXPECT(pcs_march_run_mode(1, 0) == 1 && pcs_march_operations() == 70 * 1024, "logical rows through the spare");
+  /* physical row 2 stuck at 0 is reached as test row 32 only: its first word fails when element 4
+     reads the inverse, as for a logical row, and nothing enters the word log */
+  EXPECT(pcs_march_add_fault(MARCH_FAULT_ROW_STUCK, 2 * 32, 0, 2 * 32, 0, 0, 0, 0) == 1, "row fault refused");
+  EXPECT(pcs_march_run_mode(1, 1) == 0 && pcs_march_first_fail() == 1024 && pcs_march_fail_row(32) &&
+             !pcs_march_fail_row(2) && !pcs_march_fail_row(33) && pcs_march_fail_total() == 0,
+         "replaced row 2 stuck at 0: first fail %d, %d words", pcs_march_first_fail(), pcs_march_fail_total());
+  EXPECT(pcs_march_run_mode(1, 0) == 1, "the replaced row seen by the logical rows");
+  /* a stuck-at-1 cell in spare row 0, column 4: row 2 fails at that column under solid zero */
+  pcs_march_clear_faults();
+  EXPECT(pcs_march_add_fault(MARCH_FAULT_STUCK_AT, 32 * 32 + 4, 0, 32 * 32 + 4, 0, 0, 1, 0) == 1,
+         "spare cell fault refused");
+  EXPECT(pcs_march_run_mode(1, 1) == 0 && pcs_march_first_fail() == 2 * 32 + 4 && pcs_march_fail_row(2) &&
+             !pcs_march_fail_row(32) && pcs_march_fail_total() == 1 && pcs_march_fail_word(0) == 68,
+         "faulty fused spare: first fail %d, %d words", pcs_march_first_fail(), pcs_march_fail_total());
+  pcs_march_clear_faults();
   pcs_march_row_entry(0, 0);
 
   /* a leaky cell in spare row 0, column 0, loses 0 after 3,500 cycles: the first test holds it for
