@@ -403,7 +403,7 @@ task automatic boot_traffic(input longint cycles_of_traffic, input int peak[NumC
 endtask
 
 // a physical row of a bank that no access may reach from now on
-task automatic watch_row(input int bank, input int row, output int watches[$]);
+task automatic watch_row(input int bank, input int row, inout int watches[$]);
   int column = $urandom_range(31);
   watches.push_back(watch_word(bank, 32 * row + column, cycle, 1'b0));
   watches.push_back(watch_word(bank, 32 * row + column, cycle, 1'b1));

@@ -1,8 +1,7 @@
-// a fused row whose spare row is itself faulty: the boot test marks that spare bad and moves the
-// row to the other spare; an unused faulty spare row is marked bad. The first boot test reaches a
-// fused spare row twice, through its logical row and directly, so even a good spare row in use
-// fails it: one fused row on a good spare moves to the other spare, and a bank with both spare
-// rows fused is retired
+// faulty spare rows and fused rows in the first boot test, which reaches every physical row once:
+// a fused row whose spare row is faulty has that spare marked bad and moves to the other spare, an
+// unused faulty spare row is marked bad, and a fused row on a good spare stays fused although the
+// physical row it replaces fails as the spare's test row
 task automatic test_boot_bad_spare();
   // channel 1's accumulate bank: row 11 fused to spare 0, which has a stuck cell
   int fused_bank = 2;
@@ -17,7 +16,9 @@ task automatic test_boot_bad_spare();
   int double_rows[2] = '{4, 21};
   int peak[NumChannels];
   int watches[$];
+  int spare_reads[$];
   int popped;
+  int unsigned data;
   logic [7:0] entry[2];
 
   init_roles();
@@ -38,10 +39,11 @@ task automatic test_boot_bad_spare();
   $display("boot_bad_spare: model entries bank %0d 0x%02x 0x%02x, bank %0d 0x%02x 0x%02x",
            fused_bank, pcs_boot_entry(fused_bank, 0), pcs_boot_entry(fused_bank, 1), unused_bank,
            pcs_boot_entry(unused_bank, 0), pcs_boot_entry(unused_bank, 1));
-  $display("boot_bad_spare: model entries bank %0d 0x%02x 0x%02x, bank %0d 0x%02x 0x%02x%s",
+  $display("boot_bad_spare: model entries bank %0d 0x%02x 0x%02x, bank %0d 0x%02x 0x%02x",
            good_bank, pcs_boot_entry(good_bank, 0), pcs_boot_entry(good_bank, 1), double_bank,
-           pcs_boot_entry(double_bank, 0), pcs_boot_entry(double_bank, 1), pcs_boot_retired(
-           double_bank) ? ", retired" : "");
+           pcs_boot_entry(double_bank, 0), pcs_boot_entry(double_bank, 1));
+
+  // the outcome worked by hand, against the model
   if (pcs_boot_entry(
           fused_bank, 0
       ) != 'h80 + fused_row || pcs_boot_entry(
@@ -51,6 +53,26 @@ task automatic test_boot_bad_spare();
       ) != 'h80) begin
     tb_error("model: the faulty fused spare or the unused faulty spare not marked bad");
   end
+  if (pcs_boot_entry(
+          good_bank, 0
+      ) != 0 || pcs_boot_entry(
+          good_bank, 1
+      ) != 'h40 + good_row || pcs_boot_entry(
+          double_bank, 0
+      ) != 'h40 + double_rows[0] || pcs_boot_entry(
+          double_bank, 1
+      ) != 'h40 + double_rows[1] || pcs_boot_retired(
+          good_bank
+      ) || pcs_boot_retired(
+          double_bank
+      ) || pcs_boot_value(
+          BootSoftRows
+      ) != 1 || pcs_boot_value(
+          BootRetiredBanks
+      ) != 0) begin
+    tb_error("model: a fused row on a good spare did not stay fused");
+  end
+
   wait_cycles(300);
   check_boot_outcome("boot_bad_spare");
   read_row_map(fused_bank, entry);
@@ -74,17 +96,59 @@ task automatic test_boot_bad_spare();
              ));
   end
 
-  // histograms through the moved row; the faulty rows are never reached
+  // good fused spares: valid, source fuse, not bad, and their banks in service
+  read_row_map(good_bank, entry);
+  if (entry[0] !== 8'h00 || entry[1] !== 8'h40 + 8'(good_row)) begin
+    tb_error($sformatf(
+             "bank %0d ROW_MAP entries 0x%02x 0x%02x: fused row %0d on good spare 1 not kept",
+             good_bank,
+             entry[0],
+             entry[1],
+             good_row
+             ));
+  end
+  read_row_map(double_bank, entry);
+  foreach (double_rows[spare]) begin
+    if (entry[spare] !== 8'h40 + 8'(double_rows[spare])) begin
+      tb_error($sformatf(
+               "bank %0d ROW_MAP entry %0d 0x%02x: fused row %0d on good spare %0d not kept",
+               double_bank,
+               spare,
+               entry[spare],
+               double_rows[spare],
+               spare
+               ));
+    end
+  end
+  rd(BootRetired0Offset, data);
+  if (data[good_bank] || data[double_bank]) begin
+    tb_error($sformatf("BOOT_RETIRED0 0x%08x retires a bank with good fused spares", data));
+  end
+
+  // histograms through the moved row and the kept fused rows; the faulty rows and the physical rows
+  // under a repair are never reached, and the readout reaches the good spare rows in use
   watch_row(fused_bank, fused_row, watches);
   watch_row(fused_bank, SpareRowBase, watches);
   watch_row(unused_bank, SpareRowBase + 1, watches);
+  watch_row(good_bank, good_row, watches);
+  foreach (double_rows[spare]) begin
+    watch_row(double_bank, double_rows[spare], watches);
+  end
+  spare_reads.push_back(watch_word(good_bank, 32 * (SpareRowBase + 1) + 24, cycle, 1'b0));
+  spare_reads.push_back(watch_word(double_bank, 32 * SpareRowBase + 3, cycle, 1'b0));
+  spare_reads.push_back(watch_word(double_bank, 32 * (SpareRowBase + 1) + 8, cycle, 1'b0));
   for (int channel = 0; channel < NumChannels; channel++) begin
     peak[channel] = -1;
   end
   peak[1] = 32 * fused_row + 16;
-  peak[3] = 32 * good_row + 16;
+  peak[3] = 32 * double_rows[1];
   boot_traffic(50_000, peak);
-  check_unreached(watches, "a faulty row or a bad spare row");
+  check_unreached(watches, "a faulty row, a bad spare row or a physical row under a fused repair");
+  foreach (spare_reads[index]) begin
+    if (watch_result(spare_reads[index]) < 0) begin
+      tb_error($sformatf("good spare row in use never read (watch %0d)", index));
+    end
+  end
   check_class_counts(32'h0fff);
   drain_fifo(popped);
   $display("boot_bad_spare: %0d fifo reports matched the model", popped);
