@@ -238,8 +238,8 @@ static void memory_write(march_bank_t *bank, int addr, uint64_t word) {
 static int entry_in_use(unsigned entry) { return (entry & ROW_ENTRY_VALID) && !(entry & ROW_ENTRY_BAD); }
 
 /* physical word of a test address: rows 0 to 31 through the table; test row 32+s reaches spare row s
-   when entry s is not in use and the physical row that entry s replaces when it is, so every
-   physical row is reached exactly once */
+   when entry s is not in use and the physical row that entry s replaces when it is, which the boot
+   test steps over */
 int march_translate(const march_bank_t *bank, int test_addr) {
   int row = test_addr / MARCH_COLUMNS;
   int column = test_addr % MARCH_COLUMNS;
@@ -368,6 +368,12 @@ int march_bank_run(march_bank_t *bank, int boot, int spare_rows) {
       for (step = 0; step < rows * MARCH_COLUMNS; step++) {
         int test_addr = march_address(element, step, rows);
         unsigned op;
+        /* the test row of a spare in use is stepped over: its cycles pass without an access */
+        if (spare_rows && test_addr / MARCH_COLUMNS >= MARCH_ROWS &&
+            entry_in_use(bank->entry[test_addr / MARCH_COLUMNS - MARCH_ROWS])) {
+          bank->now += count;
+          continue;
+        }
         for (op = 0; op < count; op++) {
           int write = (element >> (PCS_ELEM_OP_WRITE_SHIFT0 + PCS_ELEM_OP_STRIDE * op)) & 1u;
           int invert = (element >> (PCS_ELEM_OP_INVERT_SHIFT0 + PCS_ELEM_OP_STRIDE * op)) & 1u;

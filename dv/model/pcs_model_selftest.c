@@ -497,18 +497,19 @@ static void check_boot_spares(void) {
   /* bank 5: row 30 fused to a good spare 1 over a good physical row: passes its first test */
   pcs_boot_fuse(11, fuse_map(11, 30), 1);
   /* bank 6: fused row 9 on a spare row 0 with a stuck cell, physical row 9 faulty as well: test row 9
-     fails, so spare 0 is marked bad and row 9 moves to spare 1; test row 32 (physical row 9) fails
-     and is ignored */
+     fails, so spare 0 is marked bad and row 9 moves to spare 1; test row 32 (physical row 9) is
+     stepped over */
   pcs_boot_fuse(12, fuse_map(12, 9), 1);
   word_fault(6, 32 * 32 + 4, 0);
   row_fault(6, 9);
   /* bank 7: a stuck cell in its unused spare row 1, which is marked bad; the retest clears the bank */
   word_fault(7, 33 * 32 + 30, 40);
-  /* bank 8: fused row 2 on a good spare 0, physical row 2 faulty: the failing test row 32 is ignored,
-     so the bank fails its first test with no row to repair, passes its retest and the row stays fused */
+  /* bank 8: fused row 2 on a good spare 0, physical row 2 faulty: test row 32 is stepped over, so the
+     bank passes its first test and the row stays fused */
   pcs_boot_fuse(16, fuse_map(16, 2), 1);
   row_fault(8, 2);
-  /* bank 9: rows 4 and 21 fused to good spares 0 and 1, both physical rows faulty: as bank 8, keeps both */
+  /* bank 9: rows 4 and 21 fused to good spares 0 and 1, both physical rows faulty: as bank 8, passes
+     and keeps both */
   pcs_boot_fuse(18, fuse_map(18, 4), 1);
   pcs_boot_fuse(19, fuse_map(19, 21), 1);
   row_fault(9, 4);
@@ -526,9 +527,9 @@ static void check_boot_spares(void) {
          pcs_boot_entry(9, 0), pcs_boot_entry(9, 1));
   EXPECT((unsigned)pcs_boot_row_map(3) == 0x80006989u, "ROW_MAP[3] 0x%08x", (unsigned)pcs_boot_row_map(3));
   EXPECT((unsigned)pcs_boot_row_map(4) == 0x55440042u, "ROW_MAP[4] 0x%08x", (unsigned)pcs_boot_row_map(4));
-  /* first tests fail in banks 6 to 9, each is retested once */
-  EXPECT(pcs_boot_value(BOOT_SOFT_ROWS) == 1 && pcs_boot_value(BOOT_RETESTS) == 4 &&
-             pcs_boot_value(BOOT_MARCH_FAILS) == 4 && pcs_boot_value(BOOT_RETIRED_BANKS) == 0 &&
+  /* first tests fail in banks 6 and 7, each is retested once */
+  EXPECT(pcs_boot_value(BOOT_SOFT_ROWS) == 1 && pcs_boot_value(BOOT_RETESTS) == 2 &&
+             pcs_boot_value(BOOT_MARCH_FAILS) == 2 && pcs_boot_value(BOOT_RETIRED_BANKS) == 0 &&
              pcs_boot_value(BOOT_FUSE_LOADED) == 5 && pcs_boot_value(BOOT_TESTS) == 10 &&
              pcs_boot_value(BOOT_CAM_BANKS) == 0,
          "spare case: soft rows %d, retests %d, march fails %d, retired %d, loaded %d, cam banks %d",
@@ -543,7 +544,7 @@ static void check_boot_spares(void) {
          "spare case: roles of banks 7 to 9 are %d %d %d", ROLE(7), ROLE(8), ROLE(9));
   EXPECT(pcs_boot_value(BOOT_AMBIGUOUS) == 0, "spare case verdicts ambiguous");
 
-  /* one bank, row 2 on a good spare 0: every physical row is reached once, so the first test passes */
+  /* one bank, row 2 on a good spare 0: the spare row is reached once, through row 2, so the first test passes */
   pcs_march_clear_faults();
   pcs_march_clear_repairs();
   pcs_march_row_entry(0, 0x42);
@@ -551,11 +552,12 @@ static void check_boot_spares(void) {
          "a good fused spare row fails first at %d after %lld operations", pcs_march_first_fail(),
          pcs_march_operations());
   EXPECT(pcs_march_run_mode(1, 0) == 1 && pcs_march_operations() == 70 * 1024, "logical rows through the spare");
-  /* physical row 2 stuck at 0 is reached as test row 32 only: its first word fails when element 4
-     reads the inverse, as for a logical row, and nothing enters the word log */
+  /* physical row 2 stuck at 0 would be test row 32, which is stepped over while spare 0 is in use, so
+     the first test passes and takes as many operations as without the fault */
   EXPECT(pcs_march_add_fault(MARCH_FAULT_ROW_STUCK, 2 * 32, 0, 2 * 32, 0, 0, 0, 0) == 1, "row fault refused");
-  EXPECT(pcs_march_run_mode(1, 1) == 0 && pcs_march_first_fail() == 1024 && pcs_march_fail_row(32) &&
-             !pcs_march_fail_row(2) && !pcs_march_fail_row(33) && pcs_march_fail_total() == 0,
+  EXPECT(pcs_march_run_mode(1, 1) == 1 && pcs_march_first_fail() == -1 && !pcs_march_fail_row(32) &&
+             !pcs_march_fail_row(2) && !pcs_march_fail_row(33) && pcs_march_fail_total() == 0 &&
+             pcs_march_operations() == 70 * 1088,
          "replaced row 2 stuck at 0: first fail %d, %d words", pcs_march_first_fail(), pcs_march_fail_total());
   EXPECT(pcs_march_run_mode(1, 0) == 1, "the replaced row seen by the logical rows");
   /* a stuck-at-1 cell in spare row 0, column 4: row 2 fails at that column under solid zero */
