@@ -417,8 +417,9 @@ Tests
      - a fused row whose spare row has a stuck cell moved to the other spare,
        an unwritable unused spare row marked bad, a fused row on a good spare
        row and a bank with both spare rows fused to good rows kept fused and
-       in service while the physical rows they replace fail, the spare rows
-       in use read and the replaced rows never reached after boot
+       in service, with no retest, over faulty physical rows that the boot
+       test steps over, the spare rows in use read and the replaced rows never
+       reached during or after boot
    * - ``boot_retire_many``
      - top
      - three banks retired at boot: the highest channel without banks rejects

@@ -1,7 +1,7 @@
-// faulty spare rows and fused rows in the first boot test, which reaches every physical row once:
-// a fused row whose spare row is faulty has that spare marked bad and moves to the other spare, an
-// unused faulty spare row is marked bad, and a fused row on a good spare stays fused although the
-// physical row it replaces fails as the spare's test row
+// faulty spare rows and fused rows in the first boot test, which steps over the test rows of spares
+// in use: a fused row whose spare row is faulty has that spare marked bad and moves to the other
+// spare, an unused faulty spare row is marked bad, and a fused row on a good spare stays fused, the
+// faulty physical row it replaces never reached
 task automatic test_boot_bad_spare();
   // channel 1's accumulate bank: row 11 fused to spare 0, which has a stuck cell
   int fused_bank = 2;
