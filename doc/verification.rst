@@ -419,7 +419,7 @@ Tests
        row and a bank with both spare rows fused to good rows kept fused and
        in service, with no retest, over faulty physical rows that the boot
        test steps over, the spare rows in use read and the replaced rows never
-       reached during or after boot
+       reached after boot
    * - ``boot_retire_many``
      - top
      - three banks retired at boot: the highest channel without banks rejects
