@@ -57,6 +57,11 @@ module pcs_ref_segment
   logic                        copy_correctable;
   logic                        restore_pass;
   logic                        restore_step;
+  offset_t                     next_offset;
+  logic                        write_back_here;
+  logic                        write_back_next;
+  logic                        write_back_first;
+  logic                        write_back_pointer_q;
 
   function automatic logic in_segment(logic [SegmentIdWidth-1:0] addr_segment, logic lock,
                                       logic [SegmentIdWidth-1:0] segment);
@@ -102,9 +107,32 @@ module pcs_ref_segment
   // write-back in word order, except of uncorrectable words that apb left alone: through a
   // decoder fault such a word can be the cell of a live word in another segment
   assign restore_offset = pointer_q[SegmentAddrWidth-1:0];
-  assign restore_req_o = restoring_q && write_back_q[restore_offset];
-  assign restore_pass = restoring_q && !write_back_q[restore_offset] &&
+  assign restore_req_o = restoring_q && write_back_pointer_q;
+  assign restore_pass = restoring_q && !write_back_pointer_q &&
       !(apb_hit && apb_offset == restore_offset);
+
+  // the write-back flag of the word under the pointer is kept in a register of its own, loaded with
+  // the flag of the word the pointer shows next, so the request to the arbiter does not wait on the
+  // 64-way lookup
+  assign next_offset = restore_offset + 1'b1;
+  assign write_back_here = write_back_q[restore_offset] || (apb_hit && apb_offset == restore_offset)
+      || (copy_correctable && copy_offset == restore_offset);
+  assign write_back_next = write_back_q[next_offset] || (apb_hit && apb_offset == next_offset)
+      || (copy_correctable && copy_offset == next_offset);
+  assign write_back_first = write_back_q[0] || (apb_hit && apb_offset == '0)
+      || (copy_correctable && copy_offset == '0);
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || !seg.lock) begin
+      write_back_pointer_q <= 1'b0;
+    end else if (seg.restore && !restoring_q) begin
+      write_back_pointer_q <= write_back_first;
+    end else if (restore_step) begin
+      write_back_pointer_q <= write_back_next;
+    end else begin
+      write_back_pointer_q <= write_back_here;
+    end
+  end
   assign restore_step = restore_gnt_i || restore_pass;
   assign restore_addr_o = {seg.segment, restore_offset};
   assign restore_word_o = buffer_q[restore_offset];

@@ -33,6 +33,11 @@ module pcs_ref_segment_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni) (copy || restore) |-> lock)
   else $error("copy or restore without the lock");
 
+  // the registered write-back flag equals the lookup under the pointer
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      restore_req == (restoring && write_back[pointer[SegmentAddrWidth-1:0]]))
+  else $error("write-back request %b against the flag under pointer %0d", restore_req, pointer);
+
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       restore |-> !restoring && pointer == '0 && valid == '1)
   else $error("restore started twice or with buffer words missing: %h", valid);
