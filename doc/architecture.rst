@@ -506,19 +506,19 @@ ideal clocks. The last runs gave:
      - full size (16 channels)
      - layout size (4 channels)
    * - cells
-     - 316,855
+     - 316,535
      - 133,202
    * - registers
-     - 54,302
+     - 54,319
      - 28,660
    * - macros
      - 834
      - 234
    * - worst setup slack, ideal clocks, slow corner
-     - +61.2 ps, on the register read path from the read index to ``prdata``
+     - +67.1 ps, on the bank map's next-slot bank path
      - not reported by the layout's synthesis step
    * - worst setup slack, layout estimate, slow corner
-     - +140 ps
+     - +130 ps
      - +51 ps
    * - worst hold slack, ideal clocks, fast corner
      - +2.1 ps, before any hold repair
@@ -563,6 +563,11 @@ Longer paths were shortened as follows:
   write injection compare. Without it the full size missed the clock by
   390 ps with ideal clocks, as the 16 macro pins of each address bit slowed
   the compares that select the write data.
+* The segment buffer keeps the write-back flag of the word under its
+  restore pointer in a register, loaded with the flag of the word the
+  pointer shows next, so the write-back request reaches the arbiter straight
+  from a flop. With the 64-way lookup in front of the arbiter the full size
+  missed the clock by 61 ps once the row-repair logic was added.
 * The drain state of every job head is looked up in parallel. The repair CAM
   registers the write hit and data of every bank port and updates its entry
   one cycle later, and its data output forwards the pending write, so a read

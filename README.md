@@ -159,7 +159,7 @@ names the make target that printed it.
 | alarm latency, transparent test signature mismatch | 16 cycles from the compare | 8 cycles from the last test read | met | `make test TESTS=tte` |
 | readout throughput, 1,024-word packet with `tready` high | one beat per cycle | 1,024 cycles | met | `make test TESTS=readout` |
 | transparent test, one segment with the default program | | 45,297 cycles locked, 42,500 of them the pause (a sweep of 256 segments takes about 11.6 million cycles) |  | `make test TESTS=tb_tte` |
-| full-size synthesis at the slow corner | 425 MHz | 316,855 cells (54,302 registers), 834 macros, +61.2 ps setup with ideal clocks, +140 ps by the layout estimate, +1.9 ps hold at the fast corner before hold repair | met | `make synth` |
+| full-size synthesis at the slow corner | 425 MHz | 316,535 cells (54,319 registers), 834 macros, +67.1 ps setup with ideal clocks, +130 ps by the layout estimate, +1.9 ps hold at the fast corner before hold repair | met | `make synth` |
 | layout-size synthesis at the slow corner | 425 MHz | 133,202 cells (28,660 registers), 234 macros, 73,124 um2 with the macros, +51 ps by the estimate | met by the estimate | `make pnr` |
 | layout at four channels and two spares | every net routed, no router DRC violation, no negative slack at WC and BC | 0 router DRC violations, 0 unrouted nets, setup +384.0 and +1,166.6 ps, hold +38.5 and +11.7 ps at WC and BC on parasitics extracted from the routed layout; 176,732 cells and 234 macros at 31.4% of the core | met | `make pnr` |
 | equivalence of the routed netlist with the RTL | proved | proved (same run) | met | `make pnr` |
@@ -176,7 +176,7 @@ names the make target that printed it.
 | the 40-slot rotation target with one spare left | measured 67.06 slots at 200 us slots (33.87 at 400 us). With one spare, tests run one at a time, and 33 tests of 157,716 cycles take 61.2 slots of 200 us before any exchange waits, so only a shorter program could meet the target, and shorter retention pauses would miss retention faults |
 | ten transparent-test campaign misses | eight intra-word coupling faults between neighbouring check bits and a retention fault in check bit 49, left masked because the even-weight patterns keep bit 54 equal to bit 53 in background 1 and leave one check bit uninverted in each inverse, and a retention fault in segment 0 that leaks the content's own value after the copy read; the 95% target is met (99.5%) |
 | reads through a two-cell decoder fault | a decoder fault that reads two cells at once returns their AND or OR, which the code does not always flag, whether one of the cells holds a transparent test state or live data, so such a read can return wrong data as clean or corrected; the specification states this limit, and the last `make campaign-tte` saw it in 38 of its 333 decoder faults. A read that reaches one cell through a one-bit address difference decodes uncorrectable, also in a test state (`secded`, `tte_read_through`, and the transparent campaign, which fails on any unflagged read of test data) |
-| synthesis margin | +61.2 ps with ideal clocks at full size, on the register read path from the read index to `prdata`, which the boot registers and the row-map view widened; results move by up to about 150 ps between runs after small edits; hold is +1.9 ps before hold repair |
+| synthesis margin | +67.1 ps with ideal clocks at full size, on the bank map's next-slot bank path; results move by up to about 150 ps between runs after small edits: the run before the last change of the row-repair work missed by 61 ps on the segment buffer's write-back request, which now comes from a register, and the one before met with +61.2 ps; hold is +1.9 ps before hold repair |
 | the campaigns run only under the simulator | they are not built under Verilator, so they add no coverage |
 | fast-row order inside a transparent-test segment | the element format defines fast row over 1,024 words; the segment order (0, 32, 1, 33, ...) is the engine's reading |
 | aliasing reference addresses in other segments are not checked by the transparent test | only addresses that differ in one to three bits are guaranteed to decode uncorrectable |
