@@ -150,7 +150,7 @@ names the make target that printed it.
 | the same with one spare left, counted from the retirement of bank 33 at its first test (17 stuck words) | 40 slots | 67.06 slots at 200 us slots (missed), 33.87 slots at 400 us slots | missed at 200 us, met at 400 us | `make rotation-period` |
 | the same on the bank map bench, 0.85-slot tests | 40 slots | 34.55 slots | met | `make test TESTS=tb_bank_map` |
 | detection of the default program, 2,000 single faults | 99% | 100% (2,000 of 2,000) | met | `make campaign-march` |
-| detection of the transparent test, 2,000 single faults | 95% | 99.5% (1,990 of 2,000), every reader and store check passed, no read of test data without an uncorrectable flag; run on the release RTL, and the transparent test engine and reference store have not changed since | met | `make campaign-tte` |
+| detection of the transparent test, 2,000 single faults | 95% | 99.5% (1,990 of 2,000), every reader and store check passed, no read of test data without an uncorrectable flag; run on the release RTL; since then the transparent test engine is unchanged and the reference store changed only by keeping the segment buffer's write-back flag in a register, which an assertion checks against the old lookup in every test, and `campaign-tte-ci` passed on the final RTL | met | `make campaign-tte` |
 | longest APB reference read wait under continuous readout | 64 cycles | 7 cycles | met | `make test TESTS=dr8_ref_wait` |
 | longest read wait of any arbiter client, all clients saturating | 64 cycles | 33 cycles | met | `make test TESTS=ref_store` |
 | longest read wait of a word written in every cycle by every writer | 64 cycles | 32 cycles | met | `make test TESTS=ref_store` |
