@@ -507,10 +507,10 @@ ideal clocks. The last runs gave:
      - layout size (4 channels)
    * - cells
      - 316,535
-     - 133,202
+     - 133,506
    * - registers
      - 54,319
-     - 28,660
+     - 28,677
    * - macros
      - 834
      - 234
@@ -519,7 +519,7 @@ ideal clocks. The last runs gave:
      - not reported by the layout's synthesis step
    * - worst setup slack, layout estimate, slow corner
      - +130 ps
-     - +51 ps
+     - +70 ps
    * - worst hold slack, ideal clocks, fast corner
      - +2.1 ps, before any hold repair
      - +2.1 ps, before any hold repair

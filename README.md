@@ -160,8 +160,8 @@ names the make target that printed it.
 | readout throughput, 1,024-word packet with `tready` high | one beat per cycle | 1,024 cycles | met | `make test TESTS=readout` |
 | transparent test, one segment with the default program | | 45,297 cycles locked, 42,500 of them the pause (a sweep of 256 segments takes about 11.6 million cycles) |  | `make test TESTS=tb_tte` |
 | full-size synthesis at the slow corner | 425 MHz | 316,535 cells (54,319 registers), 834 macros, +67.1 ps setup with ideal clocks, +130 ps by the layout estimate, +1.9 ps hold at the fast corner before hold repair | met | `make synth` |
-| layout-size synthesis at the slow corner | 425 MHz | 133,202 cells (28,660 registers), 234 macros, 73,124 um2 with the macros, +51 ps by the estimate | met by the estimate | `make pnr` |
-| layout at four channels and two spares | every net routed, no router DRC violation, no negative slack at WC and BC | 0 router DRC violations, 0 unrouted nets, setup +384.0 and +1,166.6 ps, hold +38.5 and +11.7 ps at WC and BC on parasitics extracted from the routed layout; 176,732 cells and 234 macros at 31.4% of the core | met | `make pnr` |
+| layout-size synthesis at the slow corner | 425 MHz | 133,506 cells (28,677 registers), 234 macros, 73,181 um2 with the macros, +70 ps by the estimate | met by the estimate | `make pnr` |
+| layout at four channels and two spares | every net routed, no router DRC violation, no negative slack at WC and BC | 0 router DRC violations, 0 unrouted nets, setup +446.0 and +1,206.6 ps, hold +42.7 and +13.0 ps at WC and BC on parasitics extracted from the routed layout; 176,166 cells and 234 macros at 31.4% of the core | met | `make pnr` |
 | equivalence of the routed netlist with the RTL | proved | proved (same run) | met | `make pnr` |
 | synthesized layout-size netlist | passes `smoke`, control outputs known after reset from X | both pass on the netlist of the same run | met | `make gate-smoke`, `make gate-reset` |
 | mutants killed | 30 drawn, at most two waived; later draws add rows | 46 killed of 48 (30 of the first draw, 18 drawn for row repair and boot), 2 equivalent and waived | met | `make mutants-enabled` |
