@@ -102,9 +102,9 @@ design, line and branch coverage under Verilator, the mutants of the units
 listed in `dv/mutants/enabled.list`, the formal proofs and a fixed subset of
 each fault campaign, and fails if any of them fails. `.ci/run` installs the
 Debian packages it needs (rumur among them) before it starts. A run from a
-fresh clone of the release with an empty HOME, and without rumur at its
-start, passed in 31 minutes on 8 cores while a fault campaign shared the
-machine (50 tests, every step passed). The tools
+fresh clone of main with row repair and boot, with an empty HOME and without
+rumur at its start, passed in 42 minutes on 8 cores (75 tests, every step
+passed). The tools
 and their versions are listed in `tools/README.rst`.
 
 | target | what it does |
