@@ -3,7 +3,7 @@
 
 #include "../../sw/pcs_regs.h"
 
-/* boot registers and codes, at the word indices of the row-repair contract where the register
+/* boot registers and codes, at the word indices of the specification where the register
    header does not give them yet */
 #ifndef PCS_BOOT_STATUS_OFFSET
 #define PCS_BOOT_STATUS_OFFSET (13u * 4u)

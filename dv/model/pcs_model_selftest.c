@@ -384,7 +384,7 @@ static void check_march(void) {
 }
 
 
-/* boot outcomes at four channels and two spares, worked by hand from the row-repair contract */
+/* boot outcomes at four channels and two spares, worked by hand from the specification */
 
 #define ROLE(bank) pcs_boot_role(bank)
 
