@@ -74,6 +74,10 @@ COVER_COUNTS = [
 ]
 
 
+# a top-level front end allocates about 10 GB; two at once ran a 24 GB machine out of memory
+FRONT_END_BYTES = 12 << 30
+
+
 def log(message):
     print(message, flush=True)
 
@@ -170,11 +174,51 @@ def judge(name, status, log_path, data, elapsed, timeout):
     return "pass", "", elapsed
 
 
+def available_memory():
+    with open("/proc/meminfo") as meminfo:
+        for line in meminfo:
+            if line.startswith("MemAvailable:"):
+                return int(line.split()[1]) * 1024
+    sys.exit("no MemAvailable line in /proc/meminfo")
+
+
+class FrontEndGate:
+    """Runs the named builds' Verilator front ends in the given order, as many at once as memory holds."""
+
+    def __init__(self, order, slots):
+        self.order = list(order)
+        self.slots = max(1, slots)
+        self.running = 0
+        self.condition = threading.Condition()
+
+    def acquire(self, key):
+        if key not in self.order:
+            return False
+        with self.condition:
+            self.condition.wait_for(lambda: self.order[0] == key and self.running < self.slots)
+            self.order.pop(0)
+            self.running += 1
+            self.condition.notify_all()
+        return True
+
+    def drop(self, key):
+        with self.condition:
+            if key in self.order:
+                self.order.remove(key)
+            self.condition.notify_all()
+
+    def release(self):
+        with self.condition:
+            self.running -= 1
+            self.condition.notify_all()
+
+
 class Runner:
-    def __init__(self, args, tests, config):
+    def __init__(self, args, tests, config, gate=None):
         self.args = args
         self.tests = tests
         self.config = config
+        self.gate = gate or FrontEndGate([], 1)
         self.results = {}
         self.build_status = {}
         self.lock = threading.Lock()
@@ -184,6 +228,7 @@ class Runner:
         build_dir.mkdir(parents=True, exist_ok=True)
         source = Path(self.args.root, file_list)
         if not source.is_file():
+            self.gate.drop(key)
             return False, "missing file list", 0.0
         # rewritten only when changed, so that Verilator can skip an identical front end
         resolved = build_dir / "files.f.new"
@@ -195,8 +240,13 @@ class Runner:
             + [str(self.config), "--top-module", top, "-f", str(build_dir / "files.f")]
             + ["-Mdir", "obj", "-o", "sim"]
         )
+        gated = self.gate.acquire(key)
         start = time.monotonic()
-        status = run_logged(verilate, build_dir, build_dir / "build.log", self.args.compile_timeout)
+        try:
+            status = run_logged(verilate, build_dir, build_dir / "build.log", self.args.compile_timeout)
+        finally:
+            if gated:
+                self.gate.release()
         if status == 0:
             if seed:
                 self.copy_runtime(seed, build_dir / "obj")
@@ -445,7 +495,15 @@ def main():
     for test in tests:
         groups.setdefault(build_key(test[1], test[2]), (test[1], test[2], []))[2].append(test)
 
-    runner = Runner(args, tests, config)
+    # top-level front ends one after another unless memory holds more, the build of the longest test first
+    def longest_watchdog(item):
+        return max(int(next((word.split("=", 1)[1] for word in test[4] if word.startswith("+watchdog=")), 0))
+                   for test in item[1][2])
+
+    top_level = sorted((item for item in groups.items() if item[1][0] == "tb_top"), key=longest_watchdog, reverse=True)
+    slots = available_memory() // FRONT_END_BYTES
+    log(f"top-level front ends: {max(1, slots)} at once, in the order {', '.join(key for key, _ in top_level)}")
+    runner = Runner(args, tests, config, FrontEndGate([key for key, _ in top_level], slots))
     if not args.report_only:
         # the top-level builds take longest, so they start at once; the unit builds wait for
         # the unit build of the shortest file list and copy its Verilator runtime objects,
