@@ -1316,6 +1316,12 @@ Boot starts in the first cycle after reset and runs these phases, shown in
      - done
      - ``boot_done_o`` is high
 
+``boot_test_i`` is sampled once per boot, in the last cycle of the fuse
+phase: the second cycle after the cycle in which the last fuse word is
+acknowledged, or the cycle after the one in which the load times out (the
+first cycle with ``fuse_req_o`` low after it). Its value in any other cycle
+has no effect.
+
 A reset in any phase restarts boot from the clear, with the table, the CAM and
 every boot register reset. ``BOOT_CYCLES`` counts the cycles from the first
 cycle after reset to the last cycle before ``boot_done_o`` rises.
