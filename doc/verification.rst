@@ -546,7 +546,11 @@ process of its own and the APB master drives every transfer from one process,
 so that no generated function holds more than one test. Verilator's gate
 optimization is turned off and the C++ is compiled at ``-O1``, because the
 gate step alone took minutes on the top level and ``-O1`` runs as fast as
-the default ``-Os``.
+the default ``-Os``. The front end of each top-level build allocates about
+10 GB, so the two run one after the other, the 16-channel build first,
+unless the available memory holds both; two at once ran a 24 GB machine out
+of memory and the 4-channel build was killed. The instrumented runs have a
+limit of 1,800 s each (``COVERAGE_TIMEOUT``).
 
 The last run, in CI from a fresh clone, included every test of the list and
 measured the RTL as below, with every cover point of the test plan hit.
