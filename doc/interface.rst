@@ -1389,7 +1389,8 @@ Boot registers
 
 ``BOOT_FUSE`` counts the records loaded and refused, ``BOOT_REPAIR`` the rows
 repaired by soft repair, the banks repaired from the CAM at boot and the
-banks retired at boot. All registers read and write normally during boot, so
+banks retired at boot. A bank counts as repaired from the CAM when its words
+are allocated, also when its retest then fails and it is retired. All registers read and write normally during boot, so
 software can follow the phases. ``ROW_MAP`` and ``BOOT_RETIRED`` give what is
 needed to program fuses from a soft repair: a soft entry becomes a record
 that maps its row, and a bad entry a record that marks its spare row bad.
