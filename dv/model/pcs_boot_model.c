@@ -33,6 +33,7 @@
 #define BOOT_BASE_SLACK 128
 /* verdicts this close together may reach soft repair in either order */
 #define BOOT_VERDICT_WINDOW 64
+#define BOOT_MAX_VERDICTS (2 * BOOT_MAX_BANKS)
 
 typedef struct {
   int error_class;
@@ -40,6 +41,16 @@ typedef struct {
   int addr;
   int syndrome;
 } boot_report_t;
+
+/* a failing verdict as it reaches soft repair */
+typedef struct {
+  int bank;
+  int engine;
+  int stage;
+  long long cycle;
+  long long start;
+  int first_failure;
+} boot_verdict_t;
 
 typedef struct {
   int banks;
@@ -66,6 +77,8 @@ typedef struct {
   long long test_cycles;
   boot_report_t reports[BOOT_MAX_REPORTS];
   int report_count;
+  boot_verdict_t verdicts[BOOT_MAX_VERDICTS];
+  int verdict_count;
 } boot_t;
 
 static boot_t boot;
@@ -315,8 +328,10 @@ static void run_boot_test(void) {
   int engine_bank[BOOT_ENGINES];
   int engine_stage[BOOT_ENGINES];
   int engine_cam[BOOT_ENGINES];
+  int engine_failed[BOOT_ENGINES];
+  long long engine_start[BOOT_ENGINES];
   long long engine_end[BOOT_ENGINES];
-  long long last_fail_verdict = -1000000;
+  const boot_verdict_t *last = NULL;
   long long end = 0;
   int next = 0;
   int engine;
@@ -326,6 +341,8 @@ static void run_boot_test(void) {
     engine_cam[engine] = 0;
     engine_end[engine] = 0;
     engine_stage[engine] = 0;
+    engine_failed[engine] = 0;
+    engine_start[engine] = 0;
   }
   for (;;) {
     int chosen = -1;
@@ -345,6 +362,7 @@ static void run_boot_test(void) {
         pass = march_bank_run(memory, 1, 1);
         engine_bank[engine] = bank;
         engine_stage[engine] = 1;
+        engine_start[engine] = engine_end[engine];
         engine_end[engine] += BOOT_STEP_CYCLES + memory->operations + (pass ? MARCH_PHYS_WORDS : 0);
         boot.values[BOOT_TESTS]++;
       }
@@ -371,10 +389,26 @@ static void run_boot_test(void) {
     }
     report((int)PCS_CLASS_MARCH_FAIL, bank, memory->first_fail, -1);
     boot.values[BOOT_MARCH_FAILS]++;
-    if (now - last_fail_verdict < BOOT_VERDICT_WINDOW && now != last_fail_verdict) {
-      boot.values[BOOT_AMBIGUOUS]++;
+    if (boot.verdict_count < BOOT_MAX_VERDICTS) {
+      boot_verdict_t *verdict = &boot.verdicts[boot.verdict_count++];
+      verdict->bank = bank;
+      verdict->engine = chosen;
+      verdict->stage = engine_stage[chosen];
+      verdict->cycle = now;
+      verdict->start = engine_start[chosen];
+      verdict->first_failure = engine_stage[chosen] == 1 && !engine_failed[chosen];
+
+      /* a tie is certain only for two first tests started together after passes alone, because
+         every other history holds latencies of the allocator that the model does not know */
+      if (last != NULL && now - last->cycle < BOOT_VERDICT_WINDOW &&
+          !(now == last->cycle && verdict->first_failure && last->first_failure && verdict->start == last->start)) {
+        boot.values[BOOT_AMBIGUOUS]++;
+      }
+      last = verdict;
+    } else {
+      pcs_model_fail("boot model: more than %d failing verdicts", BOOT_MAX_VERDICTS);
     }
-    last_fail_verdict = now;
+    engine_failed[chosen] = 1;
     if (engine_stage[chosen] == 2) {
       if (engine_cam[chosen]) {
         cam_release(bank);
@@ -391,6 +425,7 @@ static void run_boot_test(void) {
     pass = march_bank_run(memory, 1, 0);
     engine_bank[chosen] = bank;
     engine_stage[chosen] = 2;
+    engine_start[chosen] = now;
     engine_end[chosen] = now + BOOT_STEP_CYCLES + memory->operations + (pass ? MARCH_WORDS : 0);
     boot.values[BOOT_RETESTS]++;
   }
@@ -441,6 +476,7 @@ int pcs_boot_predict(void) {
   memset(boot.cam_valid, 0, sizeof(boot.cam_valid));
   boot.cam_taken = 0;
   boot.report_count = 0;
+  boot.verdict_count = 0;
   boot.test_cycles = 0;
 
   load_fuses();
@@ -556,6 +592,29 @@ int pcs_boot_cam(int index) {
   return -1;
 }
 
+/* failing verdicts in the order they reach soft repair: bank, engine, stage (1 first test, 2
+   retest) or cycle from the start of the boot test; -1 past the last */
+long long pcs_boot_verdict(int index, int field) {
+  const boot_verdict_t *verdict;
+  pcs_boot_predict();
+  if (index < 0 || index >= boot.verdict_count) {
+    return -1;
+  }
+  verdict = &boot.verdicts[index];
+  switch (field) {
+    case BOOT_VERDICT_BANK:
+      return verdict->bank;
+    case BOOT_VERDICT_ENGINE:
+      return verdict->engine;
+    case BOOT_VERDICT_STAGE:
+      return verdict->stage;
+    case BOOT_VERDICT_CYCLE:
+      return verdict->cycle;
+    default:
+      return -1;
+  }
+}
+
 int pcs_boot_cam_touched(void) {
   pcs_boot_predict();
   return boot.cam_taken;
@@ -611,7 +670,8 @@ void pcs_boot_print(void) {
            boot.reports[bank].memory, boot.reports[bank].addr, boot.reports[bank].syndrome);
   }
   if (boot.values[BOOT_AMBIGUOUS]) {
-    printf("boot model: %d failing verdicts came within %d cycles of another, so their order is uncertain\n",
+    printf("boot model: %d failing verdicts came within %d cycles of another, or tied after other histories, "
+           "so their order is uncertain\n",
            boot.values[BOOT_AMBIGUOUS], BOOT_VERDICT_WINDOW);
   }
   fflush(stdout);

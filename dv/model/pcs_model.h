@@ -143,6 +143,10 @@ int pcs_march_fail_row(int row);
 #define BOOT_AMBIGUOUS 20
 #define BOOT_UNDEFINED 21
 #define BOOT_VALUES 22
+#define BOOT_VERDICT_BANK 0
+#define BOOT_VERDICT_ENGINE 1
+#define BOOT_VERDICT_STAGE 2
+#define BOOT_VERDICT_CYCLE 3
 /* fuse word that is never answered */
 #define BOOT_FUSE_SILENT (-1)
 
@@ -164,6 +168,7 @@ int pcs_boot_owner(int bank);
 int pcs_boot_live(int channel);
 int pcs_boot_cam(int index);
 int pcs_boot_cam_touched(void);
+long long pcs_boot_verdict(int index, int field);
 long long pcs_boot_cycles_estimate(long long ref_words);
 long long pcs_boot_cycles_tolerance(void);
 long long pcs_boot_fuse_end(void);

@@ -647,6 +647,89 @@ static void check_boot_retire(void) {
   pcs_boot_configure(4, 2);
 }
 
+/* banks competing for the CAM at boot, in the order their failing verdicts reach soft repair */
+static void check_boot_cam_order(void) {
+  int index;
+  int bank2_words = 0;
+
+  /* bank 0: row 13 fused to spare 0, which has a stuck cell, over a stuck physical row 13, and three
+     more words: spare 0 is marked bad, four rows do not fit the one spare left, so the four words
+     go to the CAM and the retest fails on physical row 13, which frees them */
+  pcs_boot_configure(4, 2);
+  pcs_boot_strap(1);
+  pcs_boot_fuse(0, fuse_map(0, 13), 1);
+  word_fault(0, 32 * 32 + 6, 11);
+  pcs_boot_row_fault(0, 13, 0, 0);
+  word_fault(0, 81, 3);
+  word_fault(0, 641, 30);
+  word_fault(0, 894, 50);
+  /* bank 1: fourteen words, which fit the empty CAM but not the twelve entries bank 0 leaves; bank
+     2: thirteen words, which fit only once bank 0 has freed its four; bank 3: six words against the
+     three entries bank 2 leaves */
+  for (index = 0; index < 14; index++) {
+    word_fault(1, (2 + 2 * index) * 32 + (7 * index) % 32, (4 * index) % 55);
+  }
+  for (index = 0; index < 13; index++) {
+    word_fault(2, (1 + 2 * index) * 32 + (5 * index + 3) % 32, (3 * index + 1) % 55);
+  }
+  for (index = 0; index < 6; index++) {
+    word_fault(3, (4 + 5 * index) * 32 + (9 * index + 2) % 32, (8 * index + 5) % 55);
+  }
+  EXPECT(pcs_boot_predict() == 1, "CAM order case not predicted");
+
+  /* first tests of 76,168 cycles on both engines tie, engine 0 first; the retest of bank 0 ends
+     71,688 cycles later, and bank 2 on engine 1 one first test after the tie */
+  EXPECT(pcs_boot_verdict(0, BOOT_VERDICT_BANK) == 0 && pcs_boot_verdict(0, BOOT_VERDICT_ENGINE) == 0 &&
+             pcs_boot_verdict(0, BOOT_VERDICT_CYCLE) == 76168 && pcs_boot_verdict(1, BOOT_VERDICT_BANK) == 1 &&
+             pcs_boot_verdict(1, BOOT_VERDICT_ENGINE) == 1 && pcs_boot_verdict(1, BOOT_VERDICT_CYCLE) == 76168,
+         "CAM order case: first verdicts bank %lld at %lld, bank %lld at %lld", pcs_boot_verdict(0, BOOT_VERDICT_BANK),
+         pcs_boot_verdict(0, BOOT_VERDICT_CYCLE), pcs_boot_verdict(1, BOOT_VERDICT_BANK),
+         pcs_boot_verdict(1, BOOT_VERDICT_CYCLE));
+  EXPECT(pcs_boot_verdict(2, BOOT_VERDICT_BANK) == 0 && pcs_boot_verdict(2, BOOT_VERDICT_STAGE) == 2 &&
+             pcs_boot_verdict(2, BOOT_VERDICT_CYCLE) == 147856 && pcs_boot_verdict(3, BOOT_VERDICT_BANK) == 2 &&
+             pcs_boot_verdict(3, BOOT_VERDICT_ENGINE) == 1 && pcs_boot_verdict(3, BOOT_VERDICT_CYCLE) == 152336 &&
+             pcs_boot_verdict(4, BOOT_VERDICT_BANK) == 3 && pcs_boot_verdict(4, BOOT_VERDICT_ENGINE) == 0 &&
+             pcs_boot_verdict(4, BOOT_VERDICT_CYCLE) == 224024 && pcs_boot_verdict(5, BOOT_VERDICT_BANK) == -1,
+         "CAM order case: later verdicts bank %lld at %lld, bank %lld at %lld, bank %lld at %lld",
+         pcs_boot_verdict(2, BOOT_VERDICT_BANK), pcs_boot_verdict(2, BOOT_VERDICT_CYCLE),
+         pcs_boot_verdict(3, BOOT_VERDICT_BANK), pcs_boot_verdict(3, BOOT_VERDICT_CYCLE),
+         pcs_boot_verdict(4, BOOT_VERDICT_BANK), pcs_boot_verdict(4, BOOT_VERDICT_CYCLE));
+  EXPECT(pcs_boot_value(BOOT_AMBIGUOUS) == 0, "CAM order case verdicts ambiguous");
+
+  for (index = 0; pcs_boot_cam(index) >= 0; index++) {
+    bank2_words += pcs_boot_cam(index) / 1024 == 2;
+  }
+  EXPECT(pcs_boot_value(BOOT_CAM_USED) == 13 && bank2_words == 13 && pcs_boot_cam_touched(),
+         "CAM order case: %d entries, %d of bank 2", pcs_boot_value(BOOT_CAM_USED), bank2_words);
+  EXPECT(pcs_boot_entry(0, 0) == 0x8D && pcs_boot_entry(0, 1) == 0, "bank 0 entries 0x%02x 0x%02x",
+         pcs_boot_entry(0, 0), pcs_boot_entry(0, 1));
+  EXPECT(pcs_boot_value(BOOT_RETIRED0_REG) == 0x0B && pcs_boot_value(BOOT_REPAIR_REG) == 0x030200 &&
+             pcs_boot_value(BOOT_RETESTS) == 2 && pcs_boot_value(BOOT_MARCH_FAILS) == 5,
+         "CAM order case: BOOT_RETIRED0 0x%x, BOOT_REPAIR 0x%x, %d retests, %d march fails",
+         pcs_boot_value(BOOT_RETIRED0_REG), pcs_boot_value(BOOT_REPAIR_REG), pcs_boot_value(BOOT_RETESTS),
+         pcs_boot_value(BOOT_MARCH_FAILS));
+  EXPECT(pcs_boot_value(BOOT_LIVE) == 3 && ROLE(2) == 0 && ROLE(4) == 1 && pcs_boot_owner(4) == 0 && ROLE(9) == 3 &&
+             pcs_boot_value(BOOT_ALARMS) == 0x1C,
+         "CAM order case: %d live, alarms 0x%x", pcs_boot_value(BOOT_LIVE), pcs_boot_value(BOOT_ALARMS));
+
+  /* engine 0 fails bank 0 and passes bank 2, engine 1 passes bank 1 and fails bank 3, so banks 4
+     and 5 start in the same cycle of the model after different histories: their tie is uncertain */
+  pcs_boot_configure(4, 2);
+  pcs_boot_strap(1);
+  for (index = 0; index < 3; index++) {
+    row_fault(0, 2 + index);
+    row_fault(3, 5 + index);
+    row_fault(4, 8 + index);
+    row_fault(5, 11 + index);
+  }
+  EXPECT(pcs_boot_predict() == 1, "uncertain tie not predicted");
+  EXPECT(pcs_boot_verdict(2, BOOT_VERDICT_CYCLE) == pcs_boot_verdict(3, BOOT_VERDICT_CYCLE) &&
+             pcs_boot_verdict(2, BOOT_VERDICT_BANK) == 4 && pcs_boot_value(BOOT_AMBIGUOUS) == 1,
+         "tie after different histories: verdicts at %lld and %lld, %d ambiguous",
+         pcs_boot_verdict(2, BOOT_VERDICT_CYCLE), pcs_boot_verdict(3, BOOT_VERDICT_CYCLE),
+         pcs_boot_value(BOOT_AMBIGUOUS));
+}
+
 int pcs_model_selftest(void) {
   failures = 0;
   checks = 0;
@@ -659,6 +742,7 @@ int pcs_model_selftest(void) {
   check_boot_repair();
   check_boot_spares();
   check_boot_retire();
+  check_boot_cam_order();
   failures += pcs_model_rotation_selftest();
   pcs_model_set_verbose(0);
   failures += pcs_model_errors();
