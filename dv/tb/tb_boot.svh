@@ -29,6 +29,10 @@ import "DPI-C" function int pcs_boot_role(input int bank);
 import "DPI-C" function int pcs_boot_owner(input int bank);
 import "DPI-C" function int pcs_boot_live(input int channel);
 import "DPI-C" function int pcs_boot_cam(input int index);
+import "DPI-C" function longint pcs_boot_verdict(
+  input int index,
+  input int field
+);
 import "DPI-C" function longint pcs_boot_cycles_estimate(input longint ref_words);
 import "DPI-C" function longint pcs_boot_cycles_tolerance();
 import "DPI-C" function void pcs_boot_expect_reports();
@@ -76,6 +80,10 @@ localparam int BootRetired1Reg = 19;
 localparam int BootAmbiguous = 20;
 localparam int BootUndefined = 21;
 localparam int BootFuseSilent = -1;
+localparam int BootVerdictBank = 0;
+localparam int BootVerdictEngine = 1;
+localparam int BootVerdictStage = 2;
+localparam int BootVerdictCycle = 3;
 localparam int SpareRowBase = 32;
 localparam int MarchRowStuck = 9;
 localparam int MarchRowUnwritable = 10;
