@@ -442,6 +442,16 @@ Tests
      - boot of all 34 banks with the boot test and no fault, every boot
        register and the roles against the model, no alarm, and the boot time
        (``make boot-time`` prints it)
+   * - ``boot_cam_order``
+     - top
+     - four banks competing for the CAM at boot: the first tests of banks 0
+       and 1 failing in one cycle, bank 0 (engine 0) taking four entries and
+       bank 1 (14 words) retired; the retest of bank 0 failing on the stuck
+       row behind its bad fused spare and freeing the four entries 4,480 model
+       cycles before bank 2 (engine 1) takes 13; bank 3 (six words) retired
+       against the three left; the CAM read at each retirement, seen in the
+       FIFO drained during boot, and every boot outcome and the order of the
+       failing verdicts against the model
 
 The ``stress`` test runs 1,000,000 cycles of traffic (``+run_cycles=``
 changes the length) with the default march program, retention pauses
@@ -485,7 +495,11 @@ and ``boot_rotation`` runs with the strap low. At four channels, boot with the
 strap high took 387,503 cycles (0.91 ms at 425 MHz) with three banks retired
 and no retest (``boot_retire_many``), and 459,148 cycles with one retest
 (``boot_soft_row``). The model expects about 387,400 cycles without any
-failure.
+failure. The model also lists the failing verdicts in the order in which
+they reach soft repair, with their engines and model cycles, which
+``boot_cam_order`` checks against its own order. That boot, with five
+failing verdicts and two retests, took 458,088 cycles against the model's
+458,032.
 
 Cover points
 ------------
@@ -527,6 +541,8 @@ Each point is counted by the test named and printed in its log.
      - ``boot_reset`` (clear, fuse, test and done)
    * - fuse request without an answer, timed out
      - ``fuse_timeout`` (at word 0 and word 7)
+   * - banks competing for the CAM at boot in a known order
+     - ``boot_cam_order`` (three outcomes seen in the CAM)
 
 Coverage and formal proofs
 --------------------------
@@ -883,13 +899,20 @@ Not verified
   a leak between the clear and the first test is outside its prediction, and
   the boot tests use stuck cells and stuck or unwritable rows.
 * The model orders failing verdicts by the operation counts of the tests.
-  Two failures that reach soft repair within 64 cycles of each other, other
-  than the tie of two tests started together, are refused as unpredictable.
+  Two failures that reach soft repair within 64 cycles of each other are
+  refused as unpredictable, and so is a tie, except for two first tests
+  started together before any failure.
 * ``tb_boot`` checks the boot controller against stand-ins written by its
   designer, whose engine logs failing words in ascending address order, so
   it is not independent of the RTL. Its cases keep the CAM from running out
-  during boot on purpose, so an outcome that depends on the order of two
-  CAM allocations at boot is untested there and at the top level.
+  during boot on purpose.
+* Outcomes that depend on the order of CAM allocations at boot are tested
+  by ``boot_cam_order`` alone, on one fault map at four channels: a tie of
+  the first two tests, a failed retest that frees its entries 4,480 model
+  cycles before the next allocation, and a later bank that does not fit.
+  Failing verdicts closer together than the model's window, ties after
+  other histories, and which entry numbers the allocator reuses (the
+  specification leaves them free) are not tested.
 * The strap ``boot_test_i`` is sampled at the end of the fuse load. The
   tests hold it for the whole boot, and ``tb_boot`` changes it only between
   the clear and the fuse load, not in the cycle of the sample.

@@ -71,6 +71,7 @@ COVER_COUNTS = [
     ("W1C clear and new cause in one cycle", "w1c_cause", r"same-cycle cases (\d+)"),
     ("reset in every boot phase", "boot_reset", r"^boot_reset: reset in the (\w+) phase"),
     ("fuse request without an answer", "fuse_timeout", r"^fuse_timeout round \d+: word \d+ (requested)"),
+    ("banks competing for the CAM at boot", "boot_cam_order", r"^boot_cam_order: (\d+) outcomes of the CAM order seen"),
 ]
 
 
