@@ -85,8 +85,11 @@ localparam int MarchRowUnwritable = 10;
 bit boot_model_synced;
 bit boot_model_checked;
 
+// strap value of the boot for the model when a test moves boot_test during boot, -1 otherwise
+int model_strap = -1;
+
 function automatic void boot_model_sync();
-  pcs_boot_strap(int'(boot_test));
+  pcs_boot_strap(model_strap >= 0 ? model_strap : int'(boot_test));
   for (int word = 0; word < 2 * NumBanks; word++) begin
     if (fuse.mute || (fuse.silent_from >= 0 && word >= fuse.silent_from)) begin
       pcs_boot_fuse(word, 0, BootFuseSilent);
