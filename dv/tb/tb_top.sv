@@ -239,6 +239,7 @@ module tb_top #(
   `include "../tests/test_boot_reset.svh"
   `include "../tests/test_boot_rotation.svh"
   `include "../tests/test_boot_time.svh"
+  `include "../tests/test_boot_strap_edge.svh"
 
   // cycle watchdog
   always @(posedge clk) begin
@@ -281,7 +282,7 @@ module tb_top #(
         "tte_read_through", "tte_apb_undo", "fuse_repair", "fuse_corrupt", "fuse_stuck_addr",
         "fuse_all_zero", "fuse_timeout", "boot_apb", "boot_status", "boot_soft_row",
         "boot_two_rows", "boot_three_rows", "boot_bad_spare", "boot_retire_many", "boot_reset",
-        "boot_rotation", "boot_time"
+        "boot_rotation", "boot_time", "boot_strap_edge"
     })) begin
       tb_error($sformatf("unknown test %s", test_name));
     end
@@ -327,6 +328,7 @@ module tb_top #(
       if (test_name == "boot_reset") test_boot_reset();
       if (test_name == "boot_rotation") test_boot_rotation();
       if (test_name == "boot_time") test_boot_time();
+      if (test_name == "boot_strap_edge") test_boot_strap_edge();
     join
     end_test();
   end
