@@ -73,8 +73,9 @@ Every top-level test waits for ``boot_done_o`` before its first slot start,
 and checks that it rose at most 32 cycles after the later of the reference
 clear and the end of the fuse load, and that ``fault_o`` showed the fault
 code until then. The boot-test strap comes from ``+boot_test=1`` and is low
-by default. The testbench tells the model the cycle in which
-``boot_done_o`` rose, and the model judges slot starts and
+by default. ``boot_strap_edge`` changes it during boot and gives the model
+its value in the sampling cycle. The testbench tells the model the cycle in
+which ``boot_done_o`` rose, and the model judges slot starts and
 ``STATUS.init_done`` from it and ``REF_CMD`` from the end of the reference
 clear.
 
@@ -442,6 +443,18 @@ Tests
      - boot of all 34 banks with the boot test and no fault, every boot
        register and the roles against the model, no alarm, and the boot time
        (``make boot-time`` prints it)
+   * - ``boot_strap_edge``
+     - top
+     - 28 boots, each with one change of the boot-test strap at an offset of
+       -3 to +3 cycles from its sampling cycle, both ways, after a fuse load
+       that ends with the last word acknowledged and after one that times
+       out: the test phase and ``BOOT_STATUS.test_run`` exactly when the strap
+       was high in the sampling cycle, the fuse phase ending in that cycle,
+       and for every boot with the strap sampled low and one with it sampled
+       high, run to ``boot_done_o``, ``BOOT_STATUS``, ``BOOT_CYCLES``, the
+       other boot registers, the alarms, the reports and the roles against
+       the model given that value; the other boots are reset in the test
+       phase
 
 The ``stress`` test runs 1,000,000 cycles of traffic (``+run_cycles=``
 changes the length) with the default march program, retention pauses
@@ -527,6 +540,9 @@ Each point is counted by the test named and printed in its log.
      - ``boot_reset`` (clear, fuse, test and done)
    * - fuse request without an answer, timed out
      - ``fuse_timeout`` (at word 0 and word 7)
+   * - boot-test strap changed in its sampling cycle
+     - ``boot_strap_edge`` (4, both ways, after an acknowledged and a timed-out
+       fuse load)
 
 Coverage and formal proofs
 --------------------------
@@ -890,9 +906,15 @@ Not verified
   it is not independent of the RTL. Its cases keep the CAM from running out
   during boot on purpose, so an outcome that depends on the order of two
   CAM allocations at boot is untested there and at the top level.
-* The strap ``boot_test_i`` is sampled at the end of the fuse load. The
-  tests hold it for the whole boot, and ``tb_boot`` changes it only between
-  the clear and the fuse load, not in the cycle of the sample.
+* The strap ``boot_test_i`` is changed during boot by ``boot_strap_edge``
+  alone, once per boot and within three cycles of its sampling cycle, with
+  the fuse macro answering every word after five cycles. A pulse or several
+  changes in one boot and a load that times out after word 0 are not
+  driven. Only one boot with the strap sampled high, after an acknowledged
+  last word, runs to its end, so the outcome of a boot test after a fuse
+  timeout is not checked. ``BOOT_STATUS`` is read every four cycles, which
+  places the end of the fuse phase only to within a read. ``tb_boot``
+  changes the strap only between the clear and the fuse load.
 * The fuse alarm's 16-cycle latency is checked through ``ALARM_STATUS``
   (5 cycles after the refused word), not at ``fault_o``, which shows the
   fault code for the whole boot.

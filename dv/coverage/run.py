@@ -71,6 +71,7 @@ COVER_COUNTS = [
     ("W1C clear and new cause in one cycle", "w1c_cause", r"same-cycle cases (\d+)"),
     ("reset in every boot phase", "boot_reset", r"^boot_reset: reset in the (\w+) phase"),
     ("fuse request without an answer", "fuse_timeout", r"^fuse_timeout round \d+: word \d+ (requested)"),
+    ("boot-test strap changed in its sampling cycle", "boot_strap_edge", r"^boot_strap_edge: \d+ boots, (\d+) changed in the sampling cycle"),
 ]
 
 
