@@ -72,6 +72,7 @@ COVER_COUNTS = [
     ("reset in every boot phase", "boot_reset", r"^boot_reset: reset in the (\w+) phase"),
     ("fuse request without an answer", "fuse_timeout", r"^fuse_timeout round \d+: word \d+ (requested)"),
     ("banks competing for the CAM at boot", "boot_cam_order", r"^boot_cam_order: (\d+) outcomes of the CAM order seen"),
+    ("boot-test strap changed in its sampling cycle", "boot_strap_edge", r"^boot_strap_edge: \d+ boots, (\d+) changed in the sampling cycle"),
 ]
 
 
