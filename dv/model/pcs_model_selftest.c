@@ -730,6 +730,76 @@ static void check_boot_cam_order(void) {
          pcs_boot_value(BOOT_AMBIGUOUS));
 }
 
+/* a fuse load that times out at word 5 with the strap high: the boot test runs on the records
+   loaded before it, and the banks whose words were never read get soft repair alone */
+static void check_boot_timeout(void) {
+  int word;
+
+  pcs_model_configure(4, 2, 0);
+  pcs_boot_strap(1);
+  /* bank 0: row 12 fused to spare 0, which has a stuck cell, and spare 1 fused bad: spare 0 is marked
+     bad, row 12 finds no free spare, so its one failing word goes to the CAM and the retest passes */
+  pcs_boot_fuse(0, fuse_map(0, 12), 2);
+  word_fault(0, 32 * 32 + 9, 7);
+  pcs_boot_fuse(1, pcs_boot_fuse_record(1, 3, 0), 2);
+  /* bank 1 spare 0 refused for its check; bank 2 spare 0 loaded just before the timeout */
+  pcs_boot_fuse(2, fuse_map(2, 3) ^ 0x0100, 2);
+  pcs_boot_fuse(4, fuse_map(4, 20), 2);
+  /* words 5 on never answered; bank 3 holds records for its stuck row 7 that are never read */
+  for (word = 5; word < 20; word++) {
+    pcs_boot_fuse(word, fuse_map(word, 7), BOOT_FUSE_SILENT);
+  }
+  row_fault(3, 7);
+  EXPECT(pcs_boot_predict() == 1, "timeout case not predicted");
+  EXPECT(pcs_boot_value(BOOT_FUSE_REG) == 0x0103 && pcs_boot_value(BOOT_FUSE_ERRORS) == 2,
+         "timeout case: BOOT_FUSE 0x%x, %d fuse errors", pcs_boot_value(BOOT_FUSE_REG),
+         pcs_boot_value(BOOT_FUSE_ERRORS));
+  EXPECT(pcs_boot_entry(0, 0) == 0x8C && pcs_boot_entry(0, 1) == 0x80 && pcs_boot_entry(1, 0) == 0 &&
+             pcs_boot_entry(2, 0) == 0x54 && pcs_boot_entry(2, 1) == 0 && pcs_boot_entry(3, 0) == 0x67 &&
+             pcs_boot_entry(3, 1) == 0,
+         "timeout case entries: bank 0 0x%02x 0x%02x, bank 2 0x%02x, bank 3 0x%02x 0x%02x", pcs_boot_entry(0, 0),
+         pcs_boot_entry(0, 1), pcs_boot_entry(2, 0), pcs_boot_entry(3, 0), pcs_boot_entry(3, 1));
+  EXPECT((unsigned)pcs_boot_row_map(0) == 0x0000808Cu && (unsigned)pcs_boot_row_map(1) == 0x00670054u,
+         "timeout case: ROW_MAP[0] 0x%08x, ROW_MAP[1] 0x%08x", (unsigned)pcs_boot_row_map(0),
+         (unsigned)pcs_boot_row_map(1));
+  EXPECT(pcs_boot_value(BOOT_CAM_USED) == 1 && pcs_boot_cam(0) == 12 * 32 + 9 &&
+             pcs_boot_value(BOOT_REPAIR_REG) == 0x000101 && pcs_boot_value(BOOT_RETIRED0_REG) == 0,
+         "timeout case: CAM %d entries, first %d, BOOT_REPAIR 0x%x", pcs_boot_value(BOOT_CAM_USED), pcs_boot_cam(0),
+         pcs_boot_value(BOOT_REPAIR_REG));
+  EXPECT(pcs_boot_value(BOOT_STATUS_REG) == 0x1C && pcs_boot_value(BOOT_ALARMS) == 0x84 &&
+             pcs_boot_value(BOOT_LIVE) == 4 && ROLE(8) == 3 && ROLE(9) == 3,
+         "timeout case: BOOT_STATUS 0x%x, alarms 0x%x, %d live", pcs_boot_value(BOOT_STATUS_REG),
+         pcs_boot_value(BOOT_ALARMS), pcs_boot_value(BOOT_LIVE));
+
+  /* engine 0 fails bank 0 after 76,168 cycles and retests it for 72,712; engine 1 passes banks 1 and
+     2 in 77,256 each; bank 3 fails on engine 0 at 225,048, and engine 1 ends the last bank at 463,536 */
+  EXPECT(pcs_boot_verdict(0, BOOT_VERDICT_BANK) == 0 && pcs_boot_verdict(0, BOOT_VERDICT_CYCLE) == 76168 &&
+             pcs_boot_verdict(1, BOOT_VERDICT_BANK) == 3 && pcs_boot_verdict(1, BOOT_VERDICT_ENGINE) == 0 &&
+             pcs_boot_verdict(1, BOOT_VERDICT_CYCLE) == 225048 && pcs_boot_verdict(2, BOOT_VERDICT_BANK) == -1 &&
+             pcs_boot_value(BOOT_AMBIGUOUS) == 0,
+         "timeout case verdicts: bank %lld at %lld, bank %lld at %lld", pcs_boot_verdict(0, BOOT_VERDICT_BANK),
+         pcs_boot_verdict(0, BOOT_VERDICT_CYCLE), pcs_boot_verdict(1, BOOT_VERDICT_BANK),
+         pcs_boot_verdict(1, BOOT_VERDICT_CYCLE));
+  /* clear, words 0 to 4 at latencies 2, 2, 2, 1, 2 plus two each, the timeout of word 5, the test */
+  EXPECT(pcs_boot_cycles_estimate(0) == 1088 + 19 + 258 + 463536 + 8 &&
+             pcs_boot_fuse_end() == 1088 + 19 + 258 + 8 * 20,
+         "timeout case: boot estimated at %lld, fuse end %lld", pcs_boot_cycles_estimate(0), pcs_boot_fuse_end());
+
+  /* the refused word, the timeout at word 5 of bank 2, and the repairs of both banks */
+  pcs_model_report_clear();
+  pcs_boot_expect_reports();
+  EXPECT(pcs_model_report_count() == 6, "timeout case: %d reports", pcs_model_report_count());
+  EXPECT(pcs_model_report_take((int)PCS_CLASS_FUSE, 1, 2, 1) &&
+             pcs_model_report_take((int)PCS_CLASS_FUSE, 2, 5, 3) &&
+             pcs_model_report_take((int)PCS_CLASS_REPAIR, 0, 12 * 32 + 9, 0) &&
+             pcs_model_report_take((int)PCS_CLASS_REPAIR, 3, 1024 + 7, 0) && pcs_model_report_count() == 2,
+         "timeout case: fuse and repair reports not as worked out");
+  EXPECT(pcs_model_report_take((int)PCS_CLASS_MARCH_FAIL, 0, 12 * 32 + 9, 0) && pcs_model_report_count() == 1,
+         "timeout case: march failure of bank 0 not at word %d", 12 * 32 + 9);
+  pcs_model_report_clear();
+  pcs_model_configure(4, 2, 0);
+}
+
 int pcs_model_selftest(void) {
   failures = 0;
   checks = 0;
@@ -743,6 +813,7 @@ int pcs_model_selftest(void) {
   check_boot_spares();
   check_boot_retire();
   check_boot_cam_order();
+  check_boot_timeout();
   failures += pcs_model_rotation_selftest();
   pcs_model_set_verbose(0);
   failures += pcs_model_errors();
