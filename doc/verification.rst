@@ -465,6 +465,26 @@ Tests
        other boot registers, the alarms, the reports and the roles against
        the model given that value; the other boots are reset in the test
        phase
+   * - ``fuse_timeout_boot``
+     - top
+     - two boots with the strap high whose fuse macro answers words 0 to 8,
+       then words 0 to 2, and never the next one: map, bad-spare, blank,
+       bad-check and duplicate records before the timeout loaded or refused,
+       no word requested after it (``fuse_addr_o`` watched through the
+       traffic), one timeout report at the silent word, the fuse alarm and
+       the alarm interrupt cleared while the word waits and set again within
+       16 cycles of the timeout, the threshold interrupt when the fuse
+       threshold equals the fuse errors and never when it is one above; the
+       boot test on the loaded table: a fused spare row with a stuck cell
+       marked bad and its row moved to the other spare, rows moved onto a
+       spare whose word timed out and in banks whose words were never read
+       (records there would change the outcome), a stuck word sent to the CAM
+       behind a fused and a bad spare, a retired bank; every boot register,
+       ``ROW_MAP``, the CAM, the roles, the alarms and the reports (fuse
+       reports in word order) against the model and a table worked by hand,
+       then histograms through the repaired rows, the rows out of service
+       never reached and the spare rows in use read; the second boot follows
+       a reset 100 cycles into its unanswered word
 
 The ``stress`` test runs 1,000,000 cycles of traffic (``+run_cycles=``
 changes the length) with the default march program, retention pauses
@@ -935,13 +955,24 @@ Not verified
   specification leaves them free) are not tested.
 * The strap ``boot_test_i`` is changed during boot by ``boot_strap_edge``
   alone, once per boot and within three cycles of its sampling cycle, with
-  the fuse macro answering every word after five cycles. A pulse or several
-  changes in one boot and a load that times out after word 0 are not
-  driven. Only one boot with the strap sampled high, after an acknowledged
-  last word, runs to its end, so the outcome of a boot test after a fuse
-  timeout is not checked. ``BOOT_STATUS`` is read every four cycles, which
-  places the end of the fuse phase only to within a read. ``tb_boot``
-  changes the strap only between the clear and the fuse load.
+  the fuse macro answering every word after five cycles. A pulse, several
+  changes in one boot and a change around a load that times out after word
+  0 are not driven. In that test only one boot with the strap sampled high,
+  after an acknowledged last word, runs to its end.
+  ``BOOT_STATUS`` is read every four cycles, which places the end of the
+  fuse phase only to within a read. ``tb_boot`` changes the strap only
+  between the clear and the fuse load.
+* The boot test after a fuse timeout runs to its end in
+  ``fuse_timeout_boot`` alone, with the strap high throughout, timeouts at
+  words 9 and 3 of 20 and two fault maps at four channels, and its whole
+  outcome is checked against the model. A boot test after a timeout at word
+  0 or at the last word, or at sixteen channels, and a reset at any other
+  point of an unanswered word than 100 cycles into it are not run. The
+  boot time after the timeout is judged against the model's estimate within
+  its tolerance of about 1,000 cycles, as in the other boot tests. The
+  timeout alarm is seen through ``ALARM_STATUS`` and ``IRQ_STATUS``, each
+  read every nine cycles, not at ``fault_o``, which shows the fault code for
+  the whole boot.
 * The fuse alarm's 16-cycle latency is checked through ``ALARM_STATUS``
   (5 cycles after the refused word), not at ``fault_o``, which shows the
   fault code for the whole boot.
