@@ -103,8 +103,9 @@ listed in `dv/mutants/enabled.list`, the formal proofs and a fixed subset of
 each fault campaign, and fails if any of them fails. `.ci/run` installs the
 Debian packages it needs (rumur among them) before it starts. A run from a
 fresh clone of main with row repair and boot, with an empty HOME and without
-rumur at its start, passed in 42 minutes on 8 cores (75 tests, every step
-passed). The tools
+rumur at its start, passed in 43 minutes on 8 cores (78 tests, every step
+passed). Coverage runs the two top-level Verilator front ends, about 10 GB
+each, one after the other when memory holds only one. The tools
 and their versions are listed in `tools/README.rst`.
 
 | target | what it does |
