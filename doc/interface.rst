@@ -171,6 +171,20 @@ Ports
      - out
      - 1
      - boot finished, slot starts and events accepted
+   * - ``bank_pwr_req_o``
+     - out
+     - banks
+     - power request, bit b for bank b, high asks for the bank to be switched
+       off or retained
+   * - ``bank_pwr_ret_o``
+     - out
+     - banks
+     - retention (high) or full power-off (low) for the request
+   * - ``bank_pwr_ack_i``
+     - in
+     - banks
+     - power acknowledge, asynchronous, high while the bank is off or
+       retained
 
 All outputs are driven from flops.
 
@@ -191,8 +205,10 @@ roles, which return to their initial assignment:
   readout bank;
 * the last ``NumSpares`` banks are in testing.
 
-After reset the block boots (see Row repair and boot). Every bank is cleared
-at all of its 1,088 physical words (1,088 cycles, all banks in parallel), the
+After reset the block boots (see Row repair and boot). After the boot power
+phase, in which every bank's power acknowledge must settle low (see Power
+gating of idle spares), every bank is cleared at all of its 1,088 physical
+words (1,088 cycles, all banks in parallel), the
 fuse records are loaded, the boot test runs when ``boot_test_i`` is high, and
 the bank roles are assigned. In parallel the reference store is cleared (one
 word per cycle, ``1024 * NumChannels`` cycles). A cleared reference word is
@@ -393,13 +409,14 @@ testing, ready or retired. A bank has exactly one role at any time, and a
 bank in testing is accessed by the march engine alone. Roles are visible in
 ``BANK_STATE``.
 
-While rotation is enabled (``TEST_CTRL.rotation``) and a bank is ready, the
-rotation controller arms one bank in service. The banks in service are the
+While rotation is enabled (``TEST_CTRL.rotation``), a bank is ready and the
+pace allows it (see Power gating of idle spares), the rotation controller arms
+one bank in service. The banks in service are the
 accumulate and readout banks of every channel. It arms the bank in service
 whose last completed test is oldest (largest ``ROT_STATUS.tests_done -
 test_seq`` modulo 65,536, then lowest bank number), except that a bank that
-has had an uncorrectable error since its last test (``BANK_STATE.suspect``)
-goes first. The ages and roles are taken as they stood up to four cycles
+has had an uncorrectable error since its last test (``BANK_STATE.suspect``) or
+a power error in service (``BANK_POWER.suspect``) goes first. The ages and roles are taken as they stood up to four cycles
 earlier. A bank that enters service by an exchange in cycle t is not armed
 before cycle t+6, the first cycle in which ``ROT_STATUS`` can show it armed.
 The armed bank stays armed, across the boundaries of its channel too, until
@@ -420,8 +437,10 @@ hold:
 
 An accumulate bank that is armed is therefore exchanged after its channel's
 next boundary, once its slot has been read out and cleared. In the exchange,
-the lowest-numbered ready bank takes the armed bank's role and owner, is
-marked read out and cleared, and the armed bank goes to testing. A bank that
+the spare chosen for the arming (see Pace and spare choice) takes the armed
+bank's role and owner, is marked read out and cleared, and the armed bank
+goes to testing. Of two ready spares the one whose test passed first is
+therefore used first, so neither waits longer than the other. A bank that
 passes its test in cycle t can be exchanged from cycle t+1, and an exchange
 may take place in a boundary cycle of another channel. At most one exchange
 takes place per cycle.
@@ -460,7 +479,8 @@ Configuration and commit
 
 The per-channel configuration (``CH_CFG``) and the global test configuration
 (``TEST_CTRL``, ``SCRUB_INTERVAL``, ``MARCH_CTRL``, ``TTE_CTRL``,
-``MARCH_ELEM``, ``TTE_ELEM``) are shadow registers. Writing them changes
+``MARCH_ELEM``, ``TTE_ELEM``, ``PWR_CTRL``, ``PWR_PACE``, ``PWR_TIMEOUT``)
+are shadow registers. Writing them changes
 nothing in operation until a commit. Writing ``COMMIT`` with a channel mask
 marks those channels pending (``COMMIT_PENDING``). Each pending channel takes
 its ``CH_CFG`` at its own next boundary, and the global values are put in
@@ -600,6 +620,26 @@ it has ``NumBanks / 2`` words. ``BOOT_RETIRED1`` exists in every build.
      - 0
      - [7:0] rows repaired by soft repair, [15:8] banks repaired from the
        CAM, [23:16] banks retired at boot
+   * - 0x080
+     - ``PWR_CTRL``
+     - SH
+     - 0x2
+     - [0] gate ready spares, [1] switch off retired banks
+   * - 0x084
+     - ``PWR_PACE``
+     - SH
+     - 0
+     - [15:0] least time between two armings in units of 1,024 cycles, 0 none
+   * - 0x088
+     - ``PWR_TIMEOUT``
+     - SH
+     - 0x400
+     - [15:0] power handshake timeout in cycles, values below 16 act as 16
+   * - 0x08C
+     - ``ACTIVE_PWR_CTRL``
+     - RO
+     - 0x2
+     - ``PWR_CTRL`` in force
    * - 0x040 + 4c
      - ``CH_CFG[c]``
      - SH
@@ -676,7 +716,45 @@ it has ``NumBanks / 2`` words. ``BOOT_RETIRED1`` exists in every build.
      - ``ROT_STATUS``
      - RO
      - 0
-     - [5:0] armed bank, [6] armed, [7] no_spare, [31:16] tests_done
+     - [5:0] armed bank, [6] armed, [7] no_spare, [13:8] chosen spare,
+       [14] a spare is chosen, [31:16] tests_done
+   * - 0x310
+     - ``PACE_STATUS``
+     - RO
+     - 0
+     - [25:0] pace in force in cycles, 0 none
+   * - 0x314
+     - ``PACE_SLOT``
+     - RO
+     - 0
+     - [25:0] measured slot length in cycles, saturating, [31] measured
+   * - 0x320
+     - ``PWR_GATINGS``
+     - RO
+     - 0
+     - rising power requests, saturating
+   * - 0x324
+     - ``PWR_WAKES``
+     - RO
+     - 0
+     - falling power requests, saturating
+   * - 0x328
+     - ``PWR_WAKE_FAILS``
+     - RO
+     - 0
+     - failed wake checks, saturating
+   * - 0x32C
+     - ``PWR_ERRORS``
+     - RO
+     - 0
+     - power errors, saturating
+   * - 0x340 + 4b
+     - ``BANK_POWER[b]``
+     - RO
+     - 0
+     - [1:0] power state, [2] mode (retention), [3] fault, [4] suspect after
+       a power error in service, [5] chosen spare, [6] waking, [9:8] what the
+       rotation asks (0 on, 1 retained, 2 off)
    * - 0x400 + 32c
      - ``CH_ACCEPTED[c]``
      - RO
@@ -727,7 +805,7 @@ it has ``NumBanks / 2`` words. ``BOOT_RETIRED1`` exists in every build.
    * - 0x604
      - ``ALARM_ENABLE``
      - RW
-     - 0xFF
+     - 0x1FF
      - alarm bits that drive ``fault_o``
    * - 0x608
      - ``IRQ_STATUS``
@@ -843,8 +921,8 @@ readout banks.
 
 The boot registers follow the boot controller while boot runs, and hold their
 values from the cycle in which ``BOOT_STATUS.done`` reads 1 until reset. Boot
-phases in ``BOOT_STATUS.phase``: 0 initialization clear, 1 fuse load, 2 boot
-test, 3 role assignment, 4 done. ``BOOT_CYCLES`` counts the cycles from the
+phases in ``BOOT_STATUS.phase``: 5 power, 0 initialization clear, 1 fuse
+load, 2 boot test, 3 role assignment, 4 done, in the order they run. ``BOOT_CYCLES`` counts the cycles from the
 first cycle after reset up to and including the cycle before ``boot_done_o``
 rises.
 
@@ -1298,10 +1376,13 @@ Boot starts in the first cycle after reset and runs these phases, shown in
    * - phase
      - name
      - work
+   * - 5
+     - power
+     - every power acknowledge settles low, see Boot power phase
    * - 0
      - clear
-     - every bank is written with zero at all 1,088 physical words, whatever
-       its role
+     - every bank that came up is written with zero at all 1,088 physical
+       words, whatever its role
    * - 1
      - fuse
      - fuse records are loaded into the table
@@ -1398,11 +1479,264 @@ that maps its row, and a bad entry a record that marks its spare row bad.
 Boot time
 ~~~~~~~~~
 
-Without the boot test, boot takes the clear (1,088 cycles) and the fuse load
+Without the boot test, boot takes the power phase (at least 1,024 cycles),
+the clear (1,088 cycles) and the fuse load
 (two cycles plus the macro's latency per word), and ends no earlier than the
 reference clear. The boot test adds about 78,000 cycles per bank on each
 engine (about 1.3 million cycles, 3.1 ms, for 34 banks at 425 MHz), plus
 about 73,000 cycles per retest.
+
+Power gating of idle spares
+---------------------------
+
+A ready spare has been tested and cleared and waits for an exchange, and a
+retired bank is never used again. Both can be switched off by the SoC's power
+controller, which owns the power switches and isolation cells of every bank.
+The block asks for each bank's power through its own four-phase handshake and
+never accesses a bank whose power is not confirmed, except a bank in service
+whose power was lost (see Power errors).
+
+Handshake
+~~~~~~~~~
+
+Each bank ``b`` has a request ``bank_pwr_req_o[b]``, a mode
+``bank_pwr_ret_o[b]`` and an acknowledge ``bank_pwr_ack_i[b]``. The
+acknowledge is asynchronous to ``clk_i`` and passes a two-flop synchronizer,
+so a change at the pin is seen by the block two or three cycles later. The
+state of a bank follows from the request and the synchronized acknowledge:
+
+.. list-table::
+   :header-rows: 1
+
+   * - code
+     - state
+     - request
+     - acknowledge
+     - bank
+   * - 0
+     - on
+     - low
+     - low
+     - may be accessed
+   * - 1
+     - entering
+     - high
+     - low
+     - no access
+   * - 2
+     - off (retained or powered off)
+     - high
+     - high
+     - no access
+   * - 3
+     - leaving
+     - low
+     - high
+     - no access
+
+The request changes only in a cycle in which the synchronized acknowledge
+equals it, so a handshake always completes before the next one starts. A
+wake asked for while a bank is entering waits for the acknowledge to rise and
+then drops the request. ``bank_pwr_ret_o`` is high for retention (array kept,
+periphery off) and low for full power-off. It is set in the cycle in which the
+request rises and holds while the request or the acknowledge is high. The
+power controller must raise the acknowledge only after the request has risen,
+once the bank is off, and drop it only after the request has fallen, once the
+bank is powered and isolation is released. A bank switched off without
+retention loses its contents.
+
+Reset drops every request and mode at its first edge. The power controller
+may still finish a handshake that it saw before the reset.
+
+Pace and spare choice
+~~~~~~~~~~~~~~~~~~~~~
+
+``PWR_PACE`` sets the least time between two armings in units of 1,024
+cycles. The pace in force is:
+
+* zero when ``PWR_PACE`` is zero, which keeps arming as soon as a spare is
+  ready;
+* otherwise the smaller of ``1024 * PWR_PACE`` cycles and the measured slot
+  length, or ``1024 * PWR_PACE`` while no slot length has been measured.
+
+The slot length is measured on the lowest-numbered channel whose current slot
+is enabled. It is the number of cycles from one slot start of that channel to
+the next, taken at the second of them and held until the next one is taken.
+When the lowest enabled channel changes, measuring restarts at its next slot
+start, and the last measured length stays in force until then. The measure
+is cleared by reset. ``PACE_STATUS`` shows the pace in force and
+``PACE_SLOT`` the measured length.
+
+The pace timer counts the cycles since the last arming, or since the cycle in
+which ``boot_done_o`` rose, and is expired when it has reached the pace in
+force. A bank is armed, as given under Bank rotation, only while the pace is
+expired, except that a suspect bank (``BANK_STATE.suspect`` or
+``BANK_POWER.suspect``) is armed without waiting for it. Arming needs a ready
+spare without a power error, whatever its power state. The arming restarts
+the timer. Each bank spends about 32 paces in service and two as a spare, so
+every bank is tested about once per 34 paces. With the pace near one slot,
+the rotation takes about 34 slots.
+
+When a bank is armed, a spare is chosen for its exchange within four cycles:
+of the ready spares without a power error, the one whose last test passed
+first (largest ``tests_done - test_seq`` modulo 65,536, then lowest bank
+number). The choice holds until the exchange, until the arming is dropped, or
+until the chosen spare has a power error or fails its wake check, in which
+case the next spare is chosen the same way. The exchange takes place as given
+under Bank rotation, with the chosen spare in place of the lowest ready bank,
+and only while the chosen spare is ready and on. ``ROT_STATUS`` and
+``BANK_POWER.chosen`` show the choice.
+
+Gating and wake
+~~~~~~~~~~~~~~~
+
+A ready spare is put into retention (request high, mode high) in a cycle in
+which all of the following hold, with the configuration in force at the
+start of the cycle:
+
+* ``PWR_CTRL.gate_spares`` is in force and the pace is running (the pace in
+  force is nonzero and not expired);
+* the spare is not chosen, and no armed bank is waiting for a choice;
+* the spare has been ready for at least four cycles and has no power error.
+
+A retained spare stays retained while gating of spares is in force until it
+is chosen. It is woken (request low) when it is chosen or when gating of
+spares is turned off. A chosen spare is never gated, so a gating decision and
+an exchange never take the same bank in one cycle.
+
+A spare whose request has risen since its last test gets a wake check once it
+is on again. It goes to testing (``BANK_POWER.waking`` stays set until the
+check ends), waits for a march engine like any test, and the engine reads the
+1,024 logical words once in increasing order through the row map and the CAM,
+with ECC bypassed, against the cleared word. The check takes about 1,030
+cycles. A spare that passes is ready again, with its ``test_seq`` and
+``ROT_STATUS.tests_done`` unchanged. If it is the chosen spare it serves the
+arming that woke it, and otherwise it waits for the pace like any ready
+spare. A spare that fails is counted in ``PWR_WAKE_FAILS``, its failure is
+logged as ``march_fail`` at the first failing read, and it goes to the
+allocator as any failed test does: its failing words are repaired from the CAM
+and it is retested with the march program in force, or it is retired. The
+next spare is then chosen, and woken if needed. While rotation is off no wake
+check starts, as for any test. The exchange waits for the wake and its check,
+and the armed bank stays in service meanwhile, so no accept cycle is lost.
+
+A retired bank without a power error is switched off (request high, mode low)
+when ``PWR_CTRL.gate_retired`` is in force and it has been retired for at
+least four cycles. When gating of retired banks is turned off it is switched
+on again, without a check, since a retired bank is never accessed.
+
+``PWR_GATINGS`` counts the rising requests and ``PWR_WAKES`` the falling
+requests, each once per handshake.
+
+Power errors
+~~~~~~~~~~~~
+
+A power error is logged as class ``power`` (memory = bank, address 0,
+syndrome = reason) and raises the power alarm within 16 cycles of the cycle in
+which the timeout expires or in which the synchronized acknowledge changes.
+Several errors in one cycle are all logged, one per cycle, and the alarm bit is
+set from the first. After a power error the request of that bank stays as it
+is until reset, and ``BANK_POWER.fault`` is set.
+
+.. list-table::
+   :header-rows: 1
+
+   * - reason
+     - case
+   * - 1
+     - the acknowledge did not rise within ``PWR_TIMEOUT`` cycles of a rising
+       request
+   * - 2
+     - the acknowledge did not fall within ``PWR_TIMEOUT`` cycles of a falling
+       request
+   * - 3
+     - the acknowledge rose while the bank was on
+   * - 4
+     - the acknowledge fell while the bank was off
+   * - 5
+     - the bank did not come up in the boot power phase
+
+The timeout counts only from request edges, with the ``PWR_TIMEOUT`` in force
+at the edge (values below 16 act as 16). A change of the synchronized
+acknowledge while it equals the request is a spurious change (reasons 3 and
+4). What follows depends on the bank's role when the error is seen:
+
+.. list-table::
+   :header-rows: 1
+
+   * - role
+     - outcome
+   * - ready
+     - retired at once; a chosen spare is replaced by the next one
+   * - testing, held by a march engine
+     - retired when its test or check ends, whatever the result, without CAM
+       allocation
+   * - testing, waiting for an engine or a retest
+     - retired instead of starting
+   * - accumulate or readout
+     - accesses go on, because the request is low; the bank becomes suspect
+       (``BANK_POWER.suspect``), every packet read from it has the
+       invalid-point flag set on its last beat, it is armed at the next arming
+       as a suspect bank, and it is retired, instead of going to testing, when
+       it leaves service by an exchange
+   * - retired
+     - nothing more
+
+Each retirement logs ``retire`` and raises the retire alarm within 16 cycles
+of the decision. The last spare lost this way stops rotation and raises the
+no-spare alarm as under Bank rotation.
+
+Boot power phase
+~~~~~~~~~~~~~~~~
+
+Boot starts with a power phase (``BOOT_STATUS.phase`` 5) before the clear,
+with every request low. It ends in the first cycle in which the synchronized
+acknowledge of every bank that has not failed has been low for 1,024
+consecutive cycles (the reset value of ``PWR_TIMEOUT``). An acknowledge that
+rises restarts the count when it falls again. A bank whose synchronized
+acknowledge stays high for 1,024 consecutive cycles, or rises a second time in
+the phase, did not come up: a power error with reason 5 is logged, its
+request stays low until reset, and it is left out of the clear and the boot
+test and retired at boot (``BOOT_RETIRED``, counted in ``BOOT_REPAIR``,
+``retire`` logged at role assignment). Gating of retired banks is in force
+after reset, so the banks retired at boot, other than those that did not come
+up, are switched off from the cycle after role assignment. The power phase
+takes at least 1,024 cycles, so boot without the boot test still ends with
+the reference clear at 16 channels and at 4.
+
+Outcomes that meet
+~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - requests that meet
+     - outcome
+   * - pace expiry and a suspect bank
+     - the suspect bank is armed first
+   * - arming and a retained first-finished spare
+     - that spare is chosen and woken, and the exchange waits for its check
+   * - gating decision and exchange
+     - never on one bank; the chosen spare is never gated
+   * - power error on the chosen spare in the cycle of its exchange
+     - the exchange takes place, the bank is then in service and becomes
+       suspect
+   * - wake asked for while entering
+     - the request falls after the acknowledge has risen
+   * - gating of spares turned off while a spare is entering or leaving
+     - the handshake completes, the spare is woken and checked
+   * - gating turned on while a spare is woken or under its check
+     - the check runs to its end, and the spare is gated again while the pace
+       runs and it is not chosen
+   * - commit of ``PWR_*`` and a gating decision in one cycle
+     - the decision uses the values in force before the commit
+   * - power error and test end in one cycle
+     - the bank is retired, the verdict is ignored
+   * - wake check failure and a power error on the same bank
+     - the bank is retired
+   * - reset in any handshake state
+     - every request falls at the first reset edge; a late acknowledge is
+       followed by the boot power phase
 
 Fault injection
 ---------------
@@ -1483,8 +1817,15 @@ the reference store), a word address and a syndrome.
        fuse word, syndrome = reason: 1 check failed, 2 row already mapped by
        the bank's other record, 3 timeout)
      - 7
+   * - 12
+     - ``power``
+     - power handshake error (memory = bank, address 0, syndrome = reason,
+       see Power errors)
+     - 8
 
-Alarm bit 6 is the forced fault (``FAULT_FORCE``). Fuse reports are logged
+Alarm bit 6 is the forced fault (``FAULT_FORCE``). Power errors set alarm
+bit 8 from the power controller's pending errors, so the bit is set within 16
+cycles even when several banks fail in one cycle. Fuse reports are logged
 during boot, while ``fault_o`` shows the fault code in any case, so an
 enabled fuse alarm keeps ``fault_o`` at the fault code after boot until it is
 cleared. A report reaches its counter, the FIFO and the alarm and interrupt
@@ -1532,7 +1873,9 @@ values 2'b00 and 2'b11 are never driven. It shows fault during reset and
 initialization and while any bit of ``ALARM_STATUS`` and ``ALARM_ENABLE``
 are both set. An alarm reaches ``fault_o`` within 16 cycles of its cause:
 the corrupt read leaving the memory, the failing march compare, the
-retirement decision or the signature compare.
+retirement decision, the signature compare, the failing fuse check or fuse
+timeout, the power timeout or the change of the synchronized power
+acknowledge.
 
 Collisions
 ----------

@@ -85,11 +85,12 @@ package pcs_pkg;
     ErrOverrun = 4'd8,
     ErrRepair = 4'd9,
     ErrScrubFix = 4'd10,
-    ErrFuse = 4'd11
+    ErrFuse = 4'd11,
+    ErrPower = 4'd12
   } err_class_e;
 
   // sticky alarm bits
-  localparam int unsigned NumAlarms = 8;
+  localparam int unsigned NumAlarms = 9;
   localparam int unsigned AlarmBankUe = 0;
   localparam int unsigned AlarmRefUe = 1;
   localparam int unsigned AlarmMarchFail = 2;
@@ -98,6 +99,7 @@ package pcs_pkg;
   localparam int unsigned AlarmSignature = 5;
   localparam int unsigned AlarmForced = 6;
   localparam int unsigned AlarmFuse = 7;
+  localparam int unsigned AlarmPower = 8;
 
   // interrupt status bits
   localparam int unsigned NumIrqs = 5;
@@ -282,13 +284,14 @@ package pcs_pkg;
   localparam check_t FuseErrDuplicate = 7'd2;
   localparam check_t FuseErrTimeout = 7'd3;
 
-  // boot phases in the order they run
+  // boot phases; the power phase runs first but keeps the next free code
   typedef enum logic [2:0] {
     BootClear  = 3'd0,
     BootFuse   = 3'd1,
     BootTest   = 3'd2,
     BootAssign = 3'd3,
-    BootDone   = 3'd4
+    BootDone   = 3'd4,
+    BootPower  = 3'd5
   } boot_phase_e;
 
   localparam int unsigned BootCountWidth = 8;
@@ -344,6 +347,39 @@ package pcs_pkg;
     endcase
   endfunction
 
+  // bank power: handshake state from the request and the synchronized acknowledge
+  typedef enum logic [1:0] {
+    PowerOn       = 2'd0,
+    PowerEntering = 2'd1,
+    PowerOff      = 2'd2,
+    PowerLeaving  = 2'd3
+  } power_state_e;
+
+  // what the bank map asks of a bank's power
+  typedef enum logic [1:0] {
+    WantOn     = 2'd0,
+    WantRetain = 2'd1,
+    WantOff    = 2'd2
+  } power_want_e;
+
+  localparam int unsigned PaceWidth = 16;
+  localparam int unsigned PaceUnitShift = 10;
+  localparam int unsigned PaceCycleWidth = PaceWidth + PaceUnitShift;
+  localparam int unsigned PowerTimeoutWidth = 16;
+  localparam logic [PowerTimeoutWidth-1:0] PowerTimeoutReset = 16'd1024;
+  localparam logic [PowerTimeoutWidth-1:0] PowerTimeoutMin = 16'd16;
+
+  // a ready spare or retired bank is gated no earlier than this many cycles after its role
+  // changed, so that the last router write to it has landed
+  localparam int unsigned PowerSettle = 4;
+
+  // power error reasons, carried in the syndrome field of the report
+  localparam check_t PowerErrTimeoutEnter = 7'd1;
+  localparam check_t PowerErrTimeoutLeave = 7'd2;
+  localparam check_t PowerErrRiseOn = 7'd3;
+  localparam check_t PowerErrFallOff = 7'd4;
+  localparam check_t PowerErrBoot = 7'd5;
+
   // global configuration committed through the shadow registers
   localparam int unsigned ScrubIntervalWidth = 24;
   localparam int unsigned CamEntries = 16;
@@ -359,6 +395,10 @@ package pcs_pkg;
     logic [ElementIndexWidth-1:0] tte_last;
     logic [NumBackgrounds-1:0] tte_backgrounds;
     logic [ScrubIntervalWidth-1:0] scrub_interval;
+    logic gate_spares;
+    logic gate_retired;
+    logic [PaceWidth-1:0] pace;
+    logic [PowerTimeoutWidth-1:0] power_timeout;
   } global_cfg_t;
   localparam int unsigned SlotSeqWidth = 16;
 

@@ -21,6 +21,10 @@ interface pcs_cfg_if #(
   logic      [ ElementIndexWidth-1:0] tte_last;
   logic      [    NumBackgrounds-1:0] tte_backgrounds;
   logic      [ScrubIntervalWidth-1:0] scrub_interval;
+  logic                               gate_spares;
+  logic                               gate_retired;
+  logic      [         PaceWidth-1:0] pace;
+  logic      [ PowerTimeoutWidth-1:0] power_timeout;
 
   modport regs(
       output next_enable,
@@ -35,10 +39,24 @@ interface pcs_cfg_if #(
       output tte_program,
       output tte_last,
       output tte_backgrounds,
-      output scrub_interval
+      output scrub_interval,
+      output gate_spares,
+      output gate_retired,
+      output pace,
+      output power_timeout
   );
 
-  modport map(input next_enable, input next_length, output boundary, input rotation_enable);
+  modport map(
+      input next_enable,
+      input next_length,
+      output boundary,
+      input rotation_enable,
+      input gate_spares,
+      input gate_retired,
+      input pace
+  );
+
+  modport power(input power_timeout);
 
   modport engine(
       input rotation_enable,

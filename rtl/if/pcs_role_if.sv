@@ -35,6 +35,17 @@ interface pcs_role_if #(
   logic [NumChannels-1:0][SlotSeqWidth-1:0]       slot_seq;
   logic [NumChannels-1:0][31:0]                   overruns;
 
+  // power gating: banks that had a power error in service, spares woken until their wake
+  // check ends, the spare chosen for the armed exchange, the pace in force and its slot measure
+  logic [NumBanks-1:0]                            power_suspect;
+  logic [NumBanks-1:0]                            waking;
+  logic                                           chosen_valid;
+  bank_id_t                                       chosen_bank;
+  logic [PaceCycleWidth-1:0]                      pace_cycles;
+  logic                                           slot_measured;
+  logic [PaceCycleWidth-1:0]                      slot_cycles;
+  logic [31:0]                                    wake_fails;
+
   modport map(
       output role,
       output owner,
@@ -55,7 +66,15 @@ interface pcs_role_if #(
       output accum_valid,
       output accum_bank,
       output slot_seq,
-      output overruns
+      output overruns,
+      output power_suspect,
+      output waking,
+      output chosen_valid,
+      output chosen_bank,
+      output pace_cycles,
+      output slot_measured,
+      output slot_cycles,
+      output wake_fails
   );
 
   modport view(
@@ -78,6 +97,14 @@ interface pcs_role_if #(
       input accum_valid,
       input accum_bank,
       input slot_seq,
-      input overruns
+      input overruns,
+      input power_suspect,
+      input waking,
+      input chosen_valid,
+      input chosen_bank,
+      input pace_cycles,
+      input slot_measured,
+      input slot_cycles,
+      input wake_fails
   );
 endinterface

@@ -9,6 +9,8 @@ interface pcs_test_if;
   logic                                     spare_rows;
   // with spare_rows, spare test rows left out because their spare row is in use
   logic [SpareRows-1:0]                     skip_rows;
+  // wake check: one read pass of the logical words against the cleared word, no program
+  logic                                     wake;
 
   // march engine result, done is a one-cycle pulse
   logic                                     busy;
@@ -25,6 +27,7 @@ interface pcs_test_if;
       output boot,
       output spare_rows,
       output skip_rows,
+      output wake,
       input busy,
       input done,
       input pass,
@@ -40,6 +43,7 @@ interface pcs_test_if;
       input boot,
       input spare_rows,
       input skip_rows,
+      input wake,
       output busy,
       output done,
       output pass,
