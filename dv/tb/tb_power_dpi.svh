@@ -1,0 +1,1 @@
+  // dpi imports of the reference model for power gating
