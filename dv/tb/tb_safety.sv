@@ -164,4 +164,102 @@ module tb_safety #(
     return last_value === CodeFault;
   endfunction
 
+  // first cycle at or after from that showed the no-fault code, or -1
+  function automatic longint ok_from(longint from);
+    if (value_at(from) === CodeOk) begin
+      return from;
+    end
+    foreach (change_cycle[index]) begin
+      if (change_cycle[index] > from && change_value[index] === CodeOk) begin
+        return change_cycle[index];
+      end
+    end
+    return -1;
+  endfunction
+
+  // Alarm latency at fault_o for any test. The caller names the cycle of the cause (the cycle
+  // whose closing edge takes the failing value or decision) and a cause name; alarm_latency
+  // waits until fault_o shows the fault code or the budget has passed, returns the cycles from
+  // the cause to the first cycle with the fault code (-1 for none) and fails the test beyond
+  // the budget. It also fails when fault_o showed the fault code in the cycle before the cause,
+  // because such an alarm cannot be timed at the pin, so clear the alarms first.
+  // alarm_summary prints one line per cause name with the count and the lowest and highest
+  // latency measured.
+  localparam int AlarmBudget = 16;
+
+  string latency_names[$];
+  int latency_count[string];
+  int latency_over[string];
+  longint latency_low[string];
+  longint latency_high[string];
+  int latency_budget[string];
+
+  function automatic void record_latency(string what, longint latency, int budget);
+    if (!latency_count.exists(what)) begin
+      latency_names.push_back(what);
+      latency_count[what] = 0;
+      latency_over[what] = 0;
+      latency_low[what] = latency;
+      latency_high[what] = latency;
+      latency_budget[what] = budget;
+    end
+    latency_count[what]++;
+    if (latency < 0 || latency > budget) begin
+      latency_over[what]++;
+    end
+    if (latency >= 0 && (latency_low[what] < 0 || latency < latency_low[what])) begin
+      latency_low[what] = latency;
+    end
+    if (latency < 0 || (latency_high[what] >= 0 && latency > latency_high[what])) begin
+      latency_high[what] = latency;
+    end
+  endfunction
+
+  task automatic alarm_latency(input longint cause, input string what, output longint latency,
+                               input int budget = AlarmBudget);
+    longint seen = -1;
+    latency = -1;
+    if (cause < 0) begin
+      tb_error($sformatf("%s: no cause cycle to time the alarm from", what));
+      record_latency(what, -1, budget);
+      return;
+    end
+    while (cycle < cause) begin
+      @(negedge clk);
+    end
+    if (value_at(cause - 1) === CodeFault) begin
+      tb_error($sformatf(
+               "%s: fault_o showed the fault code before the cause in cycle %0d, so it cannot be timed",
+               what,
+               cause
+               ));
+      record_latency(what, -1, budget);
+      return;
+    end
+    while (cycle <= cause + budget && seen < 0) begin
+      @(negedge clk);
+      seen = fault_from(cause);
+    end
+    latency = seen < 0 ? -1 : seen - cause;
+    record_latency(what, latency, budget);
+    $display("alarm latency at fault_o, %s: cause in cycle %0d, %0d cycles (budget %0d)", what,
+             cause, latency, budget);
+    if (seen < 0) begin
+      tb_error($sformatf(
+               "%s: fault_o showed no fault within %0d cycles of cycle %0d", what, budget, cause));
+    end else if (latency > budget) begin
+      tb_error($sformatf(
+               "%s: fault_o after %0d cycles, beyond the budget of %0d", what, latency, budget));
+    end
+  endtask
+
+  function automatic void alarm_summary(string prefix);
+    foreach (latency_names[index]) begin
+      string what = latency_names[index];
+      $display("%s: alarm latency at fault_o, %s: %0d measured, %0d to %0d cycles, budget %0d, %0s",
+               prefix, what, latency_count[what], latency_low[what], latency_high[what],
+               latency_budget[what], latency_over[what] == 0 ? "met" : "MISSED");
+    end
+  endfunction
+
 endmodule
