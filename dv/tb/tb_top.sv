@@ -242,6 +242,7 @@ module tb_top #(
   `include "../tests/test_boot_cam_order.svh"
   `include "../tests/test_boot_strap_edge.svh"
   `include "../tests/test_fuse_timeout_boot.svh"
+  `include "../tests/test_boot_alarm.svh"
   `include "../tests/power_tests.svh"
 
   // cycle watchdog
@@ -285,7 +286,8 @@ module tb_top #(
         "tte_read_through", "tte_apb_undo", "fuse_repair", "fuse_corrupt", "fuse_stuck_addr",
         "fuse_all_zero", "fuse_timeout", "boot_apb", "boot_status", "boot_soft_row",
         "boot_two_rows", "boot_three_rows", "boot_bad_spare", "boot_retire_many", "boot_reset",
-        "boot_rotation", "boot_time", "boot_cam_order", "boot_strap_edge", "fuse_timeout_boot"
+        "boot_rotation", "boot_time", "boot_cam_order", "boot_strap_edge", "fuse_timeout_boot",
+        "boot_alarm"
     }) && !power_test_known(test_name)) begin
       tb_error($sformatf("unknown test %s", test_name));
     end
@@ -334,6 +336,7 @@ module tb_top #(
       if (test_name == "boot_cam_order") test_boot_cam_order();
       if (test_name == "boot_strap_edge") test_boot_strap_edge();
       if (test_name == "fuse_timeout_boot") test_fuse_timeout_boot();
+      if (test_name == "boot_alarm") test_boot_alarm();
       if (power_test_known(test_name)) run_power_test(test_name);
     join
     end_test();
