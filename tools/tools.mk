@@ -3,6 +3,9 @@
 # simulator: SIM_CMD BUILD_DIR TOP FILE_LIST SEED [PLUSARGS...] compiles and runs one test
 SIM_CMD := tools/sim.sh
 
+# compile check without a run: SIM_CHECK_CMD BUILD_DIR TOP FILE_LIST
+SIM_CHECK_CMD := tools/sim_check.sh
+
 # synthesis read of the design: ELAB_CMD LOG TOP [NAME=VALUE...] -- FILE_LIST...
 ELAB_CMD := tools/elab.sh
 
