@@ -64,6 +64,49 @@ def resolve_file_list(source, root, destination):
     Path(destination).write_text("\n".join(expand_file_list(source, root)) + "\n")
 
 
+# cycles assumed for a test without a watchdog, about the length of a short top-level test
+DEFAULT_CYCLES = 300_000
+
+
+def channels_of(file_list, root):
+    """The channel count that a file list sets with -GNumChannels=N, 4 when it sets none."""
+    path = Path(root, file_list)
+    if path.is_file():
+        match = re.search(r"-GNumChannels=(\d+)", path.read_text())
+        if match:
+            return int(match.group(1))
+    return 4
+
+
+def estimated_cost(test, root):
+    """Watchdog cycles times channels, so that the runners can start the longest tests first."""
+    _, _, file_list, _, plusargs = test
+    cycles = DEFAULT_CYCLES
+    for word in plusargs:
+        if word.startswith("+watchdog="):
+            cycles = int(word.split("=", 1)[1])
+    return cycles * max(1, channels_of(file_list, root))
+
+
+def longest_first(tests, root):
+    return sorted(tests, key=lambda test: estimated_cost(test, root), reverse=True)
+
+
+def write_results(path, results):
+    """One line per test run: name and verdict, for later steps that need a passing test."""
+    Path(path).write_text("".join(f"{name}\t{status}\n" for name, (status, _, _) in sorted(results.items())))
+
+
+def read_results(path):
+    results = {}
+    if Path(path).is_file():
+        for line in Path(path).read_text().splitlines():
+            fields = line.split("\t")
+            if len(fields) == 2:
+                results[fields[0]] = fields[1]
+    return results
+
+
 def run_test(test, args):
     name, top, file_list, seed, plusargs = test
     build_dir = Path(args.build, name).resolve()
@@ -140,8 +183,12 @@ def main():
         sys.exit("no tests to run")
 
     results = {}
+    results_path = Path(args.build, "results.tsv")
+    Path(args.build).mkdir(parents=True, exist_ok=True)
+    if results_path.exists():
+        results_path.unlink()
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        futures = [pool.submit(run_test, test, args) for test in tests]
+        futures = [pool.submit(run_test, test, args) for test in longest_first(tests, args.root)]
         for future in concurrent.futures.as_completed(futures):
             name, status, reason, elapsed = future.result()
             results[name] = (status, reason, elapsed)
@@ -170,6 +217,7 @@ def main():
         print(f"{name:<{width}}  {label:<11}  {elapsed:7.1f}  {reason}")
         if status != "pass":
             print(f"{'':<{width}}  log: {Path(args.build, name, 'sim.log')}")
+    write_results(results_path, results)
     print()
     if known_failed:
         print(f"{known_failed} known issues failed as listed")
