@@ -114,8 +114,12 @@ model-check:
 
 # mutants
 
+# MUTANT_BASELINE names the results of a test run of the same tree, whose passing tests need no
+# baseline run of their own
+MUTANT_BASELINE ?=
 MUTANTS = python3 dv/mutants/run.py --table dv/mutants/table.tsv --tests dv/tests.list \
-  --sim "$(SIM_CMD)" --build $(BUILD)/mutants --jobs $(JOBS) --timeout $(TEST_TIMEOUT)
+  --sim "$(SIM_CMD)" --check "$(SIM_CHECK_CMD)" --build $(BUILD)/mutants --jobs $(JOBS) \
+  --timeout $(TEST_TIMEOUT) $(if $(MUTANT_BASELINE),--baseline $(MUTANT_BASELINE))
 
 mutants:
 	$(MUTANTS)

@@ -10,6 +10,7 @@ none of these is a kill.
 import argparse
 import concurrent.futures
 import os
+import shlex
 import shutil
 import subprocess
 import sys
@@ -66,11 +67,10 @@ def apply_mutant(tree, row):
     return True
 
 
-def builds(tree, build_dir, top):
-    """Compile check of the mutated copy with Verilator, independent of the simulator."""
+def builds(check, build_dir, top):
+    """Compile check of the mutated copy without a run, so that a copy that does not build is not a kill."""
     result = subprocess.run(
-        ["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style", "--timing",
-         "--top-module", top, "-f", str(build_dir / "files.f")],
+        shlex.split(check) + [str(build_dir), top, str(build_dir / "files.f")],
         capture_output=True,
         text=True,
     )
@@ -93,7 +93,7 @@ def run_mutant(row, tests, args):
     if not Path(tree, file_list).is_file():
         return row["id"], "no test"
     run_tests.resolve_file_list(Path(tree, file_list), tree, run_dir / "files.f")
-    if not builds(tree, run_dir, top):
+    if not builds(args.check, run_dir, top):
         return row["id"], "no build"
     options = argparse.Namespace(
         build=str(folder), root=str(tree), sim=args.sim, timeout=args.timeout
@@ -117,6 +117,8 @@ def main():
     parser.add_argument("--table", required=True)
     parser.add_argument("--tests", required=True)
     parser.add_argument("--sim", required=True, help="simulator command prefix")
+    parser.add_argument("--check", required=True, help="compile check command prefix: BUILD_DIR TOP FILE_LIST")
+    parser.add_argument("--baseline", help="results.tsv of a test run of this tree, whose passes need no rerun")
     parser.add_argument("--build", required=True)
     parser.add_argument("--root", default=".")
     parser.add_argument("--enabled", help="file listing the units whose mutants run")
@@ -164,8 +166,13 @@ def main():
     # every test must pass unmutated before its mutants mean anything
     needed = sorted({row["test"] for row in rows if row["test"] in tests})
     baseline = {}
+    if args.baseline:
+        earlier = run_tests.read_results(args.baseline)
+        baseline = {name: "pass" for name in needed if earlier.get(name) == "pass"}
+        print(f"mutants: {len(baseline)} of {len(needed)} baseline tests passed in {args.baseline}")
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        for name, status, reason, _ in pool.map(lambda name: run_baseline(tests[name], args), needed):
+        missing = [name for name in needed if name not in baseline]
+        for name, status, reason, _ in pool.map(lambda name: run_baseline(tests[name], args), missing):
             baseline[name] = status
             if status != "pass":
                 print(f"baseline {name}: {status} {reason}")
@@ -177,6 +184,7 @@ def main():
             results[row["id"]] = "no test"
         elif baseline.get(row["test"]) != "pass":
             results[row["id"]] = "baseline fails"
+    runnable.sort(key=lambda row: run_tests.estimated_cost(tests[row["test"]], args.root), reverse=True)
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         futures = [pool.submit(run_mutant, row, tests, args) for row in runnable]
         for future in concurrent.futures.as_completed(futures):
