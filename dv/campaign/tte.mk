@@ -15,6 +15,7 @@ $(TTE_FAULTS): dv/campaign/tte/draw.py
 campaign-tte: $(TTE_FAULTS)
 	$(TTE_CAMPAIGN) --build $(TTE_CAMPAIGN_DIR)/full --jobs $(JOBS)
 
-# every 49th fault, 40 in all, which cycles through the six classes
+# every 49th fault, 12 in all, which cycles through the six classes twice; each fault takes a
+# full sweep of the store, and the detection rate comes from the full campaign
 campaign-tte-ci: $(TTE_FAULTS)
-	$(TTE_CAMPAIGN) --build $(TTE_CAMPAIGN_DIR)/ci --jobs $(JOBS) --step 49 --count 40
+	$(TTE_CAMPAIGN) --build $(TTE_CAMPAIGN_DIR)/ci --jobs $(JOBS) --step 49 --count 12
