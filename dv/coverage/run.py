@@ -23,7 +23,7 @@ from collections import defaultdict
 from pathlib import Path
 
 sys.path.insert(0, str(Path(__file__).resolve().parent.parent))
-from run_tests import FAIL_PATTERN, expand_file_list, read_list, resolve_file_list  # noqa: E402
+from run_tests import FAIL_PATTERN, estimated_cost, expand_file_list, read_list, resolve_file_list  # noqa: E402
 
 VERILATE_OPTIONS = [
     "--main",
@@ -38,13 +38,15 @@ VERILATE_OPTIONS = [
     "unique",
     "--x-initial",
     "unique",
-    # V3Gate alone takes minutes on the top-level testbench and the model runs as fast without it
-    "-fno-gate",
     "--output-split",
     "20000",
     "--output-split-cfuncs",
     "5000",
 ]
+
+# V3Gate alone takes minutes on the top-level testbench and the model runs as fast without it;
+# on the unit testbenches it shortens both the compile and the run
+TOP_LEVEL_OPTIONS = ["-fno-gate"]
 
 # -O1 compiles the testbench's large processes faster than the default -Os and runs as fast
 MAKE_VARIABLES = ["OPT_FAST=-O1", "OPT_SLOW=-O0", "OPT_GLOBAL=-O1"]
@@ -216,11 +218,12 @@ class FrontEndGate:
 
 
 class Runner:
-    def __init__(self, args, tests, config, gate=None):
+    def __init__(self, args, tests, config, gate=None, unit_slots=1):
         self.args = args
         self.tests = tests
         self.config = config
         self.gate = gate or FrontEndGate([], 1)
+        self.unit_slots = threading.Semaphore(max(1, unit_slots))
         self.results = {}
         self.build_status = {}
         self.lock = threading.Lock()
@@ -239,6 +242,7 @@ class Runner:
         verilate = (
             ["verilator"]
             + VERILATE_OPTIONS
+            + (TOP_LEVEL_OPTIONS if top == "tb_top" else [])
             + [str(self.config), "--top-module", top, "-f", str(build_dir / "files.f")]
             + ["-Mdir", "obj", "-o", "sim"]
         )
@@ -290,12 +294,16 @@ class Runner:
         return judge(name, status, log_path, data, elapsed, self.args.timeout)
 
 
-    def build_and_run(self, key, top, file_list, members, threads, pool, seed=None):
-        ok, reason, elapsed = self.compile(key, top, file_list, threads, seed)
+    def build_and_run(self, key, top, file_list, members, threads, pool, seed=None, unit=False):
+        if unit:
+            with self.unit_slots:
+                ok, reason, elapsed = self.compile(key, top, file_list, threads, seed)
+        else:
+            ok, reason, elapsed = self.compile(key, top, file_list, threads, seed)
         self.build_status[key] = (ok, reason, elapsed)
         log(f"build {key}: {'ok' if ok else 'FAILED ' + reason} ({elapsed:.0f} s)")
         futures = []
-        for test in members:
+        for test in sorted(members, key=lambda test: estimated_cost(test, self.args.root), reverse=True):
             if not ok:
                 self.results[test[0]] = ("fail", f"build failed: {reason}", 0.0)
                 continue
@@ -505,7 +513,10 @@ def main():
     top_level = sorted((item for item in groups.items() if item[1][0] == "tb_top"), key=longest_watchdog, reverse=True)
     slots = available_memory() // FRONT_END_BYTES
     log(f"top-level front ends: {max(1, slots)} at once, in the order {', '.join(key for key, _ in top_level)}")
-    runner = Runner(args, tests, config, FrontEndGate([key for key, _ in top_level], slots))
+    # unit builds compile at most half the jobs at once beside the top-level builds, so that on
+    # a machine of few cores their compilers do not all hold memory together
+    runner = Runner(args, tests, config, FrontEndGate([key for key, _ in top_level], slots),
+                    unit_slots=args.jobs // 2)
     if not args.report_only:
         # the top-level builds take longest, so they start at once; the unit builds wait for
         # the unit build of the shortest file list and copy its Verilator runtime objects,
@@ -529,10 +540,12 @@ def main():
                 if light:
                     seed, (top, file_list, members) = light[0]
                     runner.build_and_run(seed, top, file_list, members, threads, test_pool)
-                    for key, (top, file_list, members) in light[1:]:
+                    # the builds with the most test cycles compile first
+                    rest = sorted(light[1:], key=lambda item: -sum(estimated_cost(test, args.root) for test in item[1][2]))
+                    for key, (top, file_list, members) in rest:
                         futures.append(
                             build_pool.submit(
-                                runner.build_and_run, key, top, file_list, members, threads, test_pool, seed
+                                runner.build_and_run, key, top, file_list, members, threads, test_pool, seed, True
                             )
                         )
                 for future in futures:
