@@ -129,23 +129,42 @@ mutants-enabled:
 
 # continuous integration
 
-# every step runs, and the target fails if any of them failed
-# the test and coverage summaries are repeated last, because they are the lines that report the run
+# coverage, whose top-level builds and runs are the longest path, runs beside the other steps,
+# which take half the jobs; every step runs, and the target fails if any of them failed
+# the coverage log is printed once it ends, and the test and coverage summaries come last,
+# because they are the lines that report the run
+CHECK_JOBS = $(shell echo $$(( $(JOBS) > 1 ? $(JOBS) / 2 : 1 )))
+
 ci: tools-check
-	@status=0; mkdir -p $(BUILD); \
-	$(MAKE) -k -j$(JOBS) lint || status=1; \
-	{ $(MAKE) test 2>&1 | tee $(BUILD)/ci-test.log; } || status=1; \
-	$(MAKE) -k -j$(JOBS) elab || status=1; \
-	{ $(MAKE) coverage 2>&1 | tee $(BUILD)/ci-coverage.log; } || status=1; \
-	$(MAKE) mutants-enabled || status=1; \
-	$(MAKE) formal || status=1; \
-	$(MAKE) campaign-march-ci || status=1; \
-	$(MAKE) campaign-tte-ci || status=1; \
+	@mkdir -p $(BUILD); rm -f $(BUILD)/ci-coverage.status $(BUILD)/ci-checks.status
+	@$(MAKE) --no-print-directory ci-coverage & $(MAKE) --no-print-directory ci-checks; wait
+	@status=0; \
+	cat $(BUILD)/ci-coverage.log; \
+	[ "$$(cat $(BUILD)/ci-coverage.status 2>/dev/null)" = 0 ] || status=1; \
+	[ "$$(cat $(BUILD)/ci-checks.status 2>/dev/null)" = 0 ] || status=1; \
 	echo "ci: lint, test, elab, coverage, mutants, formal and campaign subsets $$([ $$status -eq 0 ] && echo passed || echo failed)"; \
 	grep -E '^line coverage .*, branch coverage' $(BUILD)/ci-coverage.log | tail -1 || status=1; \
 	grep -E '^coverage: (PASS|FAIL)' $(BUILD)/ci-coverage.log | tail -1 || status=1; \
 	grep -E '^[0-9]+ passed, [0-9]+ failed' $(BUILD)/ci-test.log | tail -1 || status=1; \
 	exit $$status
+
+.PHONY: ci-coverage ci-checks
+
+ci-coverage:
+	@status=0; $(MAKE) --no-print-directory coverage >$(BUILD)/ci-coverage.log 2>&1 || status=1; \
+	echo $$status >$(BUILD)/ci-coverage.status
+
+# the mutants take their baseline from the test step of the same run
+ci-checks:
+	@status=0; \
+	$(MAKE) -k -j$(CHECK_JOBS) lint || status=1; \
+	{ $(MAKE) test JOBS=$(CHECK_JOBS) 2>&1 | tee $(BUILD)/ci-test.log; } || status=1; \
+	$(MAKE) -k -j$(CHECK_JOBS) elab || status=1; \
+	$(MAKE) mutants-enabled JOBS=$(CHECK_JOBS) MUTANT_BASELINE=$(BUILD)/test/results.tsv || status=1; \
+	$(MAKE) -k -j$(CHECK_JOBS) formal || status=1; \
+	$(MAKE) campaign-march-ci JOBS=$(CHECK_JOBS) || status=1; \
+	$(MAKE) campaign-tte-ci JOBS=$(CHECK_JOBS) || status=1; \
+	echo $$status >$(BUILD)/ci-checks.status
 
 tools-check:
 	@for tool in verilator slang python3 sby yosys $(PRODUCT_TOOLS); do \
