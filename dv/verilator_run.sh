@@ -12,14 +12,15 @@ jobs=$(nproc)
 build_jobs=$((jobs > 4 ? jobs / 2 : 2))
 
 # testbench style warnings are not lint findings, the lint target covers the design
-# V3Gate alone takes minutes on the top-level testbench, so it is turned off, and -O1
+# V3Gate alone takes minutes on the top-level testbench, so it is turned off there, and -O1
 # compiles the testbench's large processes faster than the default -Os and runs as fast
 options=(
   --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style
   --x-assign unique --x-initial unique
-  -fno-gate --output-split 20000 --output-split-cfuncs 5000
+  --output-split 20000 --output-split-cfuncs 5000
   -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O1
 )
+[ "$top" = tb_top ] && options+=(-fno-gate)
 
 key=$(printf '%s\n' "$top" "${options[*]}" | cat - "$file_list" | md5sum | cut -c1-12)
 shared="$(dirname "$build_dir")/builds/${top}_${key}"
