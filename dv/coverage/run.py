@@ -143,19 +143,35 @@ def write_config(path):
     replace_if_changed(str(path) + ".new", path)
 
 
-def run_logged(command, cwd, log_path, timeout, environment=None):
+# CPU seconds of the commands of the run by kind, from each command's own resource usage
+cpu_seconds = defaultdict(float)
+cpu_lock = threading.Lock()
+
+
+def run_logged(command, cwd, log_path, timeout, kind, environment=None):
+    """The exit status of a command, None past the timeout; its CPU time counts under kind."""
     with open(log_path, "w") as out:
         out.write("# " + " ".join(shlex.quote(word) for word in command) + "\n")
         out.flush()
         process = subprocess.Popen(
             command, cwd=cwd, env=environment, stdout=out, stderr=subprocess.STDOUT, start_new_session=True
         )
-        try:
-            return process.wait(timeout=timeout)
-        except subprocess.TimeoutExpired:
-            os.killpg(process.pid, signal.SIGKILL)
-            process.wait()
-            return None
+        deadline = time.monotonic() + timeout
+        status = None
+        while True:
+            pid, wait_status, usage = os.wait4(process.pid, os.WNOHANG)
+            if pid:
+                status = os.waitstatus_to_exitcode(wait_status)
+                break
+            if time.monotonic() > deadline:
+                os.killpg(process.pid, signal.SIGKILL)
+                _, _, usage = os.wait4(process.pid, 0)
+                break
+            time.sleep(0.2)
+        process.returncode = -1 if status is None else status
+        with cpu_lock:
+            cpu_seconds[kind] += usage.ru_utime + usage.ru_stime
+        return status
 
 
 def judge(name, status, log_path, data, elapsed, timeout):
@@ -218,12 +234,13 @@ class FrontEndGate:
 
 
 class Runner:
-    def __init__(self, args, tests, config, gate=None, unit_slots=1):
+    def __init__(self, args, tests, config, gate=None, unit_slots=1, top_order=(), top_slots=1):
         self.args = args
         self.tests = tests
         self.config = config
         self.gate = gate or FrontEndGate([], 1)
         self.unit_slots = threading.Semaphore(max(1, unit_slots))
+        self.top_slots = FrontEndGate(top_order, top_slots)
         self.results = {}
         self.build_status = {}
         self.lock = threading.Lock()
@@ -249,7 +266,7 @@ class Runner:
         gated = self.gate.acquire(key)
         start = time.monotonic()
         try:
-            status = run_logged(verilate, build_dir, build_dir / "build.log", self.args.compile_timeout)
+            status = run_logged(verilate, build_dir, build_dir / "build.log", self.args.compile_timeout, "front end")
         finally:
             if gated:
                 self.gate.release()
@@ -258,7 +275,7 @@ class Runner:
                 self.copy_runtime(seed, build_dir / "obj")
             remaining = max(1, self.args.compile_timeout - int(time.monotonic() - start))
             make = ["make", "-C", "obj", "-f", f"V{top}.mk", "-j", str(threads)] + MAKE_VARIABLES
-            status = run_logged(make, build_dir, build_dir / "make.log", remaining)
+            status = run_logged(make, build_dir, build_dir / "make.log", remaining, "C++ compile")
         elapsed = time.monotonic() - start
         if status is None:
             return False, f"compile timeout after {self.args.compile_timeout} s", elapsed
@@ -289,7 +306,7 @@ class Runner:
         ] + plusargs
         log_path = test_dir / "sim.log"
         start = time.monotonic()
-        status = run_logged(command, test_dir, log_path, self.args.timeout)
+        status = run_logged(command, test_dir, log_path, self.args.timeout, "test run")
         elapsed = time.monotonic() - start
         return judge(name, status, log_path, data, elapsed, self.args.timeout)
 
@@ -299,7 +316,12 @@ class Runner:
             with self.unit_slots:
                 ok, reason, elapsed = self.compile(key, top, file_list, threads, seed)
         else:
-            ok, reason, elapsed = self.compile(key, top, file_list, threads, seed)
+            slotted = self.top_slots.acquire(key)
+            try:
+                ok, reason, elapsed = self.compile(key, top, file_list, threads, seed)
+            finally:
+                if slotted:
+                    self.top_slots.release()
         self.build_status[key] = (ok, reason, elapsed)
         log(f"build {key}: {'ok' if ok else 'FAILED ' + reason} ({elapsed:.0f} s)")
         futures = []
@@ -477,7 +499,7 @@ def main():
     parser.add_argument("--root", default=".")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
     parser.add_argument("--timeout", type=int, default=900)
-    parser.add_argument("--compile-timeout", type=int, default=1800)
+    parser.add_argument("--compile-timeout", type=int, default=3600)
     parser.add_argument("--target", type=float, default=90.0)
     parser.add_argument("--tests", default="", help="comma-separated subset")
     parser.add_argument("--report-only", action="store_true", help="report on the results already in the build folder")
@@ -513,29 +535,34 @@ def main():
     top_level = sorted((item for item in groups.items() if item[1][0] == "tb_top"), key=longest_watchdog, reverse=True)
     slots = available_memory() // FRONT_END_BYTES
     log(f"top-level front ends: {max(1, slots)} at once, in the order {', '.join(key for key, _ in top_level)}")
-    # unit builds compile at most half the jobs at once beside the top-level builds, so that on
-    # a machine of few cores their compilers do not all hold memory together
+    # the heavy builds compile one at a time for every four jobs, in the order of the front ends
+    # and the register testbenches last, so that on few cores the build of the longest test is
+    # not held up by the others; unit builds compile at most half the jobs at once beside them
+    heavy = [item for item in groups.items() if item[1][0] in ("tb_top", "tb_regs")]
+    heavy_order = [key for key, _ in top_level] + sorted(key for key, _ in heavy if key not in dict(top_level))
     runner = Runner(args, tests, config, FrontEndGate([key for key, _ in top_level], slots),
-                    unit_slots=args.jobs // 2)
+                    unit_slots=args.jobs // 2, top_order=heavy_order, top_slots=args.jobs // 4)
     if not args.report_only:
-        # the top-level builds take longest, so they start at once; the unit builds wait for
+        # the top-level builds take longest, so they start first; the unit builds wait for
         # the unit build of the shortest file list and copy its Verilator runtime objects,
         # because compiling the runtime takes a minute of CPU in every build and is the same in each
         def list_length(item):
             source = Path(args.root, item[1][1])
             return (len(expand_file_list(source, args.root)) if source.is_file() else 0, item[0])
 
-        heavy = [item for item in groups.items() if "tb_top" in item[0] or "tb_regs" in item[0]]
         light = sorted((item for item in groups.items() if item not in heavy), key=list_length)
-        # the 16-channel top-level build is the longest path of the run, so the top-level builds
+        # the 16-channel top-level build is the longest path of the run, so the heavy builds
         # may take every core and the unit builds two each
         heavy_threads = max(2, args.jobs)
         threads = 2
         with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as test_pool:
             with concurrent.futures.ThreadPoolExecutor(max_workers=len(groups)) as build_pool:
+                # a heavy build takes the runtime objects too when the seed build is done by the end
+                # of its front end
+                seed_key = light[0][0] if light else None
                 futures = [
-                    build_pool.submit(runner.build_and_run, key, top, file_list, members, heavy_threads, test_pool)
-                    for key, (top, file_list, members) in sorted(heavy)
+                    build_pool.submit(runner.build_and_run, key, *groups[key], heavy_threads, test_pool, seed_key)
+                    for key in heavy_order
                 ]
                 if light:
                     seed, (top, file_list, members) = light[0]
@@ -635,6 +662,8 @@ def main():
     log(f"line coverage {100.0 * totals['line'][0] / max(1, totals['line'][1]):.1f}%, "
         f"branch coverage {100.0 * totals['branch'][0] / max(1, totals['branch'][1]):.1f}%, target {args.target:.0f}% each")
     log(f"{failed} tests failed outside the known issues; run time {time.monotonic() - started:.0f} s")
+    log("cpu time: " + ", ".join(f"{kind} {seconds:.0f} s" for kind, seconds in sorted(cpu_seconds.items()))
+        + f", total {sum(cpu_seconds.values()):.0f} s")
     verdict = met and points_hit and exclusions_valid and failed == 0
     log(f"coverage: {'PASS' if verdict else 'FAIL'}")
     return 0 if verdict else 1
