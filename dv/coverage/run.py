@@ -149,7 +149,7 @@ cpu_lock = threading.Lock()
 
 
 def run_logged(command, cwd, log_path, timeout, kind, environment=None):
-    """The exit status of a command, None past the timeout; its CPU time counts under kind."""
+    """The exit status of a command (None past the timeout) and its CPU seconds, counted under kind."""
     with open(log_path, "w") as out:
         out.write("# " + " ".join(shlex.quote(word) for word in command) + "\n")
         out.flush()
@@ -169,9 +169,10 @@ def run_logged(command, cwd, log_path, timeout, kind, environment=None):
                 break
             time.sleep(0.2)
         process.returncode = -1 if status is None else status
+        cpu = usage.ru_utime + usage.ru_stime
         with cpu_lock:
-            cpu_seconds[kind] += usage.ru_utime + usage.ru_stime
-        return status
+            cpu_seconds[kind] += cpu
+        return status, cpu
 
 
 def judge(name, status, log_path, data, elapsed, timeout):
@@ -240,6 +241,8 @@ class Runner:
         self.config = config
         self.gate = gate or FrontEndGate([], 1)
         self.unit_slots = threading.Semaphore(max(1, unit_slots))
+        self.build_cpu = {}
+        self.test_cpu = {}
         self.top_slots = FrontEndGate(top_order, top_slots)
         self.results = {}
         self.build_status = {}
@@ -266,7 +269,8 @@ class Runner:
         gated = self.gate.acquire(key)
         start = time.monotonic()
         try:
-            status = run_logged(verilate, build_dir, build_dir / "build.log", self.args.compile_timeout, "front end")
+            status, cpu = run_logged(verilate, build_dir, build_dir / "build.log", self.args.compile_timeout,
+                                     "front end")
         finally:
             if gated:
                 self.gate.release()
@@ -275,7 +279,9 @@ class Runner:
                 self.copy_runtime(seed, build_dir / "obj")
             remaining = max(1, self.args.compile_timeout - int(time.monotonic() - start))
             make = ["make", "-C", "obj", "-f", f"V{top}.mk", "-j", str(threads)] + MAKE_VARIABLES
-            status = run_logged(make, build_dir, build_dir / "make.log", remaining, "C++ compile")
+            status, make_cpu = run_logged(make, build_dir, build_dir / "make.log", remaining, "C++ compile")
+            cpu += make_cpu
+        self.build_cpu[key] = cpu
         elapsed = time.monotonic() - start
         if status is None:
             return False, f"compile timeout after {self.args.compile_timeout} s", elapsed
@@ -306,7 +312,7 @@ class Runner:
         ] + plusargs
         log_path = test_dir / "sim.log"
         start = time.monotonic()
-        status = run_logged(command, test_dir, log_path, self.args.timeout, "test run")
+        status, self.test_cpu[name] = run_logged(command, test_dir, log_path, self.args.timeout, "test run")
         elapsed = time.monotonic() - start
         return judge(name, status, log_path, data, elapsed, self.args.timeout)
 
@@ -323,7 +329,7 @@ class Runner:
                 if slotted:
                     self.top_slots.release()
         self.build_status[key] = (ok, reason, elapsed)
-        log(f"build {key}: {'ok' if ok else 'FAILED ' + reason} ({elapsed:.0f} s)")
+        log(f"build {key}: {'ok' if ok else 'FAILED ' + reason} ({elapsed:.0f} s, cpu {self.build_cpu.get(key, 0):.0f} s)")
         futures = []
         for test in sorted(members, key=lambda test: estimated_cost(test, self.args.root), reverse=True):
             if not ok:
@@ -333,7 +339,7 @@ class Runner:
         for test, future in futures:
             status, why, seconds = future.result()
             self.results[test[0]] = (status, why, seconds)
-            log(f"{test[0]}: {status} {why}".rstrip() + f" ({seconds:.0f} s)")
+            log(f"{test[0]}: {status} {why}".rstrip() + f" ({seconds:.0f} s, cpu {self.test_cpu.get(test[0], 0):.0f} s)")
 
 
 def excluded(line, exclusions):
