@@ -1608,8 +1608,8 @@ A spare whose request has risen since its last test gets a wake check once it
 is on again. It goes to testing (``BANK_POWER.waking`` stays set until the
 check ends), waits for a march engine like any test, and the engine reads the
 1,024 logical words once in increasing order through the row map and the CAM,
-with ECC bypassed, against the cleared word. The check takes about 1,030
-cycles. A spare that passes is ready again, with its ``test_seq`` and
+with ECC bypassed, against the cleared word. A passing check takes 1,033
+cycles from its start on the engine to its end. A spare that passes is ready again, with its ``test_seq`` and
 ``ROT_STATUS.tests_done`` unchanged. If it is the chosen spare it serves the
 arming that woke it, and otherwise it waits for the pace like any ready
 spare. A spare that fails is counted in ``PWR_WAKE_FAILS``, its failure is
@@ -1676,7 +1676,9 @@ acknowledge while it equals the request is a spurious change (reasons 3 and
    * - accumulate or readout
      - accesses go on, because the request is low; the bank becomes suspect
        (``BANK_POWER.suspect``), every packet read from it has the
-       invalid-point flag set on its last beat, it is armed at the next arming
+       invalid-point flag set on its last beat (when the bank is suspect in
+       any cycle from the cycle after its job is taken until its last beat is
+       first presented, since a presented beat stays stable), it is armed at the next arming
        as a suspect bank, and it is retired, instead of going to testing, when
        it leaves service by an exchange
    * - retired
