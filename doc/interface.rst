@@ -1634,8 +1634,10 @@ Power errors
 A power error is logged as class ``power`` (memory = bank, address 0,
 syndrome = reason) and raises the power alarm within 16 cycles of the cycle in
 which the timeout expires or in which the synchronized acknowledge changes.
-Several errors in one cycle are all logged, one per cycle, and the alarm bit is
-set from the first. After a power error the request of that bank stays as it
+Several errors in one cycle are all counted and reported, one per cycle, lowest
+bank first, and the alarm bit is set from the first. Like any report, a power
+report that finds the fail-address FIFO full is lost from the FIFO and counted
+in ``FIFO_LOST``. A bank reports one power error until reset. After a power error the request of that bank stays as it
 is until reset, and ``BANK_POWER.fault`` is set.
 
 .. list-table::
