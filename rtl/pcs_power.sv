@@ -15,26 +15,27 @@ module pcs_power
 );
 
   localparam int unsigned ReasonWidth = 3;
+  localparam int unsigned CountWidth = 32;
   localparam int unsigned IncrementWidth = $clog2(NumBanks + 1);
-  localparam logic [31:0] CountMax = '1;
+  localparam logic [CountWidth-1:0] CountMax = '1;
 
-  // the boot window shares the timeout counter: it starts one below the window because the
-  // first cycle after reset already counts, and restarts two below at a change of the
-  // acknowledge, which is the first cycle of the new run
+  // counters for the registers
+  localparam int unsigned CountGatings = 0;
+  localparam int unsigned CountWakes = 1;
+  localparam int unsigned CountErrors = 2;
+  localparam int unsigned NumCounts = 3;
+
+  // the boot window shares the timeout counter and ends when it reaches zero; it starts one
+  // below the window because the first cycle after reset already counts, and two below at
+  // a change of the acknowledge, whose cycle is the first of the new run
   localparam logic [PowerTimeoutWidth-1:0] BootWindowStart = PowerTimeoutReset - 1;
   localparam logic [PowerTimeoutWidth-1:0] BootWindowRestart = PowerTimeoutReset - 2;
 
   typedef logic [ReasonWidth-1:0] reason_t;
 
   function automatic power_state_e state_of(logic request, logic acknowledge);
-    case ({
-      request, acknowledge
-    })
-      2'b00:   return PowerOn;
-      2'b10:   return PowerEntering;
-      2'b11:   return PowerOff;
-      default: return PowerLeaving;
-    endcase
+    if (acknowledge) return request ? PowerOff : PowerLeaving;
+    return request ? PowerEntering : PowerOn;
   endfunction
 
   // acknowledge synchronizer
@@ -244,19 +245,19 @@ module pcs_power
   assign alarm_o = alarm_q;
 
   // counts: per-cycle totals registered ahead of the saturating add
-  logic [2:0][NumBanks-1:0] count_events;
-  logic [2:0][31:0] count_totals;
+  logic [NumCounts-1:0][  NumBanks-1:0] count_events;
+  logic [NumCounts-1:0][CountWidth-1:0] count_totals;
 
-  assign count_events[0] = req_rise;
-  assign count_events[1] = req_fall;
-  assign count_events[2] = detect;
+  assign count_events[CountGatings] = req_rise;
+  assign count_events[CountWakes]   = req_fall;
+  assign count_events[CountErrors]  = detect;
 
-  for (genvar kind = 0; kind < 3; kind++) begin : g_count
+  for (genvar kind = 0; kind < NumCounts; kind++) begin : g_count
     logic [IncrementWidth-1:0] increment_q;
-    logic [31:0] total_q;
-    logic [32:0] total_sum;
+    logic [    CountWidth-1:0] total_q;
+    logic [      CountWidth:0] total_sum;
 
-    assign total_sum = {1'b0, total_q} + 33'(increment_q);
+    assign total_sum = {1'b0, total_q} + (CountWidth + 1)'(increment_q);
 
     always_ff @(posedge clk_i) begin
       if (!rst_ni) begin
@@ -264,15 +265,15 @@ module pcs_power
         total_q <= '0;
       end else begin
         increment_q <= IncrementWidth'($countones(count_events[kind]));
-        total_q <= total_sum[32] ? CountMax : total_sum[31:0];
+        total_q <= total_sum[CountWidth] ? CountMax : total_sum[CountWidth-1:0];
       end
     end
 
     assign count_totals[kind] = total_q;
   end
 
-  assign power.gatings = count_totals[0];
-  assign power.wakes   = count_totals[1];
-  assign power.errors  = count_totals[2];
+  assign power.gatings = count_totals[CountGatings];
+  assign power.wakes   = count_totals[CountWakes];
+  assign power.errors  = count_totals[CountErrors];
 
 endmodule

@@ -83,7 +83,8 @@ module pcs_power_checker
 
     // boot power phase
     a_boot_low :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) reset_seen && !boot_done |-> !req[bank]);
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        reset_seen && !boot_done |-> !req[bank]);
 
     a_dead_in_boot :
     assert property (@(posedge clk_i) disable iff (!rst_ni) past_valid && $rose(
