@@ -13,6 +13,10 @@ module pcs_march
   localparam int unsigned OpCountWidth = 3;
   localparam int unsigned FailIndexWidth = $clog2(MaxFails);
 
+  // wake check: one ascending read of background 0 over the logical rows, no clear
+  localparam element_t WakeElement = element_t'(1 << ElemOpCountLsb);
+  localparam logic [NumBackgrounds-1:0] WakeBackgrounds = NumBackgrounds'(1);
+
   // decoded element as the issue stage uses it
   typedef struct packed {
     logic                            pause;
@@ -85,6 +89,7 @@ module pcs_march
   logic                                                 busy_q;
   logic                                                 done_q;
   logic                                                 pass_q;
+  logic                                                 wake_q;
   bank_id_t                                             bank_q;
   phys_row_t                                            last_row_q;
   logic       [        SpareRows-1:0]                   skip_q;
@@ -145,13 +150,24 @@ module pcs_march
 
   assign accept = test.start && !busy_q;
 
-  // program source, the reset value for a boot test
+  // program source: the wake element for a wake check, the reset value for a boot test
   always_comb begin
     for (int unsigned index = 0; index < MaxElements; index++) begin
-      start_program[index] = test.boot ? default_march_element(index) : cfg.march_program[index];
+      if (test.wake) begin
+        start_program[index] = (index == 0) ? WakeElement : '0;
+      end else if (test.boot) begin
+        start_program[index] = default_march_element(index);
+      end else begin
+        start_program[index] = cfg.march_program[index];
+      end
     end
-    start_last = test.boot ? DefaultMarchLast : cfg.march_last;
-    start_backgrounds = test.boot ? DefaultMarchBackgrounds : cfg.march_backgrounds;
+    if (test.wake) begin
+      start_last = '0;
+      start_backgrounds = WakeBackgrounds;
+    end else begin
+      start_last = test.boot ? DefaultMarchLast : cfg.march_last;
+      start_backgrounds = test.boot ? DefaultMarchBackgrounds : cfg.march_backgrounds;
+    end
   end
 
   // a pause of zero cycles is left out of the run masks like an element past
@@ -278,6 +294,7 @@ module pcs_march
       busy_q <= 1'b0;
       done_q <= 1'b0;
       pass_q <= 1'b0;
+      wake_q <= 1'b0;
       bank_q <= '0;
       last_row_q <= '0;
       skip_q <= '0;
@@ -290,12 +307,18 @@ module pcs_march
         StIdle: begin
           if (accept) begin
             state_q <= StRun;
-            busy_q <= 1'b1;
-            pass_q <= 1'b0;
-            bank_q <= test.bank;
-            last_row_q <= test.spare_rows ? phys_row_t'(PhysRows - 1) : phys_row_t'(LogicalRows - 1);
-            skip_q <= test.spare_rows ? test.skip_rows : '0;
-            bg_mask_q <= start_backgrounds;
+            busy_q  <= 1'b1;
+            pass_q  <= 1'b0;
+            wake_q  <= test.wake;
+            bank_q  <= test.bank;
+            if (test.spare_rows && !test.wake) begin
+              last_row_q <= phys_row_t'(PhysRows - 1);
+              skip_q <= test.skip_rows;
+            end else begin
+              last_row_q <= phys_row_t'(LogicalRows - 1);
+              skip_q <= '0;
+            end
+            bg_mask_q   <= start_backgrounds;
             run_first_q <= cfg_in_range & cfg_runs;
             run_other_q <= cfg_in_range & cfg_runs & ~cfg_first_only;
           end
@@ -310,6 +333,11 @@ module pcs_march
             if (failed_q) begin
               state_q <= StDone;
               done_q  <= 1'b1;
+            end else if (wake_q) begin
+              // a wake check leaves the cleared bank as it found it
+              state_q <= StDone;
+              done_q  <= 1'b1;
+              pass_q  <= 1'b1;
             end else begin
               state_q <= StClear;
             end
@@ -380,7 +408,7 @@ module pcs_march
       current_row_q <= '0;
       current_column_q <= '0;
       current_op_q <= '0;
-    end else if (state_q == StDrain && compare_idle && !failed_q) begin
+    end else if (state_q == StDrain && compare_idle && !failed_q && !wake_q) begin
       // clear: one write of the zero background per word
       current_valid_q <= 1'b1;
       current_q <= '0;

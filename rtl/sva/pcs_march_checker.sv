@@ -8,6 +8,7 @@ module pcs_march_checker
     input logic                                                  boot_i,
     input logic                                                  spare_rows_i,
     input logic       [        SpareRows-1:0]                    skip_rows_i,
+    input logic                                                  wake_i,
     input logic                                                  busy_i,
     input logic                                                  done_i,
     input logic                                                  pass_i,
@@ -30,18 +31,25 @@ module pcs_march_checker
     input phys_addr_t                                            request_addr_i
 );
 
-  logic      accept;
-  logic      open_q;
-  logic      reported_q;
-  bank_id_t  bank_q;
-  logic      boot_q;
-  phys_row_t rows_q;
-  row_set_t  skip_q;
-  logic      read_skipped;
-  logic      write_skipped;
-  logic      duplicate;
-  logic      bad_count;
-  logic      rows_missing;
+  // a wake check takes its 1,024 reads, the read latency and a few cycles of issue and drain
+  localparam int unsigned WakeCyclesMax = BankWords + 16;
+  localparam int unsigned WakeCountWidth = $clog2(WakeCyclesMax + 2);
+
+  logic                           accept;
+  logic                           open_q;
+  logic                           wake_q;
+  logic      [   BankAddrWidth:0] wake_next_q;
+  logic      [WakeCountWidth-1:0] wake_cycles_q;
+  logic                           reported_q;
+  bank_id_t                       bank_q;
+  logic                           boot_q;
+  phys_row_t                      rows_q;
+  row_set_t                       skip_q;
+  logic                           read_skipped;
+  logic                           write_skipped;
+  logic                           duplicate;
+  logic                           bad_count;
+  logic                           rows_missing;
 
   assign accept = rst_ni && start_i && !busy_i;
 
@@ -54,6 +62,9 @@ module pcs_march_checker
       boot_q <= 1'b0;
       rows_q <= '0;
       skip_q <= '0;
+      wake_q <= 1'b0;
+      wake_next_q <= '0;
+      wake_cycles_q <= '0;
     end else begin
       if (accept) begin
         open_q <= 1'b1;
@@ -62,9 +73,19 @@ module pcs_march_checker
         boot_q <= boot_i;
         rows_q <= spare_rows_i ? phys_row_t'(PhysRows) : phys_row_t'(LogicalRows);
         skip_q <= spare_rows_i ? row_set_t'({skip_rows_i, LogicalRows'(0)}) : '0;
+        wake_q <= wake_i;
+        wake_next_q <= '0;
+        wake_cycles_q <= '0;
       end else begin
         if (done_i) begin
           open_q <= 1'b0;
+          wake_q <= 1'b0;
+        end
+        if (wake_q && rd_en_i) begin
+          wake_next_q <= wake_next_q + 1'b1;
+        end
+        if (wake_q && !done_i) begin
+          wake_cycles_q <= wake_cycles_q + 1'b1;
         end
         if (err_valid_i) begin
           reported_q <= 1'b1;
@@ -175,7 +196,24 @@ module pcs_march_checker
 
   // programs with op counts of 0 or 7 are refused by the register block
   a_program_legal :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) accept && !boot_i |-> !bad_count);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) accept && !boot_i && !wake_i |-> !bad_count);
+
+  // wake check: a read-only pass of the logical words in increasing order, within its time
+  a_wake_mode :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) accept && wake_i |-> !boot_i && !spare_rows_i);
+  a_wake_no_write :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) open_q && wake_q |-> !wr_en_i);
+  a_wake_no_pause :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) open_q && wake_q |-> !pausing_i);
+  a_wake_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      open_q && wake_q && rd_en_i |-> rd_addr_i == phys_addr_t'(wake_next_q));
+  a_wake_all_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      open_q && wake_q && done_i && pass_i |-> wake_next_q == (BankAddrWidth + 1)'(BankWords));
+  a_wake_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      open_q && wake_q |-> wake_cycles_q <= WakeCountWidth'(WakeCyclesMax));
 
   // boot test
   a_boot_no_pause :
@@ -191,6 +229,7 @@ bind pcs_march pcs_march_checker u_pcs_march_checker (
     .boot_i(test.boot),
     .spare_rows_i(test.spare_rows),
     .skip_rows_i(test.skip_rows),
+    .wake_i(test.wake),
     .busy_i(test.busy),
     .done_i(test.done),
     .pass_i(test.pass),

@@ -409,6 +409,7 @@ module tb_march_campaign;
     rst_n = 1'b0;
     test_bus.start = 1'b0;
     test_bus.bank = '0;
+    test_bus.wake = 1'b0;
     test_bus.boot = 1'b0;
     test_bus.spare_rows = 1'b0;
     test_bus.skip_rows = '0;

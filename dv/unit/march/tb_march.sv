@@ -44,7 +44,8 @@ module tb_march;
       .err(err)
   );
 
-  // router model: requests registered next to the memory, read data next to the engine
+  // router model: requests registered next to the memory, read data next to the engine; a
+  // logical word goes through the row map and the repair cam, as in the bank port router
   logic       mem_rd_en;
   logic       mem_wr_en;
   phys_addr_t mem_rd_addr;
@@ -52,23 +53,54 @@ module tb_march;
   word_t      mem_wr_data;
   word_t      mem_rd_data;
   logic       mem_rd_valid;
+  logic       rd_issued;
+  logic [1:0] cam_rd_hit;
+  word_t      cam_rd_data[2];
+  int         router_row_spare[ModelLogicalRows];
+  bit         router_cam_has[ModelLogicalWords];
+  word_t      router_cam_word[ModelLogicalWords];
+
+  function automatic bit cam_hit(phys_addr_t addr);
+    return int'(addr) < ModelLogicalWords && router_cam_has[addr];
+  endfunction
+
+  function automatic phys_addr_t route(phys_addr_t addr);
+    int spare;
+    if (int'(addr) >= ModelLogicalWords) begin
+      return addr;
+    end
+    spare = router_row_spare[addr/ModelRowWords];
+    if (spare < 0) begin
+      return addr;
+    end
+    return phys_addr_t'((ModelLogicalRows + spare) * ModelRowWords + addr % ModelRowWords);
+  endfunction
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       mem_rd_en <= 1'b0;
       mem_wr_en <= 1'b0;
+      rd_issued <= 1'b0;
       mem_rd_valid <= 1'b0;
       bank.rd_valid <= 1'b0;
+      cam_rd_hit <= '0;
     end else begin
-      mem_rd_en <= bank.rd_en;
-      mem_wr_en <= bank.wr_en;
-      mem_rd_valid <= mem_rd_en;
+      mem_rd_en <= bank.rd_en && !cam_hit(bank.rd_addr);
+      mem_wr_en <= bank.wr_en && !cam_hit(bank.wr_addr);
+      rd_issued <= bank.rd_en;
+      mem_rd_valid <= rd_issued;
       bank.rd_valid <= mem_rd_valid;
+      cam_rd_hit <= {cam_rd_hit[0], bank.rd_en && cam_hit(bank.rd_addr)};
+      if (bank.wr_en && cam_hit(bank.wr_addr)) begin
+        router_cam_word[bank.wr_addr] <= bank.wr_data;
+      end
     end
-    mem_rd_addr  <= bank.rd_addr;
-    mem_wr_addr  <= bank.wr_addr;
-    mem_wr_data  <= bank.wr_data;
-    bank.rd_data <= mem_rd_data;
+    mem_rd_addr <= route(bank.rd_addr);
+    mem_wr_addr <= route(bank.wr_addr);
+    mem_wr_data <= bank.wr_data;
+    cam_rd_data[0] <= cam_hit(bank.rd_addr) ? router_cam_word[bank.rd_addr] : '0;
+    cam_rd_data[1] <= cam_rd_data[0];
+    bank.rd_data <= cam_rd_hit[1] ? cam_rd_data[1] : mem_rd_data;
   end
 
   pcs_ram_1r1w #(
@@ -292,15 +324,33 @@ module tb_march;
     return model;
   endfunction
 
-  // memory contents and faults, the same in the memory cell and the model
-  task automatic prepare_memory(march_model model, sram_fault_t faults[$]);
+  // cells flipped after the memory is filled, as physical word * 64 + bit
+  int unsigned flips[$];
+
+  // memory contents and faults, the same in the memory cell and the model; a cleared start
+  // holds the zero word everywhere, as a bank that passed its test and was cleared
+  task automatic prepare_memory(march_model model, sram_fault_t faults[$], bit cleared);
     sram_clear_faults(MemIndex);
     model.faults.delete();
     for (int unsigned addr = 0; addr < PhysWords; addr++) begin
       model_word_t word;
-      word = model_word_t'({$urandom(), $urandom()});
+      word = cleared ? '0 : model_word_t'({$urandom(), $urandom()});
       sram_poke(MemIndex, addr, sram_word_t'(word));
       model.cells[addr] = word;
+    end
+    foreach (flips[index]) begin
+      int unsigned addr;
+      addr = flips[index] / 64;
+      model.cells[addr][flips[index]%64] = !model.cells[addr][flips[index]%64];
+      sram_poke(MemIndex, addr, sram_word_t'(model.cells[addr]));
+    end
+    flips.delete();
+    foreach (router_row_spare[row]) begin
+      router_row_spare[row] = model.row_spare[row];
+    end
+    foreach (router_cam_has[addr]) begin
+      router_cam_has[addr]  = model.cam_has[addr];
+      router_cam_word[addr] = model.cam_word[addr];
     end
     foreach (faults[index]) begin
       if (!sram_add_fault(MemIndex, faults[index])) begin
@@ -334,6 +384,7 @@ module tb_march;
     bit print_gaps;
     bit release_reset;
     bit boot_keeps_config;
+    bit cleared_start;
   } options_t;
 
   function automatic options_t default_options();
@@ -344,12 +395,14 @@ module tb_march;
     options.print_gaps = 1'b0;
     options.release_reset = 1'b0;
     options.boot_keeps_config = 1'b0;
+    options.cleared_start = 1'b0;
     return options;
   endfunction
 
-  // boot, spare_rows and skip_rows come from the model; the engine must take
+  // boot, spare_rows, skip_rows and wake come from the model; the engine must take
   // them with the start alone, so they change randomly in every later cycle
   task automatic scramble_mode();
+    test.wake <= 1'($urandom());
     test.boot <= 1'($urandom());
     test.spare_rows <= 1'($urandom());
     test.skip_rows <= 2'($urandom());
@@ -372,10 +425,11 @@ module tb_march;
     while (test.busy) begin
       @(posedge clk);
     end
-    prepare_memory(model, faults);
+    prepare_memory(model, faults, options.cleared_start);
     model.run();
-    // a boot test runs the reset-value program whatever the configuration holds
-    if (model.boot) begin
+    // a boot test runs the reset-value program and a wake check its own pass, whatever the
+    // configuration holds
+    if (model.boot || model.wake) begin
       if (!options.boot_keeps_config) begin
         scramble_config();
       end
@@ -389,6 +443,7 @@ module tb_march;
     results.delete();
 
     test.bank <= expected_bank;
+    test.wake <= model.wake;
     test.boot <= model.boot;
     test.spare_rows <= model.rows == ModelRows;
     test.skip_rows <= model.skip;
@@ -584,8 +639,33 @@ module tb_march;
     end
 
     // clear of a passing bank, one zero write per word of the test space in increasing order,
-    // skipped words left out
-    if (model.pass) begin
+    // skipped words left out; a wake check writes nothing and leaves every cell as it was
+    if (model.wake) begin
+      if (requests.size() != model.program_ops) begin
+        fail($sformatf("%s: %0d requests beyond the wake reads", name,
+                       requests.size() - model.program_ops));
+      end
+      foreach (requests[index]) begin
+        if (requests[index].write) begin
+          fail($sformatf("%s: write to word %0d in a wake check", name, requests[index].addr));
+          break;
+        end
+      end
+      if (responses.size() > 0 && result.cycle <= responses[$].cycle) begin
+        fail($sformatf("%s: done before the last read was compared", name));
+      end
+      for (int unsigned addr = 0; addr < PhysWords; addr++) begin
+        if (sram_peek(MemIndex, addr) != model.cells[addr]) begin
+          fail($sformatf("%s: word %0d changed by a wake check", name, addr));
+          break;
+        end
+      end
+      foreach (router_cam_word[addr]) begin
+        if (router_cam_has[addr] && router_cam_word[addr] !== model.cam_word[addr]) begin
+          fail($sformatf("%s: cam word %0d changed by a wake check", name, addr));
+        end
+      end
+    end else if (model.pass) begin
       int unsigned clear_addr[$];
       for (int unsigned addr = 0; addr < model.words(); addr++) begin
         if (!model.skipped(addr)) begin
@@ -1290,6 +1370,179 @@ module tb_march;
     end
   endtask
 
+  // wake check: the 1,024 logical words read once in increasing order against the cleared word,
+  // through the row map and the cam, with no write, whatever the program in force
+  localparam longint unsigned WakeCyclesMin = 1024;
+  localparam longint unsigned WakeCyclesMax = 1036;
+
+  function automatic march_model wake_model();
+    march_model model;
+    model = new_model(0, 7'h00);
+    model.wake = 1'b1;
+    return model;
+  endfunction
+
+  function automatic options_t wake_options();
+    options_t options;
+    options = default_options();
+    options.cleared_start = 1'b1;
+    options.clean_memory = 1'b0;
+    return options;
+  endfunction
+
+  task automatic expect_wake(string name, march_model model, bit pass, int unsigned words[$]);
+    if (results.size() == 0) begin
+      return;
+    end
+    if (results[0].pass != pass || model.pass != pass) begin
+      fail($sformatf("%s: pass %0d, model %0d, expected %0d", name, results[0].pass, model.pass,
+                     pass));
+    end
+    if (model.fail_words.size() != words.size()) begin
+      fail($sformatf("%s: model logs %0d words, the case plants %0d", name,
+                     model.fail_words.size(), words.size()));
+    end else begin
+      foreach (words[index]) begin
+        if (model.fail_words[index] != words[index]) begin
+          fail($sformatf("%s: failing word %0d is %0d, planted %0d", name, index,
+                         model.fail_words[index], words[index]));
+        end
+      end
+    end
+  endtask
+
+  task automatic test_wake();
+    march_model model;
+    sram_fault_t none[$];
+    sram_fault_t faults[$];
+    options_t options;
+    longint unsigned total;
+    int unsigned words[$];
+    options = wake_options();
+
+    // clean bank, any program in the configuration
+    model = wake_model();
+    run_test("wake, clean bank", model, none, options, total);
+    words.delete();
+    expect_wake("wake, clean bank", model, 1'b1, words);
+    if (requests.size() != BankWords || !back_to_back(0, BankWords)) begin
+      fail($sformatf("wake, clean bank: %0d reads, not back to back", requests.size()));
+    end
+    if (total < WakeCyclesMin || total > WakeCyclesMax) begin
+      fail($sformatf("wake, clean bank: %0d cycles, expected %0d to %0d", total, WakeCyclesMin,
+                     WakeCyclesMax));
+    end
+    $display("MEASURED wake check: %0d cycles from start to done (1,024 reads, %0d more)", total,
+             total - BankWords);
+
+    // one flipped cell, then several, then more words than the log holds
+    flips.push_back(517 * 64 + 13);
+    model = wake_model();
+    run_test("wake, cell 517.13 flipped", model, none, options, total);
+    words = '{517};
+    expect_wake("wake, cell 517.13 flipped", model, 1'b0, words);
+    if (results.size() != 0 && results[0].rows != row_set_t'(1) << 16) begin
+      fail($sformatf("wake, cell 517.13 flipped: rows %h", results[0].rows));
+    end
+
+    flips = '{1023 * 64 + 54, 40 * 64 + 0, 41 * 64 + 48, 40 * 64 + 7};
+    model = wake_model();
+    run_test("wake, cells in rows 1 and 31", model, none, options, total);
+    words = '{40, 41, 1023};
+    expect_wake("wake, cells in rows 1 and 31", model, 1'b0, words);
+
+    faults = '{fault_at(FaultStuckAt, 0, 30, 1'b1)};
+    model = wake_model();
+    run_test("wake, stuck-at 1 in word 0", model, faults, options, total);
+    words = '{0};
+    expect_wake("wake, stuck-at 1 in word 0", model, 1'b0, words);
+
+    words.delete();
+    for (int unsigned index = 0; index < 20; index++) begin
+      flips.push_back((1000 - 37 * index) * 64 + index);
+      words.push_front(1000 - 37 * index);
+    end
+    model = wake_model();
+    run_test("wake, twenty flipped words", model, none, options, total);
+    expect_wake("wake, twenty flipped words", model, 1'b0, words);
+    if (results.size() != 0 && (!results[0].overflow || results[0].count != MaxFails)) begin
+      fail("wake, twenty flipped words: the log does not overflow");
+    end
+
+    // rows 5 and 9 moved to spare rows 32 and 33: the old rows are not read, the spare rows are
+    flips = '{(5 * 32 + 3) * 64 + 1, (9 * 32 + 30) * 64 + 52};
+    model = wake_model();
+    model.row_spare[5] = 0;
+    model.row_spare[9] = 1;
+    run_test("wake, rows 5 and 9 mapped, flips in the replaced rows", model, none, options, total);
+    words.delete();
+    expect_wake("wake, rows 5 and 9 mapped, flips in the replaced rows", model, 1'b1, words);
+    flips = '{(1024 + 7) * 64 + 20, (1056 + 31) * 64 + 0, (5 * 32 + 8) * 64 + 2};
+    model = wake_model();
+    model.row_spare[5] = 0;
+    model.row_spare[9] = 1;
+    run_test("wake, rows 5 and 9 mapped, flips in the spare rows", model, none, options, total);
+    words = '{5 * 32 + 7, 9 * 32 + 31};
+    expect_wake("wake, rows 5 and 9 mapped, flips in the spare rows", model, 1'b0, words);
+    if (results.size() != 0 && results[0].rows != ((row_set_t'(1) << 5) | (row_set_t'(1) << 9))) begin
+      fail($sformatf("wake, spare rows: failing rows %h, expected logical rows 5 and 9",
+                     results[0].rows));
+    end
+
+    // cam words: the entry is read in place of the cell behind it
+    flips = '{700 * 64 + 3, 12 * 64 + 44};
+    model = wake_model();
+    model.cam_has[700] = 1'b1;
+    model.cam_has[300] = 1'b1;
+    model.cam_word[300] = model_word_t'(1) << 54;
+    run_test("wake, cam words 300 and 700", model, none, options, total);
+    words = '{12, 300};
+    expect_wake("wake, cam words 300 and 700", model, 1'b0, words);
+
+    // a cam word inside a mapped row wins over the row map
+    flips = '{(1024 + 4) * 64 + 9};
+    model = wake_model();
+    model.row_spare[0] = 0;
+    model.cam_has[4] = 1'b1;
+    run_test("wake, cam word 4 in mapped row 0", model, none, options, total);
+    words.delete();
+    expect_wake("wake, cam word 4 in mapped row 0", model, 1'b1, words);
+
+    // a program test after a wake check runs the program and clears
+    model = new_model(1, 7'h01);
+    model.program_words[0] = element_text(0, 0, 0, "w1");
+    model.program_words[1] = element_text(1, 1, 0, "r1 w0");
+    run_test("program after a wake check", model, none, default_options(), total);
+
+    // reset in the middle of a wake check, then a wake check in the first cycle after reset
+    flips = '{33 * 64 + 33};
+    model = wake_model();
+    prepare_memory(model, none, 1'b1);
+    expected_bank = 6'd9;
+    test.bank <= expected_bank;
+    test.wake <= 1'b1;
+    test.boot <= 1'b0;
+    test.spare_rows <= 1'b0;
+    test.skip_rows <= '0;
+    test.start <= 1'b1;
+    @(posedge clk);
+    test.start <= 1'b0;
+    test.wake <= 1'b0;
+    repeat (500) @(posedge clk);
+    if (!test.busy) begin
+      fail("wake reset: engine not busy before the reset");
+    end
+    rst_n <= 1'b0;
+    repeat (3) @(posedge clk);
+    options = wake_options();
+    options.release_reset = 1'b1;
+    flips = '{900 * 64 + 10};
+    model = wake_model();
+    run_test("wake right after reset", model, none, options, total);
+    words = '{900};
+    expect_wake("wake right after reset", model, 1'b0, words);
+  endtask
+
   // reset in mid-test, then a start in the first cycle after reset
   task automatic test_reset();
     march_model model;
@@ -1302,6 +1555,7 @@ module tb_march;
     drive_program(model);
     expected_bank = 6'd5;
     test.bank <= expected_bank;
+    test.wake <= 1'b0;
     test.boot <= 1'b0;
     test.spare_rows <= 1'b1;
     test.skip_rows <= '0;
@@ -1340,6 +1594,7 @@ module tb_march;
     rst_n = 1'b0;
     test.start = 1'b0;
     test.bank = '0;
+    test.wake = 1'b0;
     test.boot = 1'b0;
     test.spare_rows = 1'b0;
     test.skip_rows = '0;
@@ -1372,6 +1627,7 @@ module tb_march;
     test_boot();
     test_fail_rows();
     test_skip();
+    test_wake();
     test_reset();
 
     if (errors == 0) begin

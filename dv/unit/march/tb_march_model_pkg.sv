@@ -72,7 +72,7 @@ package tb_march_model_pkg;
   // operation sequence and outcome predicted from the program, the start
   // contents of the memory and its faults
   class march_model;
-    logic            [31:0] program_words   [ModelElements];
+    logic            [31:0] program_words   [    ModelElements];
     int unsigned            last;
     bit              [ 6:0] bg_mask;
     // rows under test (32 or 34); a boot test runs no pause
@@ -80,17 +80,24 @@ package tb_march_model_pkg;
     bit                     boot;
     // spare test rows stepped over without an access (34 rows only)
     bit              [ 1:0] skip;
+    // wake check: one ascending read of every logical word against the cleared word
+    bit                     wake;
 
-    model_word_t            cells           [   ModelWords];
-    longint                 written         [   ModelWords];
-    sram_fault_t            faults          [            $];
+    // router state: logical row moved to spare row 32 + s, and words held in the repair cam
+    int                     row_spare       [ ModelLogicalRows];
+    bit                     cam_has         [ModelLogicalWords];
+    model_word_t            cam_word        [ModelLogicalWords];
 
-    model_op_t              ops             [            $];
-    model_pause_t           pauses          [            $];
-    model_word_t            read_value      [            $];
-    model_word_t            read_expected   [            $];
-    int unsigned            fail_words      [            $];
-    bit                     fail_seen       [   ModelWords];
+    model_word_t            cells           [       ModelWords];
+    longint                 written         [       ModelWords];
+    sram_fault_t            faults          [                $];
+
+    model_op_t              ops             [                $];
+    model_pause_t           pauses          [                $];
+    model_word_t            read_value      [                $];
+    model_word_t            read_expected   [                $];
+    int unsigned            fail_words      [                $];
+    bit                     fail_seen       [       ModelWords];
     bit              [33:0] fail_rows;
     int                     first_fail_read;
     int unsigned            first_fail_addr;
@@ -107,6 +114,8 @@ package tb_march_model_pkg;
       rows = ModelLogicalRows;
       boot = 0;
       skip = '0;
+      wake = 0;
+      clear_map();
       for (int unsigned addr = 0; addr < ModelWords; addr++) begin
         cells[addr]   = '0;
         written[addr] = 0;
@@ -221,6 +230,41 @@ package tb_march_model_pkg;
       end
     endfunction
 
+    // logical words through the row map and the cam, as the router serves them
+
+    function void clear_map();
+      foreach (row_spare[row]) begin
+        row_spare[row] = -1;
+      end
+      foreach (cam_has[addr]) begin
+        cam_has[addr]  = 0;
+        cam_word[addr] = '0;
+      end
+    endfunction
+
+    function int unsigned translate(int unsigned addr);
+      if (addr < ModelLogicalWords && row_spare[addr/ModelRowWords] >= 0) begin
+        return (ModelLogicalRows + row_spare[addr/ModelRowWords]) * ModelRowWords +
+            addr % ModelRowWords;
+      end
+      return addr;
+    endfunction
+
+    function model_word_t logical_read(int unsigned addr, longint now);
+      if (addr < ModelLogicalWords && cam_has[addr]) begin
+        return cam_word[addr];
+      end
+      return mem_read(translate(addr), now);
+    endfunction
+
+    function void logical_write(int unsigned addr, model_word_t data, longint now);
+      if (addr < ModelLogicalWords && cam_has[addr]) begin
+        cam_word[addr] = data;
+      end else begin
+        mem_write(translate(addr), data, now);
+      end
+    endfunction
+
     function int unsigned words();
       return rows * ModelRowWords;
     endfunction
@@ -275,7 +319,18 @@ package tb_march_model_pkg;
       offset = 0;
       first = 1;
 
+      // a wake check reads words 0 to 1,023 once each, expecting zero, whatever the program
+      if (wake) begin
+        for (int unsigned addr = 0; addr < ModelLogicalWords; addr++) begin
+          push(0, addr, '0, offset, 0, 0);
+          offset++;
+        end
+      end
+
       for (int unsigned bg = 0; bg < ModelBackgrounds; bg++) begin
+        if (wake) begin
+          break;
+        end
         if (!bg_mask[bg]) begin
           continue;
         end
@@ -322,10 +377,10 @@ package tb_march_model_pkg;
       // words of the logical rows
       foreach (ops[index]) begin
         if (ops[index].write) begin
-          mem_write(ops[index].addr, ops[index].data, longint'(ops[index].offset));
+          logical_write(ops[index].addr, ops[index].data, longint'(ops[index].offset));
         end else begin
           model_word_t value;
-          value = mem_read(ops[index].addr, longint'(ops[index].offset));
+          value = logical_read(ops[index].addr, longint'(ops[index].offset));
           read_value.push_back(value);
           read_expected.push_back(ops[index].data);
           if (value !== ops[index].data) begin
