@@ -1,6 +1,7 @@
 module pcs_readout
   import pcs_pkg::*;
 #(
+    parameter int unsigned NumBanks = 34,
     localparam int unsigned BeatWidth = 128,
     localparam int unsigned BeatUserWidth = SlotSeqWidth + 1
 ) (
@@ -10,6 +11,8 @@ module pcs_readout
            pcs_bank_if.engine                      bank,
            pcs_ref_if.client                       ref_port,
            pcs_err_if.source                       err,
+    // banks whose power was lost in service
+    input  logic              [      NumBanks-1:0] bank_suspect_i,
     output logic                                   m_axis_tvalid,
     input  logic                                   m_axis_tready,
     output logic              [     BeatWidth-1:0] m_axis_tdata,
@@ -31,6 +34,7 @@ module pcs_readout
   localparam int unsigned WordCountWidth = BankAddrWidth + 1;
   localparam logic [WordCountWidth-1:0] ClearCount = WordCountWidth'(BankWords);
   localparam logic [CreditWidth-1:0] CreditLimit = CreditWidth'(BufferDepth);
+  localparam int unsigned BankSlots = 2 ** BankIdWidth;
 
   typedef struct packed {
     word_state_e state;
@@ -99,6 +103,12 @@ module pcs_readout
   logic        [ BeatUserWidth-1:0] tuser_q;
   logic                             sent_q;
   logic                             last_handshake;
+
+  // power loss of the packet's bank
+  logic        [     BankSlots-1:0] suspect_slots;
+  logic                             suspect_now;
+  logic                             suspect_q;
+  logic                             built_q;
 
   // clear
   logic        [WordCountWidth-1:0] clear_count_q;
@@ -312,6 +322,28 @@ module pcs_readout
   assign beat_last = (beat_index_q == last_word_q);
   assign last_handshake = tvalid_q && m_axis_tready && tlast_q;
 
+  // a bank that lost its power in any cycle from the job's first cycle until its last beat is
+  // built marks the packet invalid; the beat waiting for tready cannot change any more
+  assign suspect_slots = BankSlots'(bank_suspect_i);
+  assign suspect_now = active_q && !built_q && suspect_slots[bank_q];
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      suspect_q <= 1'b0;
+      built_q   <= 1'b0;
+    end else if (job_take) begin
+      suspect_q <= 1'b0;
+      built_q   <= 1'b0;
+    end else begin
+      if (suspect_now) begin
+        suspect_q <= 1'b1;
+      end
+      if (beat_pop && beat_last) begin
+        built_q <= 1'b1;
+      end
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       beat_index_q <= '0;
@@ -342,7 +374,7 @@ module pcs_readout
         tdata_q <= beat_data;
         tlast_q <= beat_last;
         tid_q <= channel_q;
-        tuser_q <= {beat_last && (invalid_q || beat_bad), seq_q};
+        tuser_q <= {beat_last && (invalid_q || beat_bad || suspect_q || suspect_now), seq_q};
       end else if (m_axis_tready) begin
         tvalid_q <= 1'b0;
       end

@@ -1,6 +1,8 @@
 module pcs_readout_checker
   import pcs_pkg::*;
-(
+#(
+    parameter int unsigned NumBanks = 34
+) (
     input logic                           clk_i,
     input logic                           rst_ni,
     input logic                           job_valid,
@@ -27,7 +29,10 @@ module pcs_readout_checker
     input logic        [           127:0] m_axis_tdata,
     input logic                           m_axis_tlast,
     input logic        [             3:0] m_axis_tid,
-    input logic        [            16:0] m_axis_tuser
+    input logic        [            16:0] m_axis_tuser,
+    input logic        [    NumBanks-1:0] bank_suspect,
+    input logic                           beat_pop,
+    input logic                           beat_last
 );
 
   localparam int unsigned BeatIndexLsb = 100;
@@ -69,6 +74,45 @@ module pcs_readout_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       m_axis_tvalid && !m_axis_tlast |-> !m_axis_tuser[SlotSeqWidth])
   else $error("invalid-point flag on a beat that is not the last");
+
+  // power loss: a packet whose bank was suspect in any cycle from the job's first cycle until
+  // its last beat is built carries the invalid-point flag
+  logic     window_q;
+  logic     suspect_seen_q;
+  bank_id_t window_bank_q;
+  logic     suspect_in_window;
+
+  assign suspect_in_window = window_q && (32'(window_bank_q) < NumBanks) &&
+      bank_suspect[window_bank_q];
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      window_q <= 1'b0;
+      suspect_seen_q <= 1'b0;
+      window_bank_q <= '0;
+    end else if (job_valid && job_ready) begin
+      window_q <= 1'b1;
+      suspect_seen_q <= 1'b0;
+      window_bank_q <= job_bank;
+    end else begin
+      if (suspect_in_window) begin
+        suspect_seen_q <= 1'b1;
+      end
+      if (beat_pop && beat_last) begin
+        window_q <= 1'b0;
+      end
+    end
+  end
+
+  a_suspect_flag :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      beat_pop && beat_last && (suspect_seen_q || suspect_in_window) |=> m_axis_tvalid &&
+      m_axis_tlast && m_axis_tuser[SlotSeqWidth])
+  else $error("packet of suspect bank %0d without the invalid-point flag", window_bank_q);
+
+  a_suspect_window :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) beat_pop |-> window_q)
+  else $error("beat built outside a packet");
 
   // reference port
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -189,7 +233,9 @@ module pcs_readout_checker
 
 endmodule
 
-bind pcs_readout pcs_readout_checker u_pcs_readout_checker (
+bind pcs_readout pcs_readout_checker #(
+    .NumBanks(NumBanks)
+) u_pcs_readout_checker (
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
     .job_valid    (job.job_valid),
@@ -216,5 +262,8 @@ bind pcs_readout pcs_readout_checker u_pcs_readout_checker (
     .m_axis_tdata (m_axis_tdata),
     .m_axis_tlast (m_axis_tlast),
     .m_axis_tid   (m_axis_tid),
-    .m_axis_tuser (m_axis_tuser)
+    .m_axis_tuser (m_axis_tuser),
+    .bank_suspect (bank_suspect_i),
+    .beat_pop     (beat_pop),
+    .beat_last    (beat_last)
 );

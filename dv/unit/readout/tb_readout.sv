@@ -51,14 +51,18 @@ module tb_readout;
   logic m_axis_tlast;
   logic [3:0] m_axis_tid;
   logic [16:0] m_axis_tuser;
+  logic [NumBanks-1:0] bank_suspect;
 
-  pcs_readout u_dut (
+  pcs_readout #(
+      .NumBanks(NumBanks)
+  ) u_dut (
       .clk_i        (clk),
       .rst_ni       (rst_n),
       .job          (job),
       .bank         (bank),
       .ref_port     (ref_bus),
       .err          (err_bus),
+      .bank_suspect_i(bank_suspect),
       .m_axis_tvalid(m_axis_tvalid),
       .m_axis_tready(m_axis_tready),
       .m_axis_tdata (m_axis_tdata),
@@ -320,12 +324,13 @@ module tb_readout;
     end
   end
 
-  // fill a bank and build the expected packet and reports of a job
-  function automatic void prepare(job_t spec, mix_t mix);
+  // fill a bank and build the expected packet and reports of a job; a suspect packet sees its
+  // bank's power loss while it is read
+  function automatic void prepare(job_t spec, mix_t mix, bit suspect = 1'b0);
     int unsigned words;
     logic invalid;
     words   = hist_words(spec.length);
-    invalid = 1'b0;
+    invalid = suspect;
     for (int unsigned word = 0; word < BankWords; word++) begin
       data_t data;
       word_t stored;
@@ -457,6 +462,19 @@ module tb_readout;
     end
   endtask
 
+  // one-cycle power loss of a bank, the given number of cycles after the current one, in the
+  // background so that the next job can be queued meanwhile
+  task automatic pulse_suspect(bank_id_t bank, int unsigned delay);
+    fork
+      begin
+        repeat (delay - 1) @(negedge clk);
+        bank_suspect[bank] = 1'b1;
+        @(negedge clk);
+        bank_suspect[bank] = 1'b0;
+      end
+    join_none
+  endtask
+
   initial begin
     job_t spec;
     mix_t clean_mix;
@@ -472,6 +490,7 @@ module tb_readout;
     job.job_bank = '0;
     job.job_length = Len1024;
     job.job_seq = '0;
+    bank_suspect = '0;
     for (int unsigned index = 0; index < NumBanks; index++) begin
       bank_busy[index] = 1'b0;
     end
@@ -524,6 +543,54 @@ module tb_readout;
     push_job(spec);
     wait_idle();
 
+    // power loss of the bank: held over the packet, on another bank, a pulse inside the packet,
+    // a pulse before the job and one after its last beat
+    fill_references(0);
+    spec = '{channel: 4'd2, bank: 6'd4, length: Len1024, seq: 16'h0010};
+    bank_suspect[4] = 1'b1;
+    prepare(spec, clean_mix, 1'b1);
+    push_job(spec);
+    wait_idle();
+    bank_suspect[4] = 1'b0;
+    bank_suspect[3] = 1'b1;
+    spec = '{channel: 4'd2, bank: 6'd4, length: Len2048, seq: 16'h0011};
+    prepare(spec, clean_mix);
+    push_job(spec);
+    wait_idle();
+    bank_suspect[3] = 1'b0;
+    ready_pct = 60;
+    for (int unsigned pulse = 0; pulse < 6; pulse++) begin
+      int unsigned delay;
+      spec = '{channel: 4'(pulse), bank: 6'(pulse), length: hist_len_e'(pulse % 3), seq: 16'(pulse)};
+      // a packet cannot build its last beat before as many cycles as it has beats
+      delay = (pulse == 0) ? 1 : (pulse == 1) ? hist_words(spec.length) - 1 :
+          $urandom_range(1, hist_words(spec.length) - 1);
+      prepare(spec, clean_mix, 1'b1);
+      push_job(spec);
+      repeat (delay - 1) @(negedge clk);
+      bank_suspect[spec.bank] = 1'b1;
+      @(negedge clk);
+      bank_suspect[spec.bank] = 1'b0;
+      wait_idle();
+    end
+    ready_pct = 100;
+    spec = '{channel: 4'd7, bank: 6'd6, length: Len1024, seq: 16'h0020};
+    prepare(spec, clean_mix);
+    @(negedge clk);
+    bank_suspect[6] = 1'b1;
+    @(negedge clk);
+    bank_suspect[6] = 1'b0;
+    push_job(spec);
+    wait_idle();
+    bank_suspect[6] = 1'b1;
+    repeat (3) @(negedge clk);
+    bank_suspect[6] = 1'b0;
+    spec = '{channel: 4'd7, bank: 6'd6, length: Len1024, seq: 16'h0021};
+    prepare(spec, clean_mix);
+    push_job(spec);
+    wait_idle();
+    $display("readout: suspect bank flags checked on %0d directed packets", 11);
+
     // random jobs under backpressure, grant delays and word errors
     fill_references(6);
     for (int unsigned round = 0; round < RandomJobs; round++) begin
@@ -554,8 +621,14 @@ module tb_readout;
         end
       endcase
       spec = random_job();
-      prepare(spec, error_mix);
-      push_job(spec);
+      if (round % 3 == 2) begin
+        prepare(spec, error_mix, 1'b1);
+        push_job(spec);
+        pulse_suspect(spec.bank, $urandom_range(1, hist_words(spec.length) - 1));
+      end else begin
+        prepare(spec, error_mix);
+        push_job(spec);
+      end
     end
     wait_idle();
 
