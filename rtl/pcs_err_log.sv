@@ -6,7 +6,9 @@ module pcs_err_log
     input  logic                   clk_i,
     input  logic                   rst_ni,
     input  logic                   init_done_i,
-           pcs_err_if.logger       report     [NumSources],
+    // a power error is pending in the power controller, registered there
+    input  logic                   power_alarm_i,
+           pcs_err_if.logger       report       [NumSources],
            pcs_log_if.logger       log,
     output logic             [1:0] fault_o,
     output logic                   irq_o
@@ -51,6 +53,7 @@ module pcs_err_log
   logic       [NumErrClasses-1:0] count_clear_q;
   logic       [NumErrClasses-1:0] count_clear_q2;
   logic                           force_q;
+  logic                           power_alarm_q;
   logic                           pop_q;
 
   always_ff @(posedge clk_i) begin
@@ -61,6 +64,7 @@ module pcs_err_log
       count_clear_q  <= '0;
       count_clear_q2 <= '0;
       force_q        <= 1'b0;
+      power_alarm_q  <= 1'b0;
       pop_q          <= 1'b0;
     end else begin
       report_valid_q <= in_valid;
@@ -69,6 +73,7 @@ module pcs_err_log
       count_clear_q  <= log.count_clear;
       count_clear_q2 <= count_clear_q;
       force_q        <= log.force_fault;
+      power_alarm_q  <= power_alarm_i;
       pop_q          <= log.fifo_pop;
     end
   end
@@ -103,6 +108,7 @@ module pcs_err_log
     alarm_set[AlarmNoSpare] = |class_hit[ErrNoSpare];
     alarm_set[AlarmSignature] = |class_hit[ErrSignature];
     alarm_set[AlarmFuse] = |class_hit[ErrFuse];
+    alarm_set[AlarmPower] = (|class_hit[ErrPower]) || power_alarm_q;
     alarm_set[AlarmForced] = force_q;
   end
 

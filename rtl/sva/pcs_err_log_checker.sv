@@ -6,6 +6,7 @@ module pcs_err_log_checker
     input logic                                                clk_i,
     input logic                                                rst_ni,
     input logic                                                init_done_i,
+    input logic                                                power_alarm_i,
     input logic [               1:0]                           fault_o,
     input logic                                                irq_o,
     input logic [    NumSources-1:0]                           report_valid_q,
@@ -88,6 +89,26 @@ module pcs_err_log_checker
         alarm_set[bit_index] |=> alarm_status_q[bit_index]);
   end
 
+  // a sticky alarm bit rises only from its own cause
+  for (genvar bit_index = 0; bit_index < NumAlarms; bit_index++) begin : g_alarm_cause
+    a_alarm_rise_cause :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) past_valid && $rose(
+        alarm_status_q[bit_index]
+    ) |-> $past(
+        alarm_set[bit_index]
+    ));
+  end
+
+  // the power alarm is set two cycles after the power controller shows a pending error, and
+  // reaches fault_o in the cycle after when enabled, well inside the 16-cycle alarm budget
+  a_power_alarm_set :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      power_alarm_i |-> ##2 alarm_status_q[AlarmPower]);
+
+  a_power_alarm_fault :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      power_alarm_i ##1 alarm_enable[AlarmPower] |=> fault_o == FaultCodeFault);
+
   for (genvar bit_index = 0; bit_index < NumIrqs; bit_index++) begin : g_irq
     a_irq_sticky :
     assert property (@(posedge clk_i) disable iff (!rst_ni) past_valid && $fell(
@@ -159,6 +180,7 @@ bind pcs_err_log pcs_err_log_checker #(
     .clk_i         (clk_i),
     .rst_ni        (rst_ni),
     .init_done_i   (init_done_i),
+    .power_alarm_i (power_alarm_i),
     .fault_o       (fault_o),
     .irq_o         (irq_o),
     .report_valid_q(report_valid_q),

@@ -15,6 +15,7 @@ module tb_err_log;
   logic clk = 1'b0;
   logic rst_n;
   logic init_done;
+  logic power_alarm;
   logic [1:0] fault;
   logic irq;
 
@@ -56,6 +57,7 @@ module tb_err_log;
       .clk_i      (clk),
       .rst_ni     (rst_n),
       .init_done_i(init_done),
+      .power_alarm_i(power_alarm),
       .report     (report),
       .log        (log),
       .fault_o    (fault),
@@ -71,6 +73,7 @@ module tb_err_log;
   logic [NumIrqs-1:0] m_irq_clear;
   logic [NumErrClasses-1:0] m_count_clear[2];
   logic m_force;
+  logic m_power;
   logic m_pop;
   logic [NumAlarms-1:0] m_alarm;
   logic [NumIrqs-1:0] m_irq;
@@ -95,6 +98,8 @@ module tb_err_log;
       ErrRetire: return AlarmRetire;
       ErrNoSpare: return AlarmNoSpare;
       ErrSignature: return AlarmSignature;
+      ErrFuse: return AlarmFuse;
+      ErrPower: return AlarmPower;
       default: return NumAlarms;
     endcase
   endfunction
@@ -113,6 +118,7 @@ module tb_err_log;
     m_count_clear[0] = '0;
     m_count_clear[1] = '0;
     m_force = 1'b0;
+    m_power = 1'b0;
     m_pop = 1'b0;
     m_alarm = '0;
     m_irq = '0;
@@ -156,6 +162,7 @@ module tb_err_log;
       end
     end
     alarm_set[AlarmForced] = m_force;
+    if (m_power) alarm_set[AlarmPower] = 1'b1;
     alarm_next = (m_alarm & ~m_alarm_clear) | alarm_set;
 
     // counters
@@ -234,6 +241,7 @@ module tb_err_log;
     m_count_clear[1] = m_count_clear[0];
     m_count_clear[0] = count_clear;
     m_force = force_fault;
+    m_power = power_alarm;
     m_pop = fifo_pop;
   endtask
 
@@ -278,6 +286,7 @@ module tb_err_log;
   int unsigned reports_total;
   int unsigned popped_total;
   int unsigned alarm_reports;
+  int unsigned power_alarms;
   int unsigned latency_max;
   longint alarm_pending_since = -1;
   logic [NumAlarms-1:0] pending_enable;
@@ -304,6 +313,12 @@ module tb_err_log;
           alarm_reports++;
         end
         if (drive_valid[source] && m_hold_valid[source]) arrive_collisions++;
+      end
+      if (power_alarm && alarm_enable[AlarmPower] && init_done && fault == FaultCodeOk &&
+          alarm_pending_since < 0) begin
+        alarm_pending_since = cycle;
+        pending_enable = alarm_enable;
+        power_alarms++;
       end
       if ((alarm_clear & m_alarm) != 0 && m_report_valid != 0) clear_races++;
       model_step();
@@ -333,11 +348,18 @@ module tb_err_log;
   int unsigned report_percent;
   int unsigned pop_percent;
   int unsigned clear_percent = 3;
+  int unsigned power_permille = 4;
+  bit directed = 1'b0;
 
   task automatic drive_cycle(bit quiet);
+    // directed steps set the controls themselves and only want the reports dropped
+    if (directed) begin
+      drive_valid = '0;
+      return;
+    end
     for (int source = 0; source < NumSources; source++) begin
       drive_valid[source] = !quiet && ($urandom_range(99) < report_percent);
-      drive_record[source].err_class = err_class_e'($urandom_range(10));
+      drive_record[source].err_class = err_class_e'($urandom_range(ErrPower));
       drive_record[source].mem = mem_id_t'($urandom);
       drive_record[source].addr = ref_addr_t'($urandom);
       drive_record[source].syndrome = check_t'($urandom);
@@ -347,6 +369,10 @@ module tb_err_log;
     count_clear = ($urandom_range(99) < clear_percent) ? NumErrClasses'($urandom) : '0;
     fifo_pop = $urandom_range(99) < pop_percent;
     if ($urandom_range(999) < 5) force_fault = !force_fault;
+    // the power controller holds its alarm while errors are pending, for a few cycles at a time
+    if (!quiet && (power_alarm ? ($urandom_range(9) < 3) : ($urandom_range(999) < power_permille))) begin
+      power_alarm = !power_alarm;
+    end
     if ($urandom_range(999) < 5) alarm_enable = NumAlarms'($urandom);
     if ($urandom_range(999) < 5) irq_enable = NumIrqs'($urandom);
     if ($urandom_range(999) < 5) begin
@@ -402,9 +428,19 @@ module tb_err_log;
     end
   endtask
 
+  task automatic power_check(string what, bit alarm_bit, logic [1:0] code);
+    checks++;
+    if (log.alarm_status[AlarmPower] !== alarm_bit || fault !== code) begin
+      errors++;
+      $display("mismatch at cycle %0d: %s: alarm bit 8 %b fault_o %b, expected %b and %b", cycle,
+               what, log.alarm_status[AlarmPower], fault, alarm_bit, code);
+    end
+  endtask
+
   initial begin
     rst_n = 1'b0;
     init_done = 1'b0;
+    power_alarm = 1'b0;
     drive_valid = '0;
     drive_record = '0;
     alarm_enable = '1;
@@ -450,6 +486,62 @@ module tb_err_log;
     run_cycles(20000, 0);
     drain_and_check_conservation("random traffic");
 
+    // power alarm: set from the power controller's pending errors and from class 12 reports,
+    // held against a clear while pending, masked by its enable bit
+    report_percent = 0;
+    run_cycles(20, 1);
+    directed = 1'b1;
+    power_alarm = 1'b0;
+    fifo_pop = 1'b0;
+    count_clear = '0;
+    irq_clear = '0;
+    alarm_enable = '1;
+    alarm_clear = '1;
+    run_cycles(1, 1);
+    alarm_clear = '0;
+    force_fault = 1'b0;
+    run_cycles(4, 1);
+    power_check("before the power alarm", 1'b0, FaultCodeOk);
+    power_alarm = 1'b1;
+    run_cycles(1, 1);
+    power_alarm = 1'b1;
+    alarm_clear[AlarmPower] = 1'b1;
+    run_cycles(1, 1);
+    power_check("power alarm held, clear while pending", 1'b1, FaultCodeFault);
+    power_alarm = 1'b0;
+    alarm_clear = '0;
+    run_cycles(4, 1);
+    power_check("power alarm after the pending error", 1'b1, FaultCodeFault);
+    alarm_clear[AlarmPower] = 1'b1;
+    run_cycles(1, 1);
+    alarm_clear = '0;
+    run_cycles(4, 1);
+    power_check("power alarm cleared", 1'b0, FaultCodeOk);
+    alarm_enable[AlarmPower] = 1'b0;
+    power_alarm = 1'b1;
+    run_cycles(1, 1);
+    power_alarm = 1'b0;
+    run_cycles(4, 1);
+    power_check("masked power alarm", 1'b1, FaultCodeOk);
+    alarm_enable[AlarmPower] = 1'b1;
+    run_cycles(2, 1);
+    power_check("power alarm enabled again", 1'b1, FaultCodeFault);
+    alarm_clear[AlarmPower] = 1'b1;
+    run_cycles(1, 1);
+    alarm_clear = '0;
+    drive_valid[2] = 1'b1;
+    drive_record[2] = '{err_class: ErrPower, mem: 6'd17, addr: '0, syndrome: PowerErrRiseOn};
+    run_cycles(1, 1);
+    drive_valid = '0;
+    run_cycles(6, 1);
+    power_check("class 12 report", 1'b1, FaultCodeFault);
+    checks++;
+    if (log.count[ErrPower] == 0 || log.fifo_empty) begin
+      errors++;
+      $display("mismatch: class 12 report not counted or not queued");
+    end
+    directed = 1'b0;
+
     // counter saturation from a value near the top
     report_percent = 50;
     pop_percent = 30;
@@ -478,12 +570,13 @@ module tb_err_log;
     run_cycles(10000, 0);
     drain_and_check_conservation("after reset");
 
-    $display("alarm latency to fault_o: at most %0d cycles over %0d alarm reports", latency_max,
-             alarm_reports);
+    $display(
+        "alarm latency to fault_o: at most %0d cycles over %0d alarm reports and %0d power alarms",
+        latency_max, alarm_reports, power_alarms);
     $display("fifo pushes %0d, holding register collisions %0d, clear races %0d", fifo_pushes,
              arrive_collisions, clear_races);
     $display("checks %0d, errors %0d, cycles %0d", checks, errors, cycle);
-    if (latency_max > 16 || alarm_reports == 0) begin
+    if (latency_max > 16 || alarm_reports == 0 || power_alarms == 0) begin
       errors++;
       $display("mismatch: alarm latency %0d over %0d reports", latency_max, alarm_reports);
     end
