@@ -43,6 +43,7 @@ module pcs_regs
     pcs_inject_if.regs inject,
     pcs_log_if.regs log,
     pcs_role_if.view role,
+    pcs_power_if.view power,
     pcs_rowmap_if.view rowmap,
     pcs_stat_if.view stat[NumChannels],
     pcs_ref_if.client ref_port
@@ -243,6 +244,7 @@ module pcs_regs
       .cam_bank_i      (cam_bank_i),
       .cam_word_i      (cam_word_i),
       .role            (role),
+      .power           (power),
       .rowmap          (rowmap),
       .stat            (stat)
   );
@@ -363,7 +365,7 @@ module pcs_regs
     if (!rst_ni) begin
       ch_enable_q <= '1;
       ch_length_q <= {NumChannels{Len4096}};
-      shadow_q <= reset_shadow();
+      shadow_q <= reset_global();
       ref_addr_q <= '0;
       ref_wdata_q <= '0;
       alarm_enable_q <= '1;
@@ -422,6 +424,16 @@ module pcs_regs
         if (word_index == WordIndexWidth'(AddrTteCtrl)) begin
           shadow_q.tte_last <= merged_q[ElementIndexWidth-1:0];
           shadow_q.tte_backgrounds <= merged_q[8+:NumBackgrounds];
+        end
+        if (word_index == WordIndexWidth'(AddrPwrCtrl)) begin
+          shadow_q.gate_spares  <= merged_q[0];
+          shadow_q.gate_retired <= merged_q[1];
+        end
+        if (word_index == WordIndexWidth'(AddrPwrPace)) begin
+          shadow_q.pace <= merged_q[PaceWidth-1:0];
+        end
+        if (word_index == WordIndexWidth'(AddrPwrTimeout)) begin
+          shadow_q.power_timeout <= merged_q[PowerTimeoutWidth-1:0];
         end
         if (word_index >= WordIndexWidth'(AddrChCfg)
             && word_index < WordIndexWidth'(AddrChCfg + NumChannels)) begin
@@ -490,23 +502,6 @@ module pcs_regs
       end
     end
   end
-
-  function automatic global_cfg_t reset_shadow();
-    global_cfg_t value;
-    value.rotation_enable = 1'b1;
-    value.tte_enable = 1'b0;
-    value.scrub_enable = 1'b0;
-    for (int element = 0; element < MaxElements; element++) begin
-      value.march_program[element] = default_march_element(element);
-      value.tte_program[element]   = default_tte_element(element);
-    end
-    value.march_last = DefaultMarchLast;
-    value.march_backgrounds = DefaultMarchBackgrounds;
-    value.tte_last = DefaultTteLast;
-    value.tte_backgrounds = DefaultTteBackgrounds;
-    value.scrub_interval = ScrubIntervalWidth'(1024);
-    return value;
-  endfunction
 
   // commit and pending copies
   pcs_regs_commit #(

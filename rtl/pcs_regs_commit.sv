@@ -1,5 +1,6 @@
 module pcs_regs_commit
   import pcs_pkg::*;
+  import pcs_regs_pkg::*;
 #(
     parameter int unsigned NumChannels = 16
 ) (
@@ -120,23 +121,6 @@ module pcs_regs_commit
     end
   end
 
-  function automatic global_cfg_t reset_global();
-    global_cfg_t value;
-    value.rotation_enable = 1'b1;
-    value.tte_enable = 1'b0;
-    value.scrub_enable = 1'b0;
-    for (int element = 0; element < MaxElements; element++) begin
-      value.march_program[element] = default_march_element(element);
-      value.tte_program[element]   = default_tte_element(element);
-    end
-    value.march_last = DefaultMarchLast;
-    value.march_backgrounds = DefaultMarchBackgrounds;
-    value.tte_last = DefaultTteLast;
-    value.tte_backgrounds = DefaultTteBackgrounds;
-    value.scrub_interval = ScrubIntervalWidth'(1024);
-    return value;
-  endfunction
-
   assign pending_o = pending_q;
   assign global_pending_o = global_pending_q;
   assign active_global_o = global_active_q;
@@ -153,5 +137,9 @@ module pcs_regs_commit
   assign cfg.tte_last = global_active_q.tte_last;
   assign cfg.tte_backgrounds = global_active_q.tte_backgrounds;
   assign cfg.scrub_interval = global_active_q.scrub_interval;
+  assign cfg.gate_spares = global_active_q.gate_spares;
+  assign cfg.gate_retired = global_active_q.gate_retired;
+  assign cfg.pace = global_active_q.pace;
+  assign cfg.power_timeout = global_active_q.power_timeout;
 
 endmodule

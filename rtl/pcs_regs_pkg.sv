@@ -1,5 +1,7 @@
 package pcs_regs_pkg;
 
+  import pcs_pkg::*;
+
   localparam int unsigned WordIndexWidth = 10;
 
   // word indices of the register map
@@ -69,5 +71,27 @@ package pcs_regs_pkg;
   localparam int unsigned AddrCamEntry = 512;
   localparam int unsigned AddrCamStatus = 528;
   localparam int unsigned AddrRowMap = 544;
+
+  // global shadow and active values after reset
+  function automatic global_cfg_t reset_global();
+    global_cfg_t value;
+    value.rotation_enable = 1'b1;
+    value.tte_enable = 1'b0;
+    value.scrub_enable = 1'b0;
+    for (int element = 0; element < MaxElements; element++) begin
+      value.march_program[element] = default_march_element(element);
+      value.tte_program[element]   = default_tte_element(element);
+    end
+    value.march_last = DefaultMarchLast;
+    value.march_backgrounds = DefaultMarchBackgrounds;
+    value.tte_last = DefaultTteLast;
+    value.tte_backgrounds = DefaultTteBackgrounds;
+    value.scrub_interval = ScrubIntervalWidth'(1024);
+    value.gate_spares = 1'b0;
+    value.gate_retired = 1'b1;
+    value.pace = '0;
+    value.power_timeout = PowerTimeoutReset;
+    return value;
+  endfunction
 
 endpackage

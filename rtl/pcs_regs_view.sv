@@ -83,6 +83,7 @@ module pcs_regs_view
     input bank_addr_t [CamEntries-1:0] cam_word_i,
 
     pcs_role_if.view   role,
+    pcs_power_if.view  power,
     pcs_rowmap_if.view rowmap,
     pcs_stat_if.view   stat  [NumChannels]
 );
@@ -156,6 +157,7 @@ module pcs_regs_view
     RegionRef,
     RegionBoot,
     RegionBankState,
+    RegionPower,
     RegionRot,
     RegionChannel,
     RegionLog,
@@ -181,6 +183,11 @@ module pcs_regs_view
   logic log_mapped;
   logic log_read_only;
   logic [31:0] inject_value;
+  logic [31:0] power_value;
+  logic power_read_only;
+  logic [31:0] rot_value;
+  logic rot_mapped;
+  logic [2**BankIndexWidth-1:0][31:0] bank_power_table;
 
   // the region is decoded from the address as it is registered, so that the decode cycle
   // starts from it; the regions are disjoint, so the order of these compares does not matter
@@ -194,7 +201,8 @@ module pcs_regs_view
     if (index[9:3] == 7'(AddrRefAddr >> 3)) found = RegionRef;
     if (index[9:3] == 7'(AddrBootCycles >> 3)) found = RegionBoot;
     if (index[9:6] == 4'(AddrBankState >> 6)) found = RegionBankState;
-    if (index == WordIndexWidth'(AddrRotStatus)) found = RegionRot;
+    if (index[9:2] == 8'(AddrPwrCtrl >> 2)) found = RegionPower;
+    if (index[9:6] == 4'(AddrRotStatus >> 6)) found = RegionRot;
     if (index[9:7] == 3'(AddrChBlock >> 7)) found = RegionChannel;
     if (index[9:4] == 6'(AddrAlarmStatus >> 4)) found = RegionLog;
     if (index[9:4] == 6'(AddrErrCount >> 4)) found = RegionErrCount;
@@ -353,6 +361,58 @@ module pcs_regs_view
     endcase
   end
 
+  // power gating controls, shadows and the control word in force
+  always_comb begin
+    power_read_only = 1'b0;
+    case (word_index_i[1:0])
+      2'(AddrPwrCtrl - AddrPwrCtrl): begin
+        power_value = {30'b0, shadow_i.gate_retired, shadow_i.gate_spares};
+      end
+      2'(AddrPwrPace - AddrPwrCtrl): power_value = 32'(shadow_i.pace);
+      2'(AddrPwrTimeout - AddrPwrCtrl): power_value = 32'(shadow_i.power_timeout);
+      default: begin
+        power_value = {30'b0, active_global_i.gate_retired, active_global_i.gate_spares};
+        power_read_only = 1'b1;
+      end
+    endcase
+  end
+
+  // rotation, pace and power status, all read-only
+  logic [BankIndexWidth-1:0] power_bank;
+
+  assign power_bank = BankIndexWidth'(read_index_q[5:0] - 6'(AddrBankPower - AddrRotStatus));
+
+  always_comb begin
+    rot_mapped = 1'b1;
+    rot_value  = '0;
+    case (word_index_i[5:0])
+      6'(AddrRotStatus - AddrRotStatus): begin
+        rot_value = {
+          role.tests_done,
+          1'b0,
+          role.chosen_valid,
+          role.chosen_bank,
+          role.no_spare,
+          role.armed_valid,
+          role.armed_bank
+        };
+      end
+      6'(AddrPaceStatus - AddrRotStatus): rot_value = 32'(role.pace_cycles);
+      6'(AddrPaceSlot - AddrRotStatus): begin
+        rot_value = {role.slot_measured, (31 - PaceCycleWidth)'(0), role.slot_cycles};
+      end
+      6'(AddrPwrGatings - AddrRotStatus): rot_value = power.gatings;
+      6'(AddrPwrWakes - AddrRotStatus): rot_value = power.wakes;
+      6'(AddrPwrWakeFails - AddrRotStatus): rot_value = role.wake_fails;
+      6'(AddrPwrErrors - AddrRotStatus): rot_value = power.errors;
+      default: begin
+        rot_mapped = (word_index_i[5:0] >= 6'(AddrBankPower - AddrRotStatus)) &&
+            (32'(word_index_i[5:0]) < AddrBankPower - AddrRotStatus + NumBanks);
+        rot_value = bank_power_table[power_bank];
+      end
+    endcase
+  end
+
   // fault injection
   always_comb begin
     case (word_index_i[2:0])
@@ -399,9 +459,14 @@ module pcs_regs_view
         read_only = 1'b1;
         read_value = bank_state(BankIndexWidth'(read_index_q[5:0]));
       end
+      RegionPower: begin
+        read_only  = power_read_only;
+        read_value = power_value;
+      end
       RegionRot: begin
-        read_only  = 1'b1;
-        read_value = {role.tests_done, 8'b0, role.no_spare, role.armed_valid, role.armed_bank};
+        mapped = rot_mapped;
+        read_only = 1'b1;
+        read_value = rot_value;
       end
       RegionChannel: begin
         mapped = 32'(word_index_i[6:3]) < NumChannels;
@@ -459,6 +524,25 @@ module pcs_regs_view
       };
     end else begin : g_unused
       assign bank_state_table[bank] = '0;
+    end
+  end
+
+  // bank power words, padded the same way
+  for (genvar bank = 0; bank < 2 ** BankIndexWidth; bank++) begin : g_bank_power
+    if (bank < NumBanks) begin : g_bank
+      assign bank_power_table[bank] = {
+        22'b0,
+        power.want[bank],
+        1'b0,
+        role.waking[bank],
+        role.chosen_valid && (role.chosen_bank == BankIdWidth'(bank)),
+        role.power_suspect[bank],
+        power.fault[bank],
+        power.ret[bank],
+        power.state[bank]
+      };
+    end else begin : g_unused
+      assign bank_power_table[bank] = '0;
     end
   end
 

@@ -42,6 +42,9 @@ module tb_regs #(
   logic [15:0] fuse_data_i = '0;
   logic boot_test_i = 1'b0;
   logic boot_done_o;
+  logic [NumBanks-1:0] bank_pwr_req_o;
+  logic [NumBanks-1:0] bank_pwr_ret_o;
+  logic [NumBanks-1:0] bank_pwr_ack_i = '0;
 
   pcs_mbist #(
       .NumChannels(NumChannels),
@@ -75,7 +78,10 @@ module tb_regs #(
       .fuse_ack_i(fuse_ack_i),
       .fuse_data_i(fuse_data_i),
       .boot_test_i(boot_test_i),
-      .boot_done_o(boot_done_o)
+      .boot_done_o(boot_done_o),
+      .bank_pwr_req_o(bank_pwr_req_o),
+      .bank_pwr_ret_o(bank_pwr_ret_o),
+      .bank_pwr_ack_i(bank_pwr_ack_i)
   );
 
   always #5 clk_i = ~clk_i;
@@ -202,6 +208,24 @@ module tb_regs #(
       fuse_wait--;
     end else if (fuse_req_o !== 1'b1) begin
       fuse_wait = -1;
+    end
+  end
+
+  // power controller: each acknowledge follows its request one to six cycles later; the
+  // requests are counted, since these tests gate nothing
+  int pwr_wait[NumBanks];
+  int pwr_requests = 0;
+  always @(negedge clk_i) begin
+    for (int b = 0; b < NumBanks; b++) begin
+      if (bank_pwr_req_o[b] !== 1'b0 && bank_pwr_req_o[b] !== 1'b1) continue;
+      if (bank_pwr_req_o[b] === bank_pwr_ack_i[b]) begin
+        pwr_wait[b] = $urandom_range(1, 6);
+      end else if (pwr_wait[b] > 0) begin
+        pwr_wait[b]--;
+      end else begin
+        bank_pwr_ack_i[b] = bank_pwr_req_o[b];
+        if (bank_pwr_req_o[b]) pwr_requests++;
+      end
     end
   end
 
@@ -350,11 +374,14 @@ module tb_regs #(
   longint m_global_recommit_t;
   logic [31:0] m_active_test;
   logic [31:0] m_active_march;
+  logic [31:0] m_active_pwr;
 
   function automatic logic [31:0] shadow_reset(int unsigned addr);
     if (addr == RegTestCtrl) return 32'h1;
     if (addr == RegMarchCtrl) return 32'h7f07;
     if (addr == RegTteCtrl) return 32'h306;
+    if (addr == RegPwrCtrl) return PwrCtrlReset;
+    if (addr == RegPwrTimeout) return PwrTimeoutReset;
     if (addr >= RegChCfg && addr < RegChCfg + 4 * NumChannels) return 32'h5;
     return 32'h0;
   endfunction
@@ -398,6 +425,7 @@ module tb_regs #(
     m_global_recommit_t = -100;
     m_active_test = 32'h1;
     m_active_march = 32'h7f07;
+    m_active_pwr = PwrCtrlReset;
     expected_packets.delete();
     current_packet = null;
   endfunction
@@ -406,7 +434,9 @@ module tb_regs #(
                                           longint t);
     logic [31:0] merged;
     bit is_shadow = (addr == RegTestCtrl || addr == RegMarchCtrl || addr == RegScrubInterval ||
-                     addr == RegTteCtrl || (addr >= RegChCfg && addr < RegChCfg + 4 * NumChannels));
+                     addr == RegTteCtrl || addr == RegPwrCtrl || addr == RegPwrPace ||
+                     addr == RegPwrTimeout ||
+                     (addr >= RegChCfg && addr < RegChCfg + 4 * NumChannels));
     if (is_shadow) begin
       logic [31:0] old = shadow_at(addr, t + 1);
       shadow_write_t entry;
@@ -458,6 +488,7 @@ module tb_regs #(
     if (m_global_pending && m_global_t < t && m_global_channel == c) begin
       m_active_test  = shadow_at(RegTestCtrl, t);
       m_active_march = shadow_at(RegMarchCtrl, t);
+      m_active_pwr   = shadow_at(RegPwrCtrl, t);
       if (m_global_recommit_t >= t) begin
         m_global_t = m_global_recommit_t;
         m_global_recommit_t = -100;
@@ -903,6 +934,88 @@ module tb_regs #(
     values.push_back(AlarmBits);
     names.push_back("PCS_CLASS_FUSE");
     values.push_back(11);
+    names.push_back("PCS_CLASS_POWER");
+    values.push_back(ClassPower);
+    names.push_back("PCS_ALARM_POWER");
+    values.push_back(AlarmPowerBit);
+    names.push_back("PCS_BOOT_PHASE_POWER");
+    values.push_back(5);
+    names.push_back("PCS_PWR_CTRL_OFFSET");
+    values.push_back(RegPwrCtrl);
+    names.push_back("PCS_PWR_CTRL_RESET");
+    values.push_back(PwrCtrlReset);
+    names.push_back("PCS_PWR_CTRL_GATE_SPARES_SHIFT");
+    values.push_back(0);
+    names.push_back("PCS_PWR_CTRL_GATE_RETIRED_SHIFT");
+    values.push_back(1);
+    names.push_back("PCS_PWR_PACE_OFFSET");
+    values.push_back(RegPwrPace);
+    names.push_back("PCS_PWR_PACE_RESET");
+    values.push_back(0);
+    names.push_back("PCS_PWR_PACE_WIDTH");
+    values.push_back(16);
+    names.push_back("PCS_PWR_PACE_UNIT");
+    values.push_back(1024);
+    names.push_back("PCS_PWR_TIMEOUT_OFFSET");
+    values.push_back(RegPwrTimeout);
+    names.push_back("PCS_PWR_TIMEOUT_RESET");
+    values.push_back(PwrTimeoutReset);
+    names.push_back("PCS_PWR_TIMEOUT_WIDTH");
+    values.push_back(16);
+    names.push_back("PCS_PWR_TIMEOUT_MIN");
+    values.push_back(16);
+    names.push_back("PCS_ACTIVE_PWR_CTRL_OFFSET");
+    values.push_back(RegActivePwrCtrl);
+    names.push_back("PCS_ACTIVE_PWR_CTRL_RESET");
+    values.push_back(PwrCtrlReset);
+    names.push_back("PCS_ROT_STATUS_CHOSEN_BANK_SHIFT");
+    values.push_back(8);
+    names.push_back("PCS_ROT_STATUS_CHOSEN_SHIFT");
+    values.push_back(14);
+    names.push_back("PCS_ROT_STATUS_TESTS_DONE_SHIFT");
+    values.push_back(16);
+    names.push_back("PCS_PACE_STATUS_OFFSET");
+    values.push_back(RegPaceStatus);
+    names.push_back("PCS_PACE_STATUS_RESET");
+    values.push_back(0);
+    names.push_back("PCS_PACE_STATUS_CYCLES_WIDTH");
+    values.push_back(26);
+    names.push_back("PCS_PACE_SLOT_OFFSET");
+    values.push_back(RegPaceSlot);
+    names.push_back("PCS_PACE_SLOT_RESET");
+    values.push_back(0);
+    names.push_back("PCS_PACE_SLOT_CYCLES_WIDTH");
+    values.push_back(26);
+    names.push_back("PCS_PACE_SLOT_MEASURED_SHIFT");
+    values.push_back(31);
+    names.push_back("PCS_PWR_GATINGS_OFFSET");
+    values.push_back(RegPwrGatings);
+    names.push_back("PCS_PWR_WAKES_OFFSET");
+    values.push_back(RegPwrWakes);
+    names.push_back("PCS_PWR_WAKE_FAILS_OFFSET");
+    values.push_back(RegPwrWakeFails);
+    names.push_back("PCS_PWR_ERRORS_OFFSET");
+    values.push_back(RegPwrErrors);
+    names.push_back("PCS_BANK_POWER_BASE");
+    values.push_back(RegBankPower);
+    names.push_back("PCS_BANK_POWER_STRIDE");
+    values.push_back(4);
+    names.push_back("PCS_BANK_POWER_RESET");
+    values.push_back(0);
+    names.push_back("PCS_BANK_POWER_STATE_SHIFT");
+    values.push_back(0);
+    names.push_back("PCS_BANK_POWER_RET_SHIFT");
+    values.push_back(2);
+    names.push_back("PCS_BANK_POWER_FAULT_SHIFT");
+    values.push_back(3);
+    names.push_back("PCS_BANK_POWER_SUSPECT_SHIFT");
+    values.push_back(4);
+    names.push_back("PCS_BANK_POWER_CHOSEN_SHIFT");
+    values.push_back(5);
+    names.push_back("PCS_BANK_POWER_WAKING_SHIFT");
+    values.push_back(6);
+    names.push_back("PCS_BANK_POWER_WANT_SHIFT");
+    values.push_back(8);
     names.push_back("PCS_BOOT_STATUS_OFFSET");
     values.push_back(RegBootStatus);
     names.push_back("PCS_BOOT_STATUS_RESET");
@@ -1337,6 +1450,7 @@ module tb_regs #(
       end else begin
         unmapped_count++;
         if ((addr >= RegChCfg && addr < RegChCfg + 64) || (addr >= RegBankState && addr < RegRotStatus) ||
+            (addr >= RegBankPower && addr < RegChCounters) ||
             (addr >= RegChCounters && addr < RegChCounters + 16 * ChStride)) begin
           beyond_build++;
         end
@@ -1512,21 +1626,29 @@ module tb_regs #(
   endtask
 
   task automatic check_commit_state(string what);
-    int unsigned addrs[4] = '{RegCommitPending, RegStatus, RegActiveTestCtrl, RegActiveMarchCtrl};
-    string names[4] = '{
+    int unsigned addrs[5] = '{
+        RegCommitPending,
+        RegStatus,
+        RegActiveTestCtrl,
+        RegActiveMarchCtrl,
+        RegActivePwrCtrl
+    };
+    string names[5] = '{
         "COMMIT_PENDING",
         "STATUS.global_pending",
         "ACTIVE_TEST_CTRL",
-        "ACTIVE_MARCH_CTRL"
+        "ACTIVE_MARCH_CTRL",
+        "ACTIVE_PWR_CTRL"
     };
-    logic [31:0] expected[4];
-    logic [31:0] masks[4] = '{32'hffff_ffff, 32'h4, 32'hffff_ffff, 32'hffff_ffff};
+    logic [31:0] expected[5];
+    logic [31:0] masks[5] = '{32'hffff_ffff, 32'h4, 32'hffff_ffff, 32'hffff_ffff, 32'hffff_ffff};
     expected[0] = 32'h0;
     for (int c = 0; c < NumChannels; c++) expected[0][c] = m_pending[c];
     expected[1] = {29'h0, m_global_pending, 2'h0};
     expected[2] = m_active_test & 32'h7;
     expected[3] = m_active_march & 32'h7f0f;
-    for (int k = 0; k < 4; k++) rd_check(addrs[k], expected[k], {what, ": ", names[k]}, masks[k]);
+    expected[4] = m_active_pwr & 32'h3;
+    for (int k = 0; k < 5; k++) rd_check(addrs[k], expected[k], {what, ": ", names[k]}, masks[k]);
   endtask
 
   function automatic void expect_model(bit condition, string what);
@@ -1674,9 +1796,13 @@ module tb_regs #(
     longint read_done[$];
     logic [31:0] read_value[$];
 
-    // applied at the boundary of the lowest channel of the mask
+    // applied at the boundary of the lowest channel of the mask; gating of retired banks off
+    // and a pace, with spares never gated, so that rotation carries on
     wr_ok(RegMarchCtrl, 32'h0103);
     wr_ok(RegTestCtrl, 32'h0);
+    wr_ok(RegPwrCtrl, 32'h0);
+    wr_ok(RegPwrPace, 32'h0040);
+    wr_ok(RegPwrTimeout, 32'h0200);
     check_commit_state("global values written, no commit");
     wr_ok(RegCommit, (32'h1 << lo) | (32'h1 << hi));
     check_commit_state("global commit pending");
@@ -1715,10 +1841,12 @@ module tb_regs #(
     check_commit_state("global commit, higher channel boundary");
     quiet();
     boundary(lo);
-    expect_model(m_active_march == 32'h0103 && m_active_test == 0 && !m_global_pending,
-                 "global after lowest channel");
+    expect_model(
+        m_active_march == 32'h0103 && m_active_test == 0 && m_active_pwr == 0 && !m_global_pending,
+        "global after lowest channel");
     check_channel(lo, "global commit, lowest channel boundary");
     check_commit_state("global commit, lowest channel boundary");
+    pace_check("global commit, lowest channel boundary", 32'h40);
     $display(
         "global commit of channels %0d and %0d: MARCH_CTRL 0x0103 and TEST_CTRL 0 in force after channel %0d's boundary, not after channel %0d's",
         lo, hi, lo, hi);
@@ -1758,8 +1886,10 @@ module tb_regs #(
 
     // a second commit while one is pending keeps the first mask's lowest channel
     wr_ok(RegMarchCtrl, 32'h0305);
+    wr_ok(RegPwrCtrl, 32'h0);
     wr_ok(RegCommit, 32'h1 << hi);
     wr_ok(RegMarchCtrl, 32'h0405);
+    wr_ok(RegPwrCtrl, 32'h2);
     wr_ok(RegCommit, 32'h1 << lo);
     check_commit_state("second commit while pending");
     quiet();
@@ -1768,7 +1898,8 @@ module tb_regs #(
     check_commit_state("second commit, boundary of the second mask's channel");
     quiet();
     boundary(hi);
-    expect_model(m_active_march == 32'h0405 && !m_global_pending, "replace, first channel");
+    expect_model(m_active_march == 32'h0405 && m_active_pwr == 32'h2 && !m_global_pending,
+                 "replace, first channel");
     check_commit_state("second commit, boundary of the first mask's channel");
     $display(
         "second commit while pending: values 0x0405 of the later write put in force at channel %0d's boundary",
@@ -1788,11 +1919,35 @@ module tb_regs #(
     // restore the defaults
     wr_ok(RegMarchCtrl, 32'h7f07);
     wr_ok(RegTestCtrl, 32'h1);
+    wr_ok(RegPwrCtrl, PwrCtrlReset);
+    wr_ok(RegPwrPace, 32'h0);
+    wr_ok(RegPwrTimeout, PwrTimeoutReset);
     wr_ok(RegChCfg + 4 * lo, 32'h5);
     wr_ok(RegCommit, 32'h1 << lo);
     quiet();
     boundary(lo);
     check_commit_state("defaults restored");
+    pace_check("defaults restored", 32'h0);
+    rd_check(RegPwrGatings, 0, "PWR_GATINGS after the commit cases");
+    rd_check(RegPwrWakes, 0, "PWR_WAKES after the commit cases");
+    rd_check(RegPwrErrors, 0, "PWR_ERRORS after the commit cases");
+    if (pwr_requests != 0) fail($sformatf("%0d power requests with no bank to gate", pwr_requests));
+  endtask
+
+  // the pace in force is the smaller of PWR_PACE in cycles and the measured slot length, or
+  // PWR_PACE alone while no slot length has been measured, and zero with PWR_PACE zero
+  task automatic pace_check(string what, logic [31:0] pace);
+    logic [31:0] slot;
+    logic [31:0] in_force;
+    logic [31:0] expected;
+    rd_ok(RegPaceSlot, slot);
+    rd_ok(RegPaceStatus, in_force);
+    expected = pace << 10;
+    if (pace != 0 && slot[31] && slot[25:0] < expected) expected = 32'(slot[25:0]);
+    if (slot[30:26] != 0) fail($sformatf("%s: PACE_SLOT reserved bits 0x%08x", what, slot));
+    check_value({what, ": PACE_STATUS"}, in_force, expected);
+    $display("%s: PWR_PACE 0x%0x, PACE_SLOT 0x%08x, PACE_STATUS %0d cycles", what, pace, slot,
+             in_force);
   endtask
 
   task automatic test_commit();
@@ -1935,6 +2090,8 @@ module tb_regs #(
     wr_ok(RegIrqEnable, 32'h1);
     wr_ok(RegFaultForce, 32'h1);
     wr_ok(RegChCfg, 32'h1);
+    wr_ok(RegPwrCtrl, 32'h0);
+    wr_ok(RegPwrPace, 32'h10);
     wr_ok(RegCommit, 32'h1);
     tick(20);
     if (fault_o !== 2'b10 || irq_o !== 1'b1) fail("forced alarm not on fault_o and irq_o");
@@ -1944,6 +2101,9 @@ module tb_regs #(
     rd_check(RegIrqEnable, 0, "IRQ_ENABLE after reset");
     rd_check(RegCommitPending, 0, "COMMIT_PENDING after reset");
     rd_check(RegChCfg, 32'h5, "CH_CFG[0] after reset");
+    rd_check(RegPwrCtrl, PwrCtrlReset, "PWR_CTRL after reset");
+    rd_check(RegPwrPace, 32'h0, "PWR_PACE after reset");
+    rd_check(RegActivePwrCtrl, PwrCtrlReset, "ACTIVE_PWR_CTRL after reset");
     if (fault_o !== 2'b10) fail("fault_o not fault during initialization after reset");
     wait_init();
     tick(20);

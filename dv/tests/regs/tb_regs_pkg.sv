@@ -39,6 +39,10 @@ package tb_regs_pkg;
   localparam int unsigned RegBootFuse = 32'h038;
   localparam int unsigned RegBootRepair = 32'h03C;
   localparam int unsigned RegChCfg = 32'h040;
+  localparam int unsigned RegPwrCtrl = 32'h080;
+  localparam int unsigned RegPwrPace = 32'h084;
+  localparam int unsigned RegPwrTimeout = 32'h088;
+  localparam int unsigned RegActivePwrCtrl = 32'h08C;
   localparam int unsigned RegMarchElem = 32'h100;
   localparam int unsigned RegTteElem = 32'h140;
   localparam int unsigned RegRefAddr = 32'h180;
@@ -53,6 +57,13 @@ package tb_regs_pkg;
   localparam int unsigned RegBootRetired1 = 32'h1A8;
   localparam int unsigned RegBankState = 32'h200;
   localparam int unsigned RegRotStatus = 32'h300;
+  localparam int unsigned RegPaceStatus = 32'h310;
+  localparam int unsigned RegPaceSlot = 32'h314;
+  localparam int unsigned RegPwrGatings = 32'h320;
+  localparam int unsigned RegPwrWakes = 32'h324;
+  localparam int unsigned RegPwrWakeFails = 32'h328;
+  localparam int unsigned RegPwrErrors = 32'h32C;
+  localparam int unsigned RegBankPower = 32'h340;
   localparam int unsigned RegChCounters = 32'h400;
   localparam int unsigned ChStride = 32;
   localparam int unsigned ChAccepted = 0;
@@ -89,8 +100,12 @@ package tb_regs_pkg;
 
   localparam logic [31:0] IdValue = 32'h5043_5331;
   localparam int unsigned MemRef = 63;
-  localparam int unsigned AlarmBits = 8;
-  localparam logic [31:0] AlarmMask = 32'hff;
+  localparam int unsigned AlarmBits = 9;
+  localparam logic [31:0] AlarmMask = 32'h1ff;
+  localparam int unsigned AlarmPowerBit = 8;
+  localparam int unsigned ClassPower = 12;
+  localparam logic [31:0] PwrCtrlReset = 32'h2;
+  localparam logic [31:0] PwrTimeoutReset = 32'h400;
 
   // fuse records served to boot: kind 1 unused, 2 maps a row, 3 marks the spare row bad
   localparam int unsigned FuseKindUnused = 1;
@@ -244,6 +259,10 @@ package tb_regs_pkg;
       regs.push_back(make_reg($sformatf("CH_CFG[%0d]", c), RegChCfg + 4 * c, AccessSh, 32'h5, 32'h7
                      ));
     end
+    regs.push_back(make_reg("PWR_CTRL", RegPwrCtrl, AccessSh, PwrCtrlReset, 32'h3));
+    regs.push_back(make_reg("PWR_PACE", RegPwrPace, AccessSh, 32'h0, 32'hffff));
+    regs.push_back(make_reg("PWR_TIMEOUT", RegPwrTimeout, AccessSh, PwrTimeoutReset, 32'hffff));
+    regs.push_back(make_reg("ACTIVE_PWR_CTRL", RegActivePwrCtrl, AccessRo, PwrCtrlReset, '0));
     for (int unsigned e = 0; e < 16; e++) begin
       regs.push_back(make_reg(
                      $sformatf(
@@ -294,6 +313,17 @@ package tb_regs_pkg;
           ));
     end
     regs.push_back(make_reg("ROT_STATUS", RegRotStatus, AccessRo, 0, '0));
+    // no pace is set and no slot starts in these tests, and nothing is gated or woken
+    regs.push_back(make_reg("PACE_STATUS", RegPaceStatus, AccessRo, 0, '0));
+    regs.push_back(make_reg("PACE_SLOT", RegPaceSlot, AccessRo, 0, '0));
+    regs.push_back(make_reg("PWR_GATINGS", RegPwrGatings, AccessRo, 0, '0));
+    regs.push_back(make_reg("PWR_WAKES", RegPwrWakes, AccessRo, 0, '0));
+    regs.push_back(make_reg("PWR_WAKE_FAILS", RegPwrWakeFails, AccessRo, 0, '0));
+    regs.push_back(make_reg("PWR_ERRORS", RegPwrErrors, AccessRo, 0, '0));
+    for (int unsigned b = 0; b < banks; b++) begin
+      regs.push_back(make_reg($sformatf("BANK_POWER[%0d]", b), RegBankPower + 4 * b, AccessRo, 0, '0
+                     ));
+    end
     for (int unsigned c = 0; c < channels; c++) begin
       string names[8] = '{
           "CH_ACCEPTED",

@@ -6,6 +6,7 @@ rtl/if/pcs_cfg_if.sv
 rtl/if/pcs_inject_if.sv
 rtl/if/pcs_log_if.sv
 rtl/if/pcs_role_if.sv
+rtl/if/pcs_power_if.sv
 rtl/if/pcs_rowmap_if.sv
 rtl/if/pcs_stat_if.sv
 rtl/if/pcs_ref_if.sv

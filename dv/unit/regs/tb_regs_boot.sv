@@ -72,6 +72,7 @@ module tb_regs_boot #(
       .NumBanks(NumBanks),
       .NumChannels(NumChannels)
   ) role_bus ();
+  pcs_power_if #(.NumBanks(NumBanks)) power_bus ();
   pcs_rowmap_if #(.NumBanks(NumBanks)) rowmap_bus ();
   pcs_stat_if stat_bus[NumChannels] ();
   pcs_ref_if ref_bus ();
@@ -117,6 +118,7 @@ module tb_regs_boot #(
       .inject         (inject_bus),
       .log            (log_bus),
       .role           (role_bus),
+      .power          (power_bus),
       .rowmap         (rowmap_bus),
       .stat           (stat_bus),
       .ref_port       (ref_bus)
@@ -125,13 +127,14 @@ module tb_regs_boot #(
   pcs_err_log #(
       .NumSources(2)
   ) u_err_log (
-      .clk_i      (clk),
-      .rst_ni     (rst_n),
-      .init_done_i(init_done),
-      .report     (report_bus),
-      .log        (log_bus),
-      .fault_o    (fault),
-      .irq_o      (irq)
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .init_done_i  (init_done),
+      .power_alarm_i(1'b0),
+      .report       (report_bus),
+      .log          (log_bus),
+      .fault_o      (fault),
+      .irq_o        (irq)
   );
 
   // fuse reports on source 0, source 1 quiet
@@ -184,6 +187,24 @@ module tb_regs_boot #(
   assign role_bus.accum_bank = '0;
   assign role_bus.slot_seq = '0;
   assign role_bus.overruns = '0;
+  assign role_bus.power_suspect = '0;
+  assign role_bus.waking = '0;
+  assign role_bus.chosen_valid = 1'b0;
+  assign role_bus.chosen_bank = '0;
+  assign role_bus.pace_cycles = '0;
+  assign role_bus.slot_measured = 1'b0;
+  assign role_bus.slot_cycles = '0;
+  assign role_bus.wake_fails = '0;
+  assign power_bus.want = '0;
+  assign power_bus.state = '0;
+  assign power_bus.ret = '0;
+  assign power_bus.on = '1;
+  assign power_bus.fault = '0;
+  assign power_bus.boot_done = 1'b1;
+  assign power_bus.boot_dead = '0;
+  assign power_bus.gatings = '0;
+  assign power_bus.wakes = '0;
+  assign power_bus.errors = '0;
   for (genvar channel = 0; channel < NumChannels; channel++) begin : g_stat
     assign stat_bus[channel].accepted = '0;
     assign stat_bus[channel].rejected = '0;
@@ -355,7 +376,7 @@ module tb_regs_boot #(
   endfunction
 
   task automatic randomize_boot();
-    boot_status.phase = boot_phase_e'($urandom_range(0, 4));
+    boot_status.phase = boot_phase_e'($urandom_range(0, 5));
     boot_status.test_run = 1'($urandom());
     boot_status.fuse_loaded = 8'($urandom());
     boot_status.fuse_refused = 8'($urandom());
@@ -423,7 +444,7 @@ module tb_regs_boot #(
       end
     end
     check_boot_registers("after refused writes");
-    read_expect(RegAlarmEnable, 32'hff, "ALARM_ENABLE after refused writes");
+    read_expect(RegAlarmEnable, 32'h1ff, "ALARM_ENABLE after refused writes");
     read_expect(RegErrThresh + 12'(4 * ClassFuse), 32'h0, "ERR_THRESH[11] after refused writes");
   endtask
 
@@ -456,7 +477,7 @@ module tb_regs_boot #(
 
     // reset values
     check_boot_registers("reset");
-    read_expect(RegAlarmEnable, 32'hff, "ALARM_ENABLE reset, eight alarm bits");
+    read_expect(RegAlarmEnable, 32'h1ff, "ALARM_ENABLE reset, nine alarm bits");
     read_expect(RegAlarmStatus, 32'h0, "ALARM_STATUS reset");
     read_expect(RegErrCount + 12'(4 * ClassFuse), 32'h0, "ERR_COUNT[11] reset");
     read_expect(RegErrThresh + 12'(4 * ClassFuse), 32'h0, "ERR_THRESH[11] reset");
@@ -525,10 +546,10 @@ module tb_regs_boot #(
     read_expect(RegFifoHead, {1'b1, 7'(FuseErrCheck), 14'd11, 6'd5, 4'(ClassFuse)},
                 "FIFO_HEAD of the fuse report");
     write_ok(RegAlarmEnable, 32'hffff_ff7f);
-    read_expect(RegAlarmEnable, 32'h7f, "ALARM_ENABLE with bit 7 clear");
+    read_expect(RegAlarmEnable, 32'h17f, "ALARM_ENABLE with bit 7 clear");
     expect_fault(CodeOk, "fuse alarm masked");
     hold_fault(CodeOk, 20, "fuse alarm masked");
-    write_ok(RegAlarmEnable, 32'hff);
+    write_ok(RegAlarmEnable, 32'h1ff);
     expect_fault(CodeFault, "fuse alarm enabled again");
     write_ok(RegAlarmStatus, 32'hffff_ff7f);
     read_expect(RegAlarmStatus, 32'h1 << BitFuse, "ALARM_STATUS after W1C of the other bits");
@@ -541,15 +562,15 @@ module tb_regs_boot #(
     write_ok(RegFifoPop, 32'h1);
 
     // a masked fuse alarm sets its status bit but not the alarm interrupt
-    write_ok(RegAlarmEnable, 32'h7f);
+    write_ok(RegAlarmEnable, 32'h17f);
     report(ErrFuse, 2, 4, FuseErrTimeout);
     repeat (8) @(negedge clk);
     read_expect(RegAlarmStatus, 32'h1 << BitFuse, "ALARM_STATUS of a masked fuse report");
     read_expect(RegIrqStatus, 32'h0, "IRQ_STATUS alarm bit of a masked fuse report", 32'h1);
     hold_fault(CodeOk, 4, "masked fuse report");
-    write_ok(RegAlarmEnable, 32'hff);
+    write_ok(RegAlarmEnable, 32'h1ff);
     expect_fault(CodeFault, "enabling a set fuse alarm");
-    write_ok(RegAlarmStatus, 32'hff);
+    write_ok(RegAlarmStatus, 32'h1ff);
     expect_fault(CodeOk, "all alarms cleared");
     write_ok(RegIrqStatus, 32'h1f);
     write_ok(RegFifoPop, 32'h1);
@@ -564,11 +585,11 @@ module tb_regs_boot #(
                 "ALARM_STATUS with FAULT_FORCE and a fuse report");
     write_ok(RegAlarmStatus, 32'h80);
     read_expect(RegAlarmStatus, 32'h1 << BitForced, "ALARM_STATUS after W1C of the fuse bit");
-    write_ok(RegAlarmEnable, 32'hbf);
+    write_ok(RegAlarmEnable, 32'h1bf);
     hold_fault(CodeOk, 20, "forced alarm masked, fuse bit clear");
     write_ok(RegFaultForce, 32'h0);
     write_ok(RegAlarmStatus, 32'h40);
-    write_ok(RegAlarmEnable, 32'hff);
+    write_ok(RegAlarmEnable, 32'h1ff);
     read_expect(RegAlarmStatus, 32'h0, "ALARM_STATUS after both clears");
     hold_fault(CodeOk, 20, "no alarm");
     write_ok(RegIrqStatus, 32'h1f);
@@ -597,7 +618,7 @@ module tb_regs_boot #(
     write_ok(RegCountClear, 32'h1 << ClassFuse, 4'h2);
     read_expect(RegErrCount + 12'(4 * ClassFuse), 32'h0, "ERR_COUNT[11] after its COUNT_CLEAR");
     write_ok(RegErrThresh + 12'(4 * ClassFuse), 32'h0);
-    write_ok(RegAlarmStatus, 32'hff);
+    write_ok(RegAlarmStatus, 32'h1ff);
     write_ok(RegIrqStatus, 32'h1f);
 
     // reset brings the fuse alarm enable back
@@ -606,7 +627,7 @@ module tb_regs_boot #(
     rst_n = 1'b0;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
-    read_expect(RegAlarmEnable, 32'hff, "ALARM_ENABLE after a second reset");
+    read_expect(RegAlarmEnable, 32'h1ff, "ALARM_ENABLE after a second reset");
 
     $display("%s: %0d banks, %0d row-map words, %0d rounds of boot values, %0d errors", name,
              NumBanks, RowMapWords, Rounds, errors);

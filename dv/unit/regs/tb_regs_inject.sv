@@ -26,6 +26,7 @@ module tb_regs_inject;
       .NumBanks(NumBanks),
       .NumChannels(NumChannels)
   ) role_bus ();
+  pcs_power_if #(.NumBanks(NumBanks)) power_bus ();
   pcs_rowmap_if #(.NumBanks(NumBanks)) rowmap_bus ();
   pcs_stat_if stat_bus[NumChannels] ();
   pcs_ref_if ref_bus ();
@@ -70,6 +71,7 @@ module tb_regs_inject;
       .inject         (inject_bus),
       .log            (log_bus),
       .role           (role_bus),
+      .power          (power_bus),
       .rowmap         (rowmap_bus),
       .stat           (stat_bus),
       .ref_port       (ref_bus)
@@ -106,6 +108,24 @@ module tb_regs_inject;
   assign role_bus.accum_bank = '0;
   assign role_bus.slot_seq = '0;
   assign role_bus.overruns = '0;
+  assign role_bus.power_suspect = '0;
+  assign role_bus.waking = '0;
+  assign role_bus.chosen_valid = 1'b0;
+  assign role_bus.chosen_bank = '0;
+  assign role_bus.pace_cycles = '0;
+  assign role_bus.slot_measured = 1'b0;
+  assign role_bus.slot_cycles = '0;
+  assign role_bus.wake_fails = '0;
+  assign power_bus.want = '0;
+  assign power_bus.state = '0;
+  assign power_bus.ret = '0;
+  assign power_bus.on = '1;
+  assign power_bus.fault = '0;
+  assign power_bus.boot_done = 1'b1;
+  assign power_bus.boot_dead = '0;
+  assign power_bus.gatings = '0;
+  assign power_bus.wakes = '0;
+  assign power_bus.errors = '0;
   assign rowmap_bus.entry = '0;
   for (genvar channel = 0; channel < NumChannels; channel++) begin : g_stat
     assign stat_bus[channel].accepted = '0;
