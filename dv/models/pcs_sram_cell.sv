@@ -27,10 +27,16 @@ module pcs_sram_cell #(
   // read before write, so a read sees the word as it was before the edge
   always @(posedge clk_i) begin
     memory.tick();
+    if (rd_en_i === 1'b1 && !$isunknown(rd_addr_i)) begin
+      memory.port_check(int'(rd_addr_i), 1'b0);
+    end
+    if (wr_en_i === 1'b1 && !$isunknown(wr_addr_i)) begin
+      memory.port_check(int'(wr_addr_i), 1'b1);
+    end
     if (rd_en_i === 1'b1) begin
       if ($isunknown(rd_addr_i)) begin
         rd_data_o <= 'x;
-      end else if (wr_en_i === 1'b1 && wr_addr_i === rd_addr_i) begin
+      end else if (!memory.port_allowed() || (wr_en_i === 1'b1 && wr_addr_i === rd_addr_i)) begin
         rd_data_o <= Width'(memory.random_word_urandom());
       end else begin
         rd_data_o <= Width'(memory.read(int'(rd_addr_i)));
@@ -39,7 +45,7 @@ module pcs_sram_cell #(
     if (wr_en_i === 1'b1) begin
       if ($isunknown(wr_addr_i)) begin
         $error("sram %0d: write with an unknown address", MemId);
-      end else begin
+      end else if (memory.port_allowed()) begin
         memory.write(int'(wr_addr_i), sram_word_t'(wr_data_i));
       end
     end

@@ -20,6 +20,19 @@ package pcs_sram_fault_pkg;
     FaultRowUnwritable
   } sram_fault_kind_e;
 
+  // power of the array as the power controller model sets it
+  typedef enum int unsigned {
+    SramOn,
+    SramRetained,
+    SramOff,
+    SramLost
+  } sram_power_e;
+
+  typedef struct {
+    int unsigned addr;
+    sram_word_t  mask;
+  } sram_flip_t;
+
   // field use per kind is given in the model's documentation
   typedef struct {
     sram_fault_kind_e kind;
@@ -54,6 +67,17 @@ package pcs_sram_fault_pkg;
     );
   endfunction
 
+  // accesses to an array without power, collected for the testbench to report
+  string power_errors[$];
+  int unsigned power_error_count;
+
+  function automatic void power_error(string text);
+    power_error_count++;
+    if (power_errors.size() < 64) begin
+      power_errors.push_back(text);
+    end
+  endfunction
+
   class sram_memory;
     int unsigned      words;
     int unsigned      width;
@@ -63,6 +87,10 @@ package pcs_sram_fault_pkg;
     longint unsigned  written_at [];
     longint unsigned  cycle;
     sram_fault_t      faults     [$ ];
+    sram_power_e      power;
+    bit               closed;
+    sram_flip_t       retention_flips[$];
+    longint unsigned  power_cycles;
 
     function new(int unsigned depth, int unsigned bits, pcs_pkg::mem_id_t identifier);
       words = depth;
@@ -75,6 +103,9 @@ package pcs_sram_fault_pkg;
       cells = new[words];
       written_at = new[words];
       cycle = 0;
+      power = SramOn;
+      closed = 1'b0;
+      power_cycles = 0;
       for (int unsigned addr = 0; addr < words; addr++) begin
         cells[addr] = random_word_urandom();
         written_at[addr] = 0;
@@ -244,6 +275,53 @@ package pcs_sram_fault_pkg;
       endcase
     endfunction
 
+    // power
+
+    function void randomize_cells();
+      for (int unsigned addr = 0; addr < words; addr++) begin
+        cells[addr] = force_stuck(addr, random_word_urandom());
+        written_at[addr] = cycle;
+      end
+    endfunction
+
+    // contents follow the physical power: a retained array keeps its cells apart from the flips
+    // chosen for the retention, and an array that was off or lost its power comes back random
+    function void set_power(sram_power_e state);
+      if (state == power) begin
+        return;
+      end
+      if (state == SramLost || (state == SramOn && power inside {SramOff, SramLost})) begin
+        randomize_cells();
+      end else if (state == SramOn && power == SramRetained) begin
+        foreach (retention_flips[index]) begin
+          flip(retention_flips[index].addr, retention_flips[index].mask);
+        end
+        retention_flips.delete();
+      end
+      power = state;
+      power_cycles++;
+    endfunction
+
+    function void add_retention_flip(int unsigned addr, sram_word_t mask);
+      sram_flip_t entry;
+      check_addr(addr);
+      entry.addr = addr;
+      entry.mask = mask & width_mask;
+      retention_flips.push_back(entry);
+    endfunction
+
+    // an access through the ports is allowed while on and not closed, or after the power was lost
+    function bit port_allowed();
+      return power == SramLost || (power == SramOn && !closed);
+    endfunction
+
+    function void port_check(int unsigned addr, bit write);
+      if (!port_allowed()) begin
+        power_error($sformatf("sram %0d: %s of word %0d while %s%s", mem_id, write ? "write" : "read",
+                              addr, power.name(), closed && power == SramOn ? " and closed" : ""));
+      end
+    endfunction
+
     // backdoor
 
     function sram_word_t peek(int unsigned addr);
@@ -394,6 +472,38 @@ package pcs_sram_fault_pkg;
   function automatic bit sram_valid_fault(pcs_pkg::mem_id_t mem_id, sram_fault_t fault);
     sram_memory memory = sram_lookup(mem_id);
     return memory.valid_fault(fault);
+  endfunction
+
+  // power state, set by the power controller model
+  function automatic void sram_set_power(pcs_pkg::mem_id_t mem_id, sram_power_e state);
+    sram_memory memory = sram_lookup(mem_id);
+    memory.set_power(state);
+  endfunction
+
+  function automatic sram_power_e sram_power(pcs_pkg::mem_id_t mem_id);
+    sram_memory memory = sram_lookup(mem_id);
+    return memory.power;
+  endfunction
+
+  function automatic void sram_close(pcs_pkg::mem_id_t mem_id, bit closed);
+    sram_memory memory = sram_lookup(mem_id);
+    memory.closed = closed;
+  endfunction
+
+  function automatic void sram_add_retention_flip(pcs_pkg::mem_id_t mem_id, int unsigned addr,
+                                                  sram_word_t mask);
+    sram_memory memory = sram_lookup(mem_id);
+    memory.add_retention_flip(addr, mask);
+  endfunction
+
+  function automatic void sram_clear_retention_flips(pcs_pkg::mem_id_t mem_id);
+    sram_memory memory = sram_lookup(mem_id);
+    memory.retention_flips.delete();
+  endfunction
+
+  function automatic int unsigned sram_pending_flips(pcs_pkg::mem_id_t mem_id);
+    sram_memory memory = sram_lookup(mem_id);
+    return memory.retention_flips.size();
   endfunction
 
   // fault records
