@@ -1,3 +1,4 @@
++incdir+dv/tb
 dv/tb/tb_pkg.sv
 dv/tb/tb_model_selftest.sv
 dv/model/pcs_secded.c
