@@ -83,13 +83,13 @@ package pcs_sram_fault_pkg;
     int unsigned      width;
     pcs_pkg::mem_id_t mem_id;
     sram_word_t       width_mask;
-    sram_word_t       cells      [];
-    longint unsigned  written_at [];
+    sram_word_t       cells          [];
+    longint unsigned  written_at     [];
     longint unsigned  cycle;
-    sram_fault_t      faults     [$ ];
+    sram_fault_t      faults         [$ ];
     sram_power_e      power;
     bit               closed;
-    sram_flip_t       retention_flips[$];
+    sram_flip_t       retention_flips[$ ];
     longint unsigned  power_cycles;
 
     function new(int unsigned depth, int unsigned bits, pcs_pkg::mem_id_t identifier);
@@ -317,8 +317,14 @@ package pcs_sram_fault_pkg;
 
     function void port_check(int unsigned addr, bit write);
       if (!port_allowed()) begin
-        power_error($sformatf("sram %0d: %s of word %0d while %s%s", mem_id, write ? "write" : "read",
-                              addr, power.name(), closed && power == SramOn ? " and closed" : ""));
+        power_error($sformatf(
+                    "sram %0d: %s of word %0d while %s%s",
+                    mem_id,
+                    write ? "write" : "read",
+                    addr,
+                    power.name(),
+                    closed && power == SramOn ? " and closed" : ""
+                    ));
       end
     endfunction
 
@@ -522,7 +528,8 @@ package pcs_sram_fault_pkg;
   endfunction
 
   // a fault on every word of physical row row, addr being the row's first word
-  function automatic sram_fault_t sram_row_fault(sram_fault_kind_e kind, int unsigned row, bit value);
+  function automatic sram_fault_t sram_row_fault(sram_fault_kind_e kind, int unsigned row,
+                                                 bit value);
     sram_fault_t fault;
     fault = sram_fault(kind, row * RowWords, 0);
     fault.value = value;

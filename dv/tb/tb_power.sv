@@ -189,7 +189,7 @@ module tb_power #(
   function automatic void plan_spurious(int bank, longint at, int hold);
     spurious_t entry;
     entry.bank = bank;
-    entry.at = at;
+    entry.at   = at;
     entry.hold = hold;
     spurious_plan.push_back(entry);
   endfunction
@@ -340,12 +340,14 @@ module tb_power #(
       ret_now = ret[bank];
       if (reset_run > 0 && rst_last === 1'b0) begin
         if (req_now !== 1'b0 || ret_now !== 1'b0) begin
-          violation($sformatf("bank %0d: power request %b mode %b after a reset edge", bank, req_now,
-                              ret_now));
+          violation($sformatf(
+                    "bank %0d: power request %b mode %b after a reset edge", bank, req_now, ret_now
+                    ));
         end
       end else if (reset_seen) begin
         if ($isunknown(req_now) || $isunknown(ret_now)) begin
-          violation($sformatf("bank %0d: power request %b mode %b unknown", bank, req_now, ret_now));
+          violation($sformatf("bank %0d: power request %b mode %b unknown", bank, req_now, ret_now
+                    ));
         end else begin
           if (req_now != req_last[bank] && ack_seen[bank][2] !== req_last[bank] &&
               ack_seen[bank][3] !== req_last[bank]) begin

@@ -30,10 +30,10 @@ module tb_power_selftest;
   always @(posedge clk) begin
     if (!rst_n) begin
       sync_first <= '0;
-      sync_ack <= '0;
+      sync_ack   <= '0;
     end else begin
       sync_first <= ack;
-      sync_ack <= sync_first;
+      sync_ack   <= sync_first;
     end
   end
 
@@ -87,7 +87,7 @@ module tb_power_selftest;
   always @(posedge clk) begin
     for (int bank = 0; bank < NumBanks; bank++) begin
       logic request;
-      bit open;
+      bit   open;
       request = req[bank];
       if (!rst_n) begin
         request = 1'b0;
@@ -104,9 +104,9 @@ module tb_power_selftest;
       end
       req[bank] <= request;
       open = rst_n && !request && !(rst_n && sync_first[bank]);
-      rd_en[bank] <= traffic && (open || misbehave_access[bank]) && $urandom_range(1);
+      rd_en[bank]   <= traffic && (open || misbehave_access[bank]) && $urandom_range(1);
       rd_addr[bank] <= AddrWidth'($urandom_range(Words - 1));
-      wr_en[bank] <= traffic && (open || misbehave_access[bank]) && $urandom_range(3) == 0;
+      wr_en[bank]   <= traffic && (open || misbehave_access[bank]) && $urandom_range(3) == 0;
       wr_addr[bank] <= AddrWidth'($urandom_range(Words - 1));
       wr_data[bank] <= {$urandom(), $urandom()};
     end
@@ -186,24 +186,34 @@ module tb_power_selftest;
     traffic = 1'b0;
     wait_cycles(8);
     for (int bank = 0; bank < NumBanks; bank++) begin
-      check(power.gatings[bank] == gated[bank] && power.wakes[bank] == woken[bank],
-            $sformatf("bank %0d: %0d gatings and %0d wakes counted, %0d and %0d made", bank,
-                      power.gatings[bank], power.wakes[bank], gated[bank], woken[bank]));
+      check(power.gatings[bank] == gated[bank] && power.wakes[bank] == woken[bank], $sformatf(
+            "bank %0d: %0d gatings and %0d wakes counted, %0d and %0d made",
+            bank,
+            power.gatings[bank],
+            power.wakes[bank],
+            gated[bank],
+            woken[bank]
+            ));
       check(power.handshakes[bank] == woken[bank], $sformatf(
             "bank %0d: %0d handshakes for %0d wakes", bank, power.handshakes[bank], woken[bank]));
       check(gated[bank] > 5, $sformatf("bank %0d gated only %0d times", bank, gated[bank]));
       check(power.latency_low[bank] >= 3 && power.latency_high[bank] <= 40, $sformatf(
-            "bank %0d: latencies %0d to %0d outside 3 to 40", bank, power.latency_low[bank],
-            power.latency_high[bank]));
-      check(power.cycles_off(bank) > 0 && power.cycles_off(bank) < cycle - power.stats_from,
-            $sformatf("bank %0d: %0d cycles off of %0d", bank, power.cycles_off(bank),
-                      cycle - power.stats_from));
-      $display("bank %0d: %0d handshakes, %0d cycles retained, %0d powered off, off %.3f",
-               bank, power.handshakes[bank], power.cycles_retained[bank],
-               power.cycles_powered_off[bank], power.off_fraction(bank));
+            "bank %0d: latencies %0d to %0d outside 3 to 40",
+            bank,
+            power.latency_low[bank],
+            power.latency_high[bank]
+            ));
+      check(
+          power.cycles_off(bank) > 0 && power.cycles_off(bank) < cycle - power.stats_from,
+          $sformatf(
+          "bank %0d: %0d cycles off of %0d", bank, power.cycles_off(bank), cycle - power.stats_from
+          ));
+      $display("bank %0d: %0d handshakes, %0d cycles retained, %0d powered off, off %.3f", bank,
+               power.handshakes[bank], power.cycles_retained[bank], power.cycles_powered_off[bank],
+               power.off_fraction(bank));
     end
-    check(power.violations == 0, $sformatf("%0d reports under a correct requester",
-                                           power.violations));
+    check(power.violations == 0, $sformatf("%0d reports under a correct requester", power.violations
+          ));
   endtask
 
   // retention keeps the contents apart from the chosen flips, power-off loses them
@@ -218,8 +228,8 @@ module tb_power_selftest;
     check(sram_power(pcs_pkg::mem_id_t'(bank)) == SramRetained, "retained bank not retained");
     want[bank] = Ready;
     settle(bank);
-    check(differences(bank, words) == 2, $sformatf("%0d words changed over retention, 2 flipped",
-                                                   differences(bank, words)));
+    check(differences(bank, words) == 2, $sformatf(
+          "%0d words changed over retention, 2 flipped", differences(bank, words)));
     check(sram_peek(pcs_pkg::mem_id_t'(bank), 7) == (words[7] ^ 55'h4), "retention flip missing");
     snapshot(bank, words);
     want[bank] = PoweredOff;
@@ -240,12 +250,14 @@ module tb_power_selftest;
     settle(bank);
     check(power.last_ack_edge[bank] - power.last_request_edge[bank] == 77, $sformatf(
           "rise answered after %0d cycles, 77 asked",
-          power.last_ack_edge[bank] - power.last_request_edge[bank]));
+          power.last_ack_edge[bank] - power.last_request_edge[bank]
+          ));
     want[bank] = Ready;
     settle(bank);
     check(power.last_ack_edge[bank] - power.last_request_edge[bank] == 5, $sformatf(
           "fall answered after %0d cycles, 5 asked",
-          power.last_ack_edge[bank] - power.last_request_edge[bank]));
+          power.last_ack_edge[bank] - power.last_request_edge[bank]
+          ));
   endtask
 
   // a silent controller answers nothing until released
@@ -278,8 +290,7 @@ module tb_power_selftest;
     check(ack[bank] && sram_power(pcs_pkg::mem_id_t'(bank)) == SramLost,
           "spurious rise did not drop the power");
     wait_cycles(100);
-    check(!ack[bank] && sram_power(pcs_pkg::mem_id_t'(bank)) == SramOn,
-          "spurious rise not undone");
+    check(!ack[bank] && sram_power(pcs_pkg::mem_id_t'(bank)) == SramOn, "spurious rise not undone");
     traffic = 1'b0;
     wait_cycles(8);
     check(power.violations == 0, "accesses after a spurious rise were reported");
@@ -290,8 +301,7 @@ module tb_power_selftest;
     wait_cycles(20);
     check(!ack[bank] && req[bank], "spurious fall did not happen");
     wait_cycles(40);
-    check(ack[bank] && sram_power(pcs_pkg::mem_id_t'(bank)) == SramOff,
-          "spurious fall not undone");
+    check(ack[bank] && sram_power(pcs_pkg::mem_id_t'(bank)) == SramOff, "spurious fall not undone");
     want[bank] = Ready;
     settle(bank);
   endtask
@@ -327,8 +337,8 @@ module tb_power_selftest;
     check(ack[2] && sram_power(pcs_pkg::mem_id_t'(2)) == SramOff, "acknowledge low after reset");
     check(power.settled_from(cycle) < 0, "settled with an acknowledge high");
     wait_cycles(500);
-    check(!ack[2] && power.settled_from(0) > cycle - 110,
-          $sformatf("acknowledge still high, or settled from %0d", power.settled_from(0)));
+    check(!ack[2] && power.settled_from(0) > cycle - 110, $sformatf(
+          "acknowledge still high, or settled from %0d", power.settled_from(0)));
   endtask
 
   // the checks fire on a requester that breaks the protocol
@@ -371,7 +381,7 @@ module tb_power_selftest;
   endtask
 
   initial begin
-    rst_n = 1'b0;
+    rst_n   = 1'b0;
     traffic = 1'b0;
     for (int bank = 0; bank < NumBanks; bank++) begin
       want[bank] = Ready;
