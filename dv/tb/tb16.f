@@ -11,6 +11,7 @@ dv/tb/tb_axis_sink.sv
 dv/tb/tb_apb_master.sv
 dv/tb/tb_fuse.sv
 dv/tb/tb_safety.sv
+dv/tb/tb_power.sv
 dv/tb/tb_monitor.sv
 dv/tb/tb_top.sv
 dv/model/pcs_secded.c

@@ -43,6 +43,10 @@ module tb_top #(
   logic boot_test;
   logic boot_done;
 
+  logic [NumBanks-1:0] bank_pwr_req;
+  logic [NumBanks-1:0] bank_pwr_ret;
+  logic [NumBanks-1:0] bank_pwr_ack;
+
   string test_name;
   string run_name;
   longint watchdog_limit;
@@ -90,35 +94,38 @@ module tb_top #(
       .NumChannels(NumChannels),
       .NumSpares  (NumSpares)
   ) dut (
-      .clk_i        (clk),
-      .rst_ni       (rst_n),
-      .evt_valid_i  (evt_valid),
-      .evt_bin_i    (evt_bin),
-      .slot_start_i (slot_start),
-      .m_axis_tvalid(m_axis_tvalid),
-      .m_axis_tready(m_axis_tready),
-      .m_axis_tdata (m_axis_tdata),
-      .m_axis_tlast (m_axis_tlast),
-      .m_axis_tid   (m_axis_tid),
-      .m_axis_tuser (m_axis_tuser),
-      .psel_i       (psel),
-      .penable_i    (penable),
-      .pwrite_i     (pwrite),
-      .paddr_i      (paddr),
-      .pwdata_i     (pwdata),
-      .pstrb_i      (pstrb),
-      .pprot_i      (pprot),
-      .prdata_o     (prdata),
-      .pready_o     (pready),
-      .pslverr_o    (pslverr),
-      .fault_o      (fault),
-      .irq_o        (irq),
-      .fuse_req_o   (fuse_req),
-      .fuse_addr_o  (fuse_addr),
-      .fuse_ack_i   (fuse_ack),
-      .fuse_data_i  (fuse_data),
-      .boot_test_i  (boot_test),
-      .boot_done_o  (boot_done)
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .evt_valid_i   (evt_valid),
+      .evt_bin_i     (evt_bin),
+      .slot_start_i  (slot_start),
+      .m_axis_tvalid (m_axis_tvalid),
+      .m_axis_tready (m_axis_tready),
+      .m_axis_tdata  (m_axis_tdata),
+      .m_axis_tlast  (m_axis_tlast),
+      .m_axis_tid    (m_axis_tid),
+      .m_axis_tuser  (m_axis_tuser),
+      .psel_i        (psel),
+      .penable_i     (penable),
+      .pwrite_i      (pwrite),
+      .paddr_i       (paddr),
+      .pwdata_i      (pwdata),
+      .pstrb_i       (pstrb),
+      .pprot_i       (pprot),
+      .prdata_o      (prdata),
+      .pready_o      (pready),
+      .pslverr_o     (pslverr),
+      .fault_o       (fault),
+      .irq_o         (irq),
+      .fuse_req_o    (fuse_req),
+      .fuse_addr_o   (fuse_addr),
+      .fuse_ack_i    (fuse_ack),
+      .fuse_data_i   (fuse_data),
+      .boot_test_i   (boot_test),
+      .boot_done_o   (boot_done),
+      .bank_pwr_req_o(bank_pwr_req),
+      .bank_pwr_ret_o(bank_pwr_ret),
+      .bank_pwr_ack_i(bank_pwr_ack)
   );
 
   tb_fuse #(
@@ -130,6 +137,16 @@ module tb_top #(
       .addr (fuse_addr),
       .ack  (fuse_ack),
       .data (fuse_data)
+  );
+
+  tb_power #(
+      .NumBanks(NumBanks)
+  ) power (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .req  (bank_pwr_req),
+      .ret  (bank_pwr_ret),
+      .ack  (bank_pwr_ack)
   );
 
   tb_tdc #(
