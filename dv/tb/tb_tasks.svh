@@ -122,6 +122,8 @@ localparam int BootPhaseFuse = 1;
 localparam int BootPhaseTest = 2;
 localparam int BootPhaseAssign = 3;
 localparam int BootPhaseDone = 4;
+localparam int BootPhasePower = 5;
+localparam int BootPowerCycles = 1024;
 localparam int AlarmFuseBit = 7;
 localparam int PhysWordsPerBank = 1088;
 localparam int FuseTimeoutCycles = 256;
@@ -356,9 +358,30 @@ task automatic poll_boot_status(input int gap = 0);
   end
 endtask
 
+// order of the boot phases: the power phase keeps the next free code but runs first
+function automatic int boot_phase_rank(int phase);
+  case (phase)
+    BootPhasePower: return 0;
+    BootPhaseClear: return 1;
+    BootPhaseFuse: return 2;
+    BootPhaseTest: return 3;
+    BootPhaseAssign: return 4;
+    BootPhaseDone: return 5;
+    default: return -1;
+  endcase
+endfunction
+
+// the boot power phase ends once every acknowledge has been seen low for 1,024 cycles, from the
+// cycle in which the block can have seen the last one fall
+function automatic longint boot_power_end(logic [63:0] exclude = '0);
+  longint settled = power.settled_from(release_cycle, exclude);
+  return settled < 0 ? -1 : settled + BootPowerCycles;
+endfunction
+
 // phases in order, each seen where the fuse port says it must be, and the done bit with boot_done_o
 task automatic check_boot_phases();
-  int last = -1;
+  longint power_end = boot_power_end();
+  int last = BootPhasePower;
   bit fuse_seen = 1'b0;
   string trail = "";
   if (boot_samples.size() == 0) begin
@@ -370,9 +393,17 @@ task automatic check_boot_phases();
     if (index == 0 || sample.phase != last) begin
       trail = {trail, $sformatf(" %0d@%0d", sample.phase, sample.done - release_cycle)};
     end
-    if (sample.phase < last || sample.phase > BootPhaseDone) begin
+    if (boot_phase_rank(sample.phase) < boot_phase_rank(last) || boot_phase_rank(sample.phase) < 0) begin
       tb_error($sformatf("BOOT_STATUS.phase %0d at %0d after phase %0d", sample.phase, sample.done,
                          last));
+    end
+    if (sample.phase != BootPhasePower && sample.done < release_cycle + BootPowerCycles) begin
+      tb_error($sformatf("BOOT_STATUS shows phase %0d at %0d, %0d cycles after reset", sample.phase,
+                         sample.done, sample.done - release_cycle));
+    end
+    if (sample.phase == BootPhasePower && power_end >= 0 && sample.start > power_end + 8) begin
+      tb_error($sformatf("BOOT_STATUS shows the power phase at %0d, every acknowledge low from %0d",
+                         sample.done, power_end - BootPowerCycles));
     end
     if (sample.phase == BootPhaseTest && !boot_test) begin
       tb_error($sformatf("BOOT_STATUS shows the test phase at %0d with the strap low", sample.done));
@@ -412,7 +443,7 @@ task automatic check_boot_phases();
     last = sample.phase;
   end
   $display("BOOT_STATUS phases (phase@cycles after reset):%s", trail);
-  if (boot_samples[0].phase != BootPhaseClear) begin
+  if (boot_samples[0].phase != BootPhasePower) begin
     tb_error($sformatf("BOOT_STATUS.phase %0d in the first cycles after reset",
                        boot_samples[0].phase));
   end
@@ -421,13 +452,18 @@ task automatic check_boot_phases();
   end
 endtask
 
-// the load starts after the 1,088-cycle clear, reads the words in order and takes two cycles per
-// word beyond the macro's latency
+// the load starts after the power phase and the 1,088-cycle clear, reads the words in order and
+// takes two cycles per word beyond the macro's latency
 task automatic check_fuse_port(input fuse_outcome_t outcome);
-  if (fuse.first_request < release_cycle + PhysWordsPerBank ||
-      fuse.first_request > release_cycle + PhysWordsPerBank + 16) begin
-    tb_error($sformatf("fuse word 0 requested %0d cycles after reset, the clear takes %0d",
-                       fuse.first_request - release_cycle, PhysWordsPerBank));
+  longint power_end = boot_power_end();
+  if (power_end < 0 || fuse.first_request < release_cycle + BootPowerCycles + PhysWordsPerBank ||
+      fuse.first_request > power_end + PhysWordsPerBank + 16) begin
+    tb_error($sformatf(
+             "fuse word 0 requested %0d cycles after reset, the power phase ends %0d cycles after reset and the clear takes %0d",
+             fuse.first_request - release_cycle,
+             power_end - release_cycle,
+             PhysWordsPerBank
+             ));
   end
   if (fuse.reads.size() != outcome.words_read || fuse.timeouts != int'(outcome.timed_out)) begin
     tb_error($sformatf("%0d fuse words read and %0d timeouts, expected %0d and %0d",
@@ -1007,6 +1043,269 @@ task automatic ref_read(input int addr, output longint data, output int state, o
   state = get_field(status, "PCS_REF_RSTATUS_STATE");
 endtask
 
+// power gating
+//
+// registers: read_bank_power, read_pace, read_power_counts, read_active_power_ctrl, and
+// commit_power (shadow writes and a commit, the values in force at the next boundary of the lowest
+// channel of the mask) with wait_global_applied; wait_bank_power polls BANK_POWER over APB and
+// wait_pin_power watches the pins without APB traffic.
+// power controller model, per bank (-1 for every bank): power_defaults, power_latency (random
+// range of both answers), power_answer_after (exact latency of the next rising or falling request's
+// answer, also past the timeout), power_silent (never answer that edge until cleared),
+// power_finish_after_reset, power_spurious_at and power_spurious_random (spontaneous acknowledge
+// changes), power_high_at_reset, and power_retention_flip on the bank memory.
+// statistics since power_clear_stats: power.gatings, wakes, handshakes, cycles_requested,
+// cycles_retained, cycles_powered_off, cycles_off() and off_fraction() per bank, and the edge log
+// power.edges; power_report prints them.
+localparam int unsigned PwrCtrlOffset = 'h080;
+localparam int unsigned PwrPaceOffset = 'h084;
+localparam int unsigned PwrTimeoutOffset = 'h088;
+localparam int unsigned ActivePwrCtrlOffset = 'h08c;
+localparam int unsigned PaceStatusOffset = 'h310;
+localparam int unsigned PaceSlotOffset = 'h314;
+localparam int unsigned PwrGatingsOffset = 'h320;
+localparam int unsigned PwrWakesOffset = 'h324;
+localparam int unsigned PwrWakeFailsOffset = 'h328;
+localparam int unsigned PwrErrorsOffset = 'h32c;
+localparam int unsigned BankPowerBase = 'h340;
+localparam int unsigned StatusGlobalPendingBit = 2;
+localparam int PwrGateSpares = 1;
+localparam int PwrGateRetired = 2;
+localparam int PwrCtrlReset = PwrGateRetired;
+localparam int PwrTimeoutReset = 1024;
+localparam int PwrTimeoutMin = 16;
+localparam int PaceUnit = 1024;
+localparam int PowerOn = 0;
+localparam int PowerEntering = 1;
+localparam int PowerOff = 2;
+localparam int PowerLeaving = 3;
+localparam int WantOn = 0;
+localparam int WantRetain = 1;
+localparam int WantOff = 2;
+localparam int ClassPower = 12;
+localparam int AlarmPowerBit = 8;
+localparam int PowerErrTimeoutEnter = 1;
+localparam int PowerErrTimeoutLeave = 2;
+localparam int PowerErrRiseOn = 3;
+localparam int PowerErrFallOff = 4;
+localparam int PowerErrBoot = 5;
+localparam int EdgeRise = 0;
+localparam int EdgeFall = 1;
+localparam int EveryBank = -1;
+
+typedef struct {
+  int state;
+  bit retention;
+  bit fault;
+  bit suspect;
+  bit chosen;
+  bit waking;
+  int want;
+  int unsigned raw;
+} bank_power_t;
+
+function automatic int unsigned bank_power_reg(int bank);
+  return BankPowerBase + 4 * bank;
+endfunction
+
+function automatic bank_power_t decode_bank_power(int unsigned data);
+  bank_power_t value;
+  value.raw = data;
+  value.state = int'(data[1:0]);
+  value.retention = data[2];
+  value.fault = data[3];
+  value.suspect = data[4];
+  value.chosen = data[5];
+  value.waking = data[6];
+  value.want = int'(data[9:8]);
+  return value;
+endfunction
+
+task automatic read_bank_power(input int bank, output bank_power_t value);
+  int unsigned data;
+  rd(bank_power_reg(bank), data);
+  value = decode_bank_power(data);
+  if (data[31:10] != 0 || data[7] || value.want == 3) begin
+    tb_error($sformatf("BANK_POWER[%0d] 0x%08x has unused bits or codes set", bank, data));
+  end
+endtask
+
+// pace in force and measured slot length, in cycles
+task automatic read_pace(output longint pace, output longint slot, output bit measured);
+  int unsigned data;
+  rd(PaceStatusOffset, data);
+  pace = longint'(data[25:0]);
+  if (data[31:26] != 0) begin
+    tb_error($sformatf("PACE_STATUS 0x%08x has unused bits set", data));
+  end
+  rd(PaceSlotOffset, data);
+  slot = longint'(data[25:0]);
+  measured = data[31];
+  if (data[30:26] != 0) begin
+    tb_error($sformatf("PACE_SLOT 0x%08x has unused bits set", data));
+  end
+endtask
+
+task automatic read_power_counts(output int unsigned gatings, output int unsigned wakes,
+                                 output int unsigned wake_fails, output int unsigned power_errors);
+  rd(PwrGatingsOffset, gatings);
+  rd(PwrWakesOffset, wakes);
+  rd(PwrWakeFailsOffset, wake_fails);
+  rd(PwrErrorsOffset, power_errors);
+endtask
+
+task automatic read_active_power_ctrl(output int unsigned value);
+  rd(ActivePwrCtrlOffset, value);
+endtask
+
+// shadow values, then a commit of the channels of the mask
+task automatic commit_power(input int unsigned ctrl, input int unsigned pace = 0,
+                            input int unsigned timeout = PwrTimeoutReset,
+                            input int unsigned channel_mask = (1 << NumChannels) - 1);
+  wr(PwrCtrlOffset, ctrl);
+  wr(PwrPaceOffset, pace);
+  wr(PwrTimeoutOffset, timeout);
+  wr(hdr("PCS_COMMIT_OFFSET"), channel_mask);
+endtask
+
+// STATUS.global_pending clears once a boundary of the committed mask has applied the values
+task automatic wait_global_applied(input longint limit, output bit applied);
+  longint deadline = cycle + limit;
+  int unsigned data;
+  applied = 1'b0;
+  while (cycle < deadline) begin
+    rd(hdr("PCS_STATUS_OFFSET"), data);
+    if (!data[StatusGlobalPendingBit]) begin
+      applied = 1'b1;
+      return;
+    end
+    wait_cycles(16);
+  end
+  tb_error($sformatf("global commit still pending after %0d cycles", limit));
+endtask
+
+// BANK_POWER.state of a bank until it shows the state, polled every gap cycles
+task automatic wait_bank_power(input int bank, input int state, input longint limit,
+                               output bit reached, input int gap = 16);
+  longint deadline = cycle + limit;
+  bank_power_t value;
+  reached = 1'b0;
+  while (cycle < deadline) begin
+    read_bank_power(bank, value);
+    if (value.state == state) begin
+      reached = 1'b1;
+      return;
+    end
+    wait_cycles(gap);
+  end
+endtask
+
+// the same at the pins: 0 on, 1 entering, 2 off, 3 leaving
+task automatic wait_pin_power(input int bank, input int state, input longint limit,
+                              output bit reached);
+  longint deadline = cycle + limit;
+  reached = 1'b0;
+  while (cycle < deadline) begin
+    if (power.pin_state(bank) == state) begin
+      reached = 1'b1;
+      return;
+    end
+    wait_cycles(1);
+  end
+endtask
+
+function automatic void power_defaults();
+  power.defaults();
+endfunction
+
+function automatic void power_latency(input int bank, input int low, input int high);
+  for (int index = 0; index < NumBanks; index++) begin
+    if (bank == EveryBank || bank == index) begin
+      power.latency_min[index] = low;
+      power.latency_max[index] = high;
+    end
+  end
+endfunction
+
+// the next request edge of that kind is answered exactly cycles cycles after the cycle in which
+// the request changed
+function automatic void power_answer_after(input int bank, input int edge_kind, input int cycles);
+  for (int index = 0; index < NumBanks; index++) begin
+    if (bank == EveryBank || bank == index) begin
+      power.next_latency[index][edge_kind] = cycles;
+    end
+  end
+endfunction
+
+function automatic void power_silent(input int bank, input int edge_kind, input bit silent);
+  for (int index = 0; index < NumBanks; index++) begin
+    if (bank == EveryBank || bank == index) begin
+      power.silent[index][edge_kind] = silent;
+    end
+  end
+endfunction
+
+// a handshake cut by reset before its acknowledge rose is finished: the acknowledge rises after
+// its latency and falls after another one
+function automatic void power_finish_after_reset(input int bank, input bit finish);
+  for (int index = 0; index < NumBanks; index++) begin
+    if (bank == EveryBank || bank == index) begin
+      power.finish_after_reset[index] = finish;
+    end
+  end
+endfunction
+
+// spontaneous acknowledge change at cycle at (a rise on a bank that is on, a fall on one that is
+// off), undone after hold cycles, never when hold is negative
+function automatic void power_spurious_at(input int bank, input longint at, input int hold);
+  power.plan_spurious(bank, at, hold);
+endfunction
+
+// the same at random: about once per interval cycles while the bank is on or off, 0 for never
+function automatic void power_spurious_random(input int bank, input int interval,
+                                              input int hold_min, input int hold_max);
+  for (int index = 0; index < NumBanks; index++) begin
+    if (bank == EveryBank || bank == index) begin
+      power.spurious_interval[index] = interval;
+      power.spurious_hold_min[index] = hold_min;
+      power.spurious_hold_max[index] = hold_max;
+    end
+  end
+endfunction
+
+// at the next reset the acknowledge rises, the bank loses power, and it comes back hold cycles
+// later (0 for the usual latency)
+function automatic void power_high_at_reset(input int bank, input int hold);
+  for (int index = 0; index < NumBanks; index++) begin
+    if (bank == EveryBank || bank == index) begin
+      power.high_at_reset[index] = hold;
+    end
+  end
+endfunction
+
+// bits of physical word addr that flip during the bank's next retention
+function automatic void power_retention_flip(input int bank, input int addr, input longint mask);
+  pcs_sram_fault_pkg::sram_add_retention_flip(pcs_pkg::mem_id_t'(bank), addr,
+                                              pcs_sram_fault_pkg::sram_word_t'(mask));
+endfunction
+
+function automatic void power_clear_stats();
+  power.clear_stats();
+endfunction
+
+task automatic power_report(input string what);
+  for (int bank = 0; bank < NumBanks; bank++) begin
+    if (power.gatings[bank] != 0 || power.ack_rises[bank] != 0) begin
+      $display(
+          "%s: bank %2d: %0d gatings, %0d wakes, %0d handshakes, %0d spurious, off %.3f of %0d cycles (%0d retained, %0d powered off), latency %0d to %0d",
+          what, bank, power.gatings[bank], power.wakes[bank], power.handshakes[bank],
+          power.spurious_toggles[bank], power.off_fraction(bank), cycle - power.stats_from,
+          power.cycles_retained[bank], power.cycles_powered_off[bank], power.latency_low[bank],
+          power.latency_high[bank]);
+    end
+  end
+endtask
+
 // end of every test
 task automatic end_test();
   int model_errors;
@@ -1014,6 +1313,7 @@ task automatic end_test();
     return;
   end
   finished = 1'b1;
+  power.drain_memory_errors();
   model_errors = pcs_model_errors();
   $display("simulated %0d cycles, %0d packets, %0d beats, %0d APB transfers (longest wait %0d)",
            cycle, axis.packets, axis.beats, apb.transfers, apb.max_waits);
