@@ -95,6 +95,17 @@ module tb_power #(
   int violations;
   power_edge_t edges[$];
 
+  // boot power phase as the block must see it through its synchronizers
+  localparam int PhaseCycles = 1024;
+  longint phase_start;
+  longint phase_end;
+  logic [63:0] phase_dead;
+  int phase_high_run[NumBanks];
+  int phase_rises[NumBanks];
+  bit phase_sync[NumBanks];
+  int phase_low_run;
+  bit in_phase;
+
   function automatic longint unsigned next_random();
     longint unsigned value;
     value = random_state;
@@ -228,6 +239,55 @@ module tb_power #(
     return settled;
   endfunction
 
+  // one cycle of the boot power phase: every bank that has not failed must show its acknowledge
+  // low for 1,024 cycles in a row; one that stays high that long or rises twice did not come up
+  function automatic void phase_step(bit in_reset, bit was_reset);
+    bit any_high;
+    if (in_reset) begin
+      in_phase = 1'b0;
+      phase_start = -1;
+      phase_end = -1;
+      phase_dead = '0;
+      return;
+    end
+    if (was_reset) begin
+      in_phase = 1'b1;
+      phase_start = cycle;
+      phase_low_run = 0;
+      for (int bank = 0; bank < NumBanks; bank++) begin
+        phase_high_run[bank] = 0;
+        phase_rises[bank] = 0;
+        phase_sync[bank] = 1'b0;
+      end
+    end
+    if (!in_phase) begin
+      return;
+    end
+    any_high = 1'b0;
+    for (int bank = 0; bank < NumBanks; bank++) begin
+      bit seen;
+      if (phase_dead[bank]) begin
+        continue;
+      end
+      seen = ack_seen[bank][1] === 1'b1;
+      if (seen && !phase_sync[bank]) begin
+        phase_rises[bank]++;
+      end
+      phase_high_run[bank] = seen ? phase_high_run[bank] + 1 : 0;
+      phase_sync[bank] = seen;
+      if (phase_rises[bank] >= 2 || phase_high_run[bank] >= PhaseCycles) begin
+        phase_dead[bank] = 1'b1;
+      end else if (seen) begin
+        any_high = 1'b1;
+      end
+    end
+    phase_low_run = any_high ? 0 : phase_low_run + 1;
+    if (phase_low_run >= PhaseCycles) begin
+      phase_end = cycle;
+      in_phase  = 1'b0;
+    end
+  endfunction
+
   function automatic void drain_memory_errors();
     while (power_errors.size() > 0) begin
       violation(power_errors.pop_front());
@@ -309,6 +369,10 @@ module tb_power #(
       random_state = 1;
     end
     quiet = 1'b0;
+    phase_start = -1;
+    phase_end = -1;
+    phase_dead = '0;
+    in_phase = 1'b0;
     defaults();
     clear_stats();
     for (int bank = 0; bank < NumBanks; bank++) begin
@@ -333,6 +397,7 @@ module tb_power #(
   // pin protocol: the request changes only when the acknowledge, as the block can have seen it
   // through two or three flops, equals it; the mode holds while either is high; reset drops both
   always @(posedge clk) begin
+    phase_step(rst_n !== 1'b1, reset_run > 0);
     for (int bank = 0; bank < NumBanks; bank++) begin
       logic req_now;
       logic ret_now;

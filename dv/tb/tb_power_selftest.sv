@@ -341,6 +341,50 @@ module tb_power_selftest;
           "acknowledge still high, or settled from %0d", power.settled_from(0)));
   endtask
 
+  // boot power phase: 1,024 cycles with every acknowledge low, restarted by a late fall; a bank
+  // whose acknowledge stays high that long, or rises twice, did not come up
+  task automatic case_phase();
+    longint start;
+    apply_reset(3);
+    wait_cycles(1);
+    start = power.phase_start;
+    wait_cycles(1100);
+    check(power.phase_end == start + 1023 && power.phase_dead == 0, $sformatf(
+          "quiet phase from %0d ended at %0d, dead 0x%0x", start, power.phase_end, power.phase_dead
+          ));
+    power.high_at_reset[1] = 400;
+    apply_reset(3);
+    wait_cycles(1600);
+    check(
+        power.phase_dead == 0 && power.phase_end - power.last_ack_high[1] >= 1024 &&
+          power.phase_end - power.last_ack_high[1] <= 1027,
+        $sformatf(
+        "phase ended at %0d, acknowledge fell at %0d, dead 0x%0x",
+        power.phase_end,
+        power.last_ack_high[1],
+        power.phase_dead
+        ));
+    power.high_at_reset[3] = 1500;
+    apply_reset(3);
+    wait_cycles(1);
+    start = power.phase_start;
+    wait_cycles(2200);
+    check(
+        power.phase_dead == 8 && power.phase_end >= start + 2046 && power.phase_end <= start + 2050,
+        $sformatf(
+        "held bank: phase from %0d ended at %0d, dead 0x%0x",
+        start,
+        power.phase_end,
+        power.phase_dead
+        ));
+    power.high_at_reset[0] = 100;
+    apply_reset(3);
+    power.plan_spurious(0, cycle + 300, 50);
+    wait_cycles(1500);
+    check(power.phase_dead == 1, $sformatf("second rise: dead 0x%0x", power.phase_dead));
+    wait_cycles(100);
+  endtask
+
   // the checks fire on a requester that breaks the protocol
   task automatic case_violations();
     int counted;
@@ -397,6 +441,7 @@ module tb_power_selftest;
     case_silent();
     case_spurious();
     case_reset();
+    case_phase();
     case_violations();
     check(errors == 0, $sformatf("%0d testbench errors: %s", errors, first_error));
     if (failures == 0) begin

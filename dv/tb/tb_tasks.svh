@@ -371,11 +371,10 @@ function automatic int boot_phase_rank(int phase);
   endcase
 endfunction
 
-// the boot power phase ends once every acknowledge has been seen low for 1,024 cycles, from the
-// cycle in which the block can have seen the last one fall
-function automatic longint boot_power_end(logic [63:0] exclude = '0);
-  longint settled = power.settled_from(release_cycle, exclude);
-  return settled < 0 ? -1 : settled + BootPowerCycles;
+// last cycle of the boot power phase as the power controller model predicts it from the
+// acknowledges, -1 while it lasts
+function automatic longint boot_power_end();
+  return power.phase_end;
 endfunction
 
 // phases in order, each seen where the fuse port says it must be, and the done bit with boot_done_o
@@ -397,13 +396,13 @@ task automatic check_boot_phases();
       tb_error($sformatf("BOOT_STATUS.phase %0d at %0d after phase %0d", sample.phase, sample.done,
                          last));
     end
-    if (sample.phase != BootPhasePower && sample.done < release_cycle + BootPowerCycles) begin
-      tb_error($sformatf("BOOT_STATUS shows phase %0d at %0d, %0d cycles after reset", sample.phase,
-                         sample.done, sample.done - release_cycle));
+    if (sample.phase != BootPhasePower && (power_end < 0 || sample.done < power_end - 4)) begin
+      tb_error($sformatf("BOOT_STATUS shows phase %0d at %0d, the power phase ends at %0d",
+                         sample.phase, sample.done, power_end));
     end
     if (sample.phase == BootPhasePower && power_end >= 0 && sample.start > power_end + 8) begin
-      tb_error($sformatf("BOOT_STATUS shows the power phase at %0d, every acknowledge low from %0d",
-                         sample.done, power_end - BootPowerCycles));
+      tb_error($sformatf("BOOT_STATUS shows the power phase at %0d, it ends at %0d", sample.done,
+                         power_end));
     end
     if (sample.phase == BootPhaseTest && !boot_test) begin
       tb_error($sformatf("BOOT_STATUS shows the test phase at %0d with the strap low", sample.done));
@@ -456,7 +455,7 @@ endtask
 // takes two cycles per word beyond the macro's latency
 task automatic check_fuse_port(input fuse_outcome_t outcome);
   longint power_end = boot_power_end();
-  if (power_end < 0 || fuse.first_request < release_cycle + BootPowerCycles + PhysWordsPerBank ||
+  if (power_end < 0 || fuse.first_request < power_end + PhysWordsPerBank - 4 ||
       fuse.first_request > power_end + PhysWordsPerBank + 16) begin
     tb_error($sformatf(
              "fuse word 0 requested %0d cycles after reset, the power phase ends %0d cycles after reset and the clear takes %0d",
