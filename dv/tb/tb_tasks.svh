@@ -1052,7 +1052,9 @@ endtask
 // range of both answers), power_answer_after (exact latency of the next rising or falling request's
 // answer, also past the timeout), power_silent (never answer that edge until cleared),
 // power_finish_after_reset, power_spurious_at and power_spurious_random (spontaneous acknowledge
-// changes), power_high_at_reset, and power_retention_flip on the bank memory.
+// changes), power_high_at_reset, and power_retention_flip on the bank memory; expect_power_error
+// tells the model of a power report. boot_power_end and power.phase_dead give the boot power phase
+// that the acknowledges call for.
 // statistics since power_clear_stats: power.gatings, wakes, handshakes, cycles_requested,
 // cycles_retained, cycles_powered_off, cycles_off() and off_fraction() per bank, and the edge log
 // power.edges; power_report prints them.
@@ -1286,6 +1288,11 @@ endfunction
 function automatic void power_retention_flip(input int bank, input int addr, input longint mask);
   pcs_sram_fault_pkg::sram_add_retention_flip(pcs_pkg::mem_id_t'(bank), addr,
                                               pcs_sram_fault_pkg::sram_word_t'(mask));
+endfunction
+
+// a power error report that the logger must show: memory = bank, address 0, syndrome = reason
+function automatic void expect_power_error(input int bank, input int reason);
+  pcs_model_expect_report(ClassPower, bank, 0, reason);
 endfunction
 
 function automatic void power_clear_stats();
