@@ -1,5 +1,6 @@
 module tb_monitor #(
-    parameter int NumChannels = 4
+    parameter int NumChannels = 4,
+    parameter int NumBanks    = 10
 ) (
     input logic                      clk,
     input logic                      rst_n,
@@ -14,7 +15,10 @@ module tb_monitor #(
     input logic [               3:0] pstrb,
     input logic [              31:0] prdata,
     input logic                      pready,
-    input logic                      pslverr
+    input logic                      pslverr,
+    input logic [      NumBanks-1:0] bank_pwr_req,
+    input logic [      NumBanks-1:0] bank_pwr_ret,
+    input logic [      NumBanks-1:0] bank_pwr_ack
 );
   import tb_pkg::*;
 
@@ -23,6 +27,9 @@ module tb_monitor #(
   longint apb_in_reset;
   longint apb_in_first_reset_cycle;
   bit was_reset;
+  logic [NumBanks-1:0] last_req = 'x;
+  logic [NumBanks-1:0] last_ret = 'x;
+  logic [NumBanks-1:0] last_ack = 'x;
 
   // inputs go to the model in the order the specification gives within a cycle:
   // boundary, then the event, then APB writes completing in the cycle
@@ -71,6 +78,20 @@ module tb_monitor #(
         end
       end
     end
+
+    // power pins, handed over when they change; the model judges them once a test turns its
+    // tracking on
+    for (int bank = 0; bank < NumBanks; bank++) begin
+      if (bank_pwr_req[bank] !== last_req[bank] || bank_pwr_ret[bank] !== last_ret[bank] ||
+          bank_pwr_ack[bank] !== last_ack[bank]) begin
+        pcs_model_power_pin(bank, int'(bank_pwr_req[bank] === 1'b1),
+                            int'(bank_pwr_ret[bank] === 1'b1), int'(bank_pwr_ack[bank] === 1'b1),
+                            cycle);
+      end
+    end
+    last_req = bank_pwr_req;
+    last_ret = bank_pwr_ret;
+    last_ack = bank_pwr_ack;
   end
 
 endmodule

@@ -726,9 +726,14 @@ int snapshots;
 int unstable_snapshots;
 bit sampler_on;
 
+// with sample_power set, each sweep also reads BANK_POWER and hands it to the model
+bit sample_power;
+
 task automatic sample_roles(output bit stable);
   int unsigned first[NumBanks + 1];
   int unsigned second[NumBanks + 1];
+  int unsigned power_first[NumBanks];
+  int unsigned power_second[NumBanks];
   int accumulate[NumChannels];
   int owned[NumChannels];
   int count[5];
@@ -744,11 +749,20 @@ task automatic sample_roles(output bit stable);
       end else begin
         second[bank] = data;
       end
+      if (sample_power && bank < NumBanks) begin
+        rd(bank_power_reg(bank), data);
+        if (pass == 0) begin
+          power_first[bank] = data;
+        end else begin
+          power_second[bank] = data;
+        end
+      end
     end
   end
   stable = 1'b1;
   for (int bank = 0; bank < NumBanks; bank++) begin
-    if ((first[bank] & mask) != (second[bank] & mask)) begin
+    if ((first[bank] & mask) != (second[bank] & mask) ||
+        (sample_power && power_first[bank] != power_second[bank])) begin
       stable = 1'b0;
     end
   end
@@ -841,6 +855,9 @@ task automatic sample_roles(output bit stable);
   end
   for (int bank = 0; bank < NumBanks; bank++) begin
     pcs_model_bank_state(bank, int'(second[bank]));
+    if (sample_power) begin
+      pcs_model_power_snapshot(bank, int'(power_second[bank]));
+    end
   end
   void'(pcs_model_roles_check(first_cycle, cycle));
   if (get_field(
@@ -1052,8 +1069,10 @@ endtask
 // range of both answers), power_answer_after (exact latency of the next rising or falling request's
 // answer, also past the timeout), power_silent (never answer that edge until cleared),
 // power_finish_after_reset, power_spurious_at and power_spurious_random (spontaneous acknowledge
-// changes), power_high_at_reset, and power_retention_flip on the bank memory; expect_power_error
-// tells the model of a power report. boot_power_end and power.phase_dead give the boot power phase
+// changes), power_high_at_reset; power_retention_flip and power_fault change a bank memory and
+// tell the model; expect_power_error tells the model of a power report; sample_power adds
+// BANK_POWER to the role sweeps. The monitor hands the pins to the model, which judges them once
+// pcs_model_power_track(1) is called. boot_power_end and power.phase_dead give the boot power phase
 // that the acknowledges call for.
 // statistics since power_clear_stats: power.gatings, wakes, handshakes, cycles_requested,
 // cycles_retained, cycles_powered_off, cycles_off() and off_fraction() per bank, and the edge log
@@ -1284,10 +1303,35 @@ function automatic void power_high_at_reset(input int bank, input int hold);
   end
 endfunction
 
-// bits of physical word addr that flip during the bank's next retention
+// bits of physical word addr that flip during the bank's next retention, in the memory and the
+// model's prediction of the wake check
 function automatic void power_retention_flip(input int bank, input int addr, input longint mask);
   pcs_sram_fault_pkg::sram_add_retention_flip(pcs_pkg::mem_id_t'(bank), addr,
                                               pcs_sram_fault_pkg::sram_word_t'(mask));
+  if (!pcs_model_power_retention_flip(bank, addr, mask)) begin
+    tb_error($sformatf("model refused a retention flip of bank %0d word %0d", bank, addr));
+  end
+endfunction
+
+// a fault added after boot, in the memory and the model's prediction of the wake checks
+function automatic void power_fault(input int bank, input pcs_sram_fault_pkg::sram_fault_t fault);
+  if (!pcs_sram_fault_pkg::sram_add_fault(pcs_pkg::mem_id_t'(bank), fault)) begin
+    tb_error($sformatf("bank %0d refused %s", bank, pcs_sram_fault_pkg::sram_describe(fault)));
+  end
+  if (!pcs_model_power_fault(
+          bank,
+          int'(fault.kind),
+          int'(fault.addr),
+          int'(fault.bit_index),
+          int'(fault.partner_addr),
+          int'(fault.partner_bit),
+          int'(fault.trigger),
+          int'(fault.value),
+          longint'(fault.cycles)
+      )) begin
+    tb_error($sformatf(
+             "model refused %s in bank %0d", pcs_sram_fault_pkg::sram_describe(fault), bank));
+  end
 endfunction
 
 // a power error report that the logger must show: memory = bank, address 0, syndrome = reason

@@ -195,22 +195,26 @@ module tb_top #(
   );
 
   tb_monitor #(
-      .NumChannels(NumChannels)
+      .NumChannels(NumChannels),
+      .NumBanks   (NumBanks)
   ) monitor (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .evt_valid (evt_valid),
-      .evt_bin   (evt_bin),
-      .slot_start(slot_start),
-      .psel      (psel),
-      .penable   (penable),
-      .pwrite    (pwrite),
-      .paddr     (paddr),
-      .pwdata    (pwdata),
-      .pstrb     (pstrb),
-      .prdata    (prdata),
-      .pready    (pready),
-      .pslverr   (pslverr)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .evt_valid   (evt_valid),
+      .evt_bin     (evt_bin),
+      .slot_start  (slot_start),
+      .psel        (psel),
+      .penable     (penable),
+      .pwrite      (pwrite),
+      .paddr       (paddr),
+      .pwdata      (pwdata),
+      .pstrb       (pstrb),
+      .prdata      (prdata),
+      .pready      (pready),
+      .pslverr     (pslverr),
+      .bank_pwr_req(bank_pwr_req),
+      .bank_pwr_ret(bank_pwr_ret),
+      .bank_pwr_ack(bank_pwr_ack)
   );
 
   `include "tb_tasks.svh"
