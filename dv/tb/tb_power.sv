@@ -466,7 +466,8 @@ module tb_power #(
       spurious_t entry;
       entry = spurious_plan[index];
       if (entry.at <= cycle && !drive_busy[entry.bank] &&
-          (state[entry.bank] == CtrlOn || state[entry.bank] == CtrlOff)) begin
+          ((state[entry.bank] == CtrlOn && req[entry.bank] !== 1'b1) ||
+           (state[entry.bank] == CtrlOff && req[entry.bank] === 1'b1))) begin
         hold_left[entry.bank] = entry.hold;
         if (state[entry.bank] == CtrlOn) begin
           ack_spurious[entry.bank] = 1'b1;
