@@ -423,7 +423,8 @@ task automatic check_boot_phases();
                  ));
       end
     end
-    if (sample.phase > BootPhaseFuse && sample.start < fuse.load_end - 2) begin
+    if (boot_phase_rank(sample.phase) > boot_phase_rank(BootPhaseFuse) &&
+        sample.start < fuse.load_end - 2) begin
       tb_error($sformatf("BOOT_STATUS shows phase %0d at %0d, the fuse load ended at %0d",
                          sample.phase, sample.done, fuse.load_end));
     end
