@@ -42,4 +42,9 @@
 #endif
 #define BOOT_PHASE_DONE 4u
 
+#include "pcs_march.h"
+
+/* a bank of the boot model, with its faults, table and CAM words as boot left them */
+const march_bank_t *pcs_boot_bank(int bank);
+
 #endif

@@ -13,6 +13,7 @@
 #define BOOT_CAM_ENTRIES 16
 #define BOOT_MAX_REPORTS 256
 #define BOOT_CLEAR_CYCLES 1088
+#define BOOT_POWER_CYCLES 1024
 #define BOOT_FUSE_TIMEOUT 256
 #define BOOT_NO_ANSWER (-1)
 
@@ -59,6 +60,9 @@ typedef struct {
   int latency[BOOT_FUSE_WORDS];
   int strap;
   march_bank_t bank[BOOT_MAX_BANKS];
+  int dead[BOOT_MAX_BANKS];
+  long long power_cycles;
+  long long power_slack;
 
   /* outcome */
   int valid;
@@ -128,6 +132,7 @@ void pcs_boot_configure(int channels, int spares) {
   for (bank = 0; bank < BOOT_MAX_BANKS; bank++) {
     march_bank_init(&boot.bank[bank]);
   }
+  boot.power_cycles = BOOT_POWER_CYCLES;
 }
 
 void pcs_boot_strap(int boot_test) {
@@ -351,8 +356,11 @@ static void run_boot_test(void) {
     int pass;
     march_bank_t *memory;
 
-    /* idle engines take the next bank, engine 0 first */
+    /* idle engines take the next bank that came up, engine 0 first */
     for (engine = 0; engine < BOOT_ENGINES; engine++) {
+      while (next < boot.banks && boot.dead[next]) {
+        next++;
+      }
       if (engine_bank[engine] < 0 && next < boot.banks) {
         bank = next++;
         memory = &boot.bank[bank];
@@ -479,12 +487,24 @@ int pcs_boot_predict(void) {
   boot.verdict_count = 0;
   boot.test_cycles = 0;
 
+  /* a bank that did not come up in the power phase is logged there and retired at role assignment */
+  for (bank = 0; bank < boot.banks; bank++) {
+    if (boot.dead[bank]) {
+      report((int)PCS_CLASS_POWER, bank, 0, (int)PCS_POWER_ERR_BOOT);
+      boot.values[BOOT_POWER_DEAD]++;
+    }
+  }
   load_fuses();
   if (strap) {
     run_boot_test();
   } else {
     for (bank = 0; bank < boot.banks; bank++) {
-      boot.passed[bank] = 1;
+      boot.passed[bank] = !boot.dead[bank];
+    }
+  }
+  for (bank = 0; bank < boot.banks; bank++) {
+    if (boot.dead[bank]) {
+      retire(bank);
     }
   }
   assign_roles();
@@ -493,7 +513,8 @@ int pcs_boot_predict(void) {
   for (index = 0; index < BOOT_CAM_ENTRIES; index++) {
     boot.values[BOOT_CAM_USED] += boot.cam_valid[index];
   }
-  boot.values[BOOT_ALARMS] = (boot.values[BOOT_FUSE_ERRORS] ? 1 << BOOT_ALARM_FUSE : 0) |
+  boot.values[BOOT_ALARMS] = (boot.values[BOOT_POWER_DEAD] ? 1 << PCS_ALARM_POWER : 0) |
+                             (boot.values[BOOT_FUSE_ERRORS] ? 1 << BOOT_ALARM_FUSE : 0) |
                              (boot.values[BOOT_MARCH_FAILS] ? 1 << PCS_ALARM_MARCH_FAIL : 0) |
                              (boot.values[BOOT_RETIRED_BANKS] ? 1 << PCS_ALARM_RETIRE : 0) |
                              (boot.values[BOOT_NO_SPARE] ? 1 << PCS_ALARM_NO_SPARE : 0);
@@ -623,20 +644,50 @@ int pcs_boot_cam_touched(void) {
 long long pcs_boot_cycles_estimate(long long ref_words) {
   long long done;
   pcs_boot_predict();
-  done = BOOT_CLEAR_CYCLES + boot.fuse_cycles + boot.test_cycles + BOOT_STEP_CYCLES;
+  done = boot.power_cycles + BOOT_CLEAR_CYCLES + boot.fuse_cycles + boot.test_cycles + BOOT_STEP_CYCLES;
   return done > ref_words ? done : ref_words;
 }
 
 /* latest end of the clear and the fuse load */
 long long pcs_boot_fuse_end(void) {
   pcs_boot_predict();
-  return BOOT_CLEAR_CYCLES + boot.fuse_cycles + (long long)BOOT_FUSE_SLACK * 2 * boot.banks;
+  return boot.power_cycles + boot.power_slack + BOOT_CLEAR_CYCLES + boot.fuse_cycles +
+         (long long)BOOT_FUSE_SLACK * 2 * boot.banks;
 }
 
 long long pcs_boot_cycles_tolerance(void) {
   pcs_boot_predict();
-  return BOOT_BASE_SLACK + (long long)BOOT_FUSE_SLACK * 2 * boot.banks +
+  return BOOT_BASE_SLACK + boot.power_slack + (long long)BOOT_FUSE_SLACK * 2 * boot.banks +
          (long long)BOOT_STEP_SLACK * (boot.values[BOOT_TESTS] + boot.values[BOOT_RETESTS]);
+}
+
+/* the power phase as the pins show it: its length from the first cycle after reset, how far the
+   block may be off it, and the banks that did not come up */
+void pcs_boot_power_phase(long long cycles, long long slack) {
+  if (boot.power_cycles != cycles || boot.power_slack != slack) {
+    boot.power_cycles = cycles;
+    boot.power_slack = slack;
+  }
+}
+
+void pcs_boot_power_dead(int bank, int dead) {
+  if (bank < 0 || bank >= boot.banks) {
+    pcs_model_fail("boot model: power state of bank %d", bank);
+    return;
+  }
+  if (boot.dead[bank] != (dead != 0)) {
+    boot.dead[bank] = dead != 0;
+    boot.valid = 0;
+  }
+}
+
+int pcs_boot_dead(int bank) { return bank >= 0 && bank < boot.banks && boot.dead[bank]; }
+
+long long pcs_boot_power_cycles(void) { return boot.power_cycles; }
+
+const march_bank_t *pcs_boot_bank(int bank) {
+  pcs_boot_predict();
+  return bank >= 0 && bank < boot.banks ? &boot.bank[bank] : NULL;
 }
 
 /* the expected reports of the boot, handed to the report list */
@@ -653,15 +704,18 @@ void pcs_boot_print(void) {
   int bank;
   pcs_boot_predict();
   printf("boot model: strap %d, fuse loaded %d refused %d errors %d, tests %d retests %d, march fails %d, "
-         "soft rows %d, cam banks %d (%d entries), retired %d, live channels %d, boot test %lld cycles\n",
+         "soft rows %d, cam banks %d (%d entries), retired %d, live channels %d, boot test %lld cycles, "
+         "power phase %lld cycles, %d banks down\n",
          boot.strap, boot.values[BOOT_FUSE_LOADED], boot.values[BOOT_FUSE_REFUSED], boot.values[BOOT_FUSE_ERRORS],
          boot.values[BOOT_TESTS], boot.values[BOOT_RETESTS], boot.values[BOOT_MARCH_FAILS],
          boot.values[BOOT_SOFT_ROWS], boot.values[BOOT_CAM_BANKS], boot.values[BOOT_CAM_USED],
-         boot.values[BOOT_RETIRED_BANKS], boot.live, boot.test_cycles);
+         boot.values[BOOT_RETIRED_BANKS], boot.live, boot.test_cycles, boot.power_cycles,
+         boot.values[BOOT_POWER_DEAD]);
   for (bank = 0; bank < boot.banks; bank++) {
     if (boot.entry[bank][0] || boot.entry[bank][1] || boot.retired[bank] || boot.bank[bank].fault_count) {
       printf("boot model:   bank %d: entries 0x%02x 0x%02x, %s, role %d owner %d, %d faults\n", bank,
-             boot.entry[bank][0], boot.entry[bank][1], boot.retired[bank] ? "retired" : "passes", boot.role[bank],
+             boot.entry[bank][0], boot.entry[bank][1],
+             boot.dead[bank] ? "down" : (boot.retired[bank] ? "retired" : "passes"), boot.role[bank],
              boot.owner[bank], boot.bank[bank].fault_count);
     }
   }

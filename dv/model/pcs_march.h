@@ -58,5 +58,12 @@ void march_bank_clear(march_bank_t *bank);
    spare_rows the 34-row address space; returns 1 on a pass */
 int march_bank_run(march_bank_t *bank, int boot, int spare_rows);
 int march_translate(const march_bank_t *bank, int test_addr);
+/* the same with a program of the given elements, last element and background mask */
+int march_bank_run_program(march_bank_t *bank, const unsigned *elements, int last, int backgrounds, int boot,
+                           int spare_rows);
+/* reads of the logical words against the cleared word after a retention of idle cycles with the given
+   cell flips; returns 1 on a pass, and leaves the failures in the fail fields */
+int march_bank_wake_check(march_bank_t *bank, long long idle, const int *flip_words, const uint64_t *flip_masks,
+                          int flips);
 
 #endif

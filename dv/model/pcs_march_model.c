@@ -328,10 +328,16 @@ void march_bank_clear(march_bank_t *bank) {
  * pause element.
  */
 int march_bank_run(march_bank_t *bank, int boot, int spare_rows) {
-  const unsigned *elements = boot ? reset_program : program;
-  int last = boot ? (int)(PCS_MARCH_CTRL_RESET & 0xFu) : program_last;
-  int backgrounds = boot ? (int)((PCS_MARCH_CTRL_RESET >> PCS_MARCH_CTRL_BG_MASK_SHIFT) & 0x7Fu)
-                         : program_backgrounds;
+  if (boot) {
+    return march_bank_run_program(bank, reset_program, (int)(PCS_MARCH_CTRL_RESET & 0xFu),
+                                  (int)((PCS_MARCH_CTRL_RESET >> PCS_MARCH_CTRL_BG_MASK_SHIFT) & 0x7Fu), 1,
+                                  spare_rows);
+  }
+  return march_bank_run_program(bank, program, program_last, program_backgrounds, 0, spare_rows);
+}
+
+int march_bank_run_program(march_bank_t *bank, const unsigned *elements, int last, int backgrounds, int boot,
+                           int spare_rows) {
   int rows = spare_rows ? MARCH_PHYS_ROWS : MARCH_ROWS;
   long long start = bank->now;
   int first_background = -1;
@@ -389,6 +395,39 @@ int march_bank_run(march_bank_t *bank, int boot, int spare_rows) {
     }
   }
   bank->operations = bank->now - start;
+  return bank->fail_rows == 0;
+}
+
+/* the wake check after a retention: the bank as its last clear left it, idle for the given number of
+   cycles, with the flips applied, read at its 1,024 logical words through the table and the CAM
+   against the cleared word; returns 1 on a pass */
+int march_bank_wake_check(march_bank_t *bank, long long idle, const int *flip_words, const uint64_t *flip_masks,
+                          int flips) {
+  int addr;
+  int index;
+  for (addr = 0; addr < MARCH_PHYS_WORDS; addr++) {
+    bank->cells[addr] = cleared(bank, addr);
+    bank->written_at[addr] = 0;
+  }
+  memset(bank->cam_cells, 0, sizeof(bank->cam_cells));
+  bank->now = idle;
+  for (index = 0; index < flips; index++) {
+    if (flip_words[index] >= 0 && flip_words[index] < MARCH_PHYS_WORDS) {
+      bank->cells[flip_words[index]] =
+          force_stuck(bank, flip_words[index], bank->cells[flip_words[index]] ^ (flip_masks[index] & SECDED_WORD_MASK));
+    }
+  }
+  bank->first_fail = -1;
+  bank->fail_total = 0;
+  bank->fail_rows = 0;
+  memset(bank->fail_seen, 0, sizeof(bank->fail_seen));
+  for (addr = 0; addr < MARCH_WORDS; addr++) {
+    if (bank_read(bank, addr) != 0) {
+      record_fail(bank, addr);
+    }
+    bank->now++;
+  }
+  bank->operations = MARCH_WORDS;
   return bank->fail_rows == 0;
 }
 

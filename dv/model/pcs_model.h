@@ -142,7 +142,8 @@ int pcs_march_fail_row(int row);
 #define BOOT_RETIRED1_REG 19
 #define BOOT_AMBIGUOUS 20
 #define BOOT_UNDEFINED 21
-#define BOOT_VALUES 22
+#define BOOT_POWER_DEAD 22
+#define BOOT_VALUES 23
 #define BOOT_VERDICT_BANK 0
 #define BOOT_VERDICT_ENGINE 1
 #define BOOT_VERDICT_STAGE 2
@@ -174,6 +175,10 @@ long long pcs_boot_cycles_tolerance(void);
 long long pcs_boot_fuse_end(void);
 void pcs_boot_expect_reports(void);
 void pcs_boot_print(void);
+void pcs_boot_power_phase(long long cycles, long long slack);
+void pcs_boot_power_dead(int bank, int dead);
+int pcs_boot_dead(int bank);
+long long pcs_boot_power_cycles(void);
 
 /* boot as seen by the block model */
 int pcs_model_boot_check(void);

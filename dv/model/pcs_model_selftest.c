@@ -428,8 +428,9 @@ static void check_boot_fuses(void) {
   EXPECT(ROLE(0) == 0 && ROLE(1) == 1 && pcs_boot_owner(7) == 3 && ROLE(8) == 2 && ROLE(9) == 2,
          "strap low does not give the reset roles");
   EXPECT(pcs_boot_live(3) && !pcs_boot_live(4), "live channels without retirements");
-  /* clear 1,088, words 0 to 7 at latencies 3, 0, 7, 1, 1, 1, 1, 1 plus two each, the timeout, a step */
-  EXPECT(pcs_boot_cycles_estimate(4096) == 4096 && pcs_boot_cycles_estimate(0) == 1088 + 31 + 258 + 8,
+  /* power phase 1,024, clear 1,088, words 0 to 7 at latencies 3, 0, 7, 1, 1, 1, 1, 1 plus two each, the
+     timeout, a step */
+  EXPECT(pcs_boot_cycles_estimate(4096) == 4096 && pcs_boot_cycles_estimate(0) == 1024 + 1088 + 31 + 258 + 8,
          "boot without the test estimated at %lld", pcs_boot_cycles_estimate(0));
 }
 
@@ -469,7 +470,7 @@ static void check_boot_repair(void) {
   /* a fault-free bank: 70 operations a word over 1,088 words and the clear, five banks per engine */
   pcs_boot_configure(4, 2);
   pcs_boot_strap(1);
-  EXPECT(pcs_boot_cycles_estimate(0) == 1088 + 20 * 3 + 5 * (8 + 76160 + 1088) + 8,
+  EXPECT(pcs_boot_cycles_estimate(0) == 1024 + 1088 + 20 * 3 + 5 * (8 + 76160 + 1088) + 8,
          "boot with the test estimated at %lld", pcs_boot_cycles_estimate(0));
   EXPECT(pcs_boot_value(BOOT_RETESTS) == 0 && pcs_boot_value(BOOT_ALARMS) == 0, "fault-free boot repairs");
 }
@@ -730,6 +731,53 @@ static void check_boot_cam_order(void) {
          pcs_boot_value(BOOT_AMBIGUOUS));
 }
 
+/* banks that did not come up in the power phase: left out of the boot test and retired at boot */
+static void check_boot_power(void) {
+  pcs_boot_configure(4, 2);
+  pcs_boot_strap(1);
+  pcs_boot_power_dead(3, 1);
+  row_fault(6, 9);
+  EXPECT(pcs_boot_predict() == 1, "power case not predicted");
+  EXPECT(pcs_boot_value(BOOT_TESTS) == 9 && pcs_boot_value(BOOT_RETESTS) == 1 && pcs_boot_value(BOOT_POWER_DEAD) == 1,
+         "power case: %d tests, %d retests", pcs_boot_value(BOOT_TESTS), pcs_boot_value(BOOT_RETESTS));
+  EXPECT(pcs_boot_value(BOOT_REPAIR_REG) == 0x010001 && pcs_boot_value(BOOT_RETIRED0_REG) == 0x08 &&
+             pcs_boot_retired(3) && !pcs_boot_retired(6),
+         "power case: BOOT_REPAIR 0x%x, BOOT_RETIRED0 0x%x", pcs_boot_value(BOOT_REPAIR_REG),
+         pcs_boot_value(BOOT_RETIRED0_REG));
+  EXPECT(ROLE(2) == 0 && ROLE(3) == 4 && ROLE(4) == 1 && pcs_boot_owner(4) == 1 && ROLE(8) == 1 &&
+             pcs_boot_owner(8) == 3 && ROLE(9) == 3 && pcs_boot_value(BOOT_NO_SPARE) == 0,
+         "power case: roles around the bank that did not come up");
+  EXPECT(pcs_boot_value(BOOT_ALARMS) == 0x10C, "power case alarms 0x%x", pcs_boot_value(BOOT_ALARMS));
+  /* engine 1 fails bank 6 at 230,680 and retests it to 303,392; engine 0 ends bank 9 at 386,280 */
+  EXPECT(pcs_boot_cycles_estimate(0) == 1024 + 1088 + 60 + 386280 + 8,
+         "power case: boot estimated at %lld", pcs_boot_cycles_estimate(0));
+  pcs_boot_power_phase(3000, 6);
+  EXPECT(pcs_boot_cycles_estimate(0) == 3000 + 1088 + 60 + 386280 + 8 && pcs_boot_cycles_tolerance() == 128 + 6 + 160 + 64 * 10,
+         "power case: a late acknowledge gives %lld +- %lld", pcs_boot_cycles_estimate(0), pcs_boot_cycles_tolerance());
+  pcs_model_report_clear();
+  pcs_boot_expect_reports();
+  EXPECT(pcs_model_report_take((int)PCS_CLASS_POWER, 3, 0, (int)PCS_POWER_ERR_BOOT) &&
+             pcs_model_report_take((int)PCS_CLASS_RETIRE, 3, 0, 0) &&
+             pcs_model_report_take((int)PCS_CLASS_REPAIR, 6, 1024 + 9, 0) && pcs_model_report_count() == 1,
+         "power case: reports not as worked out, %d left", pcs_model_report_count());
+  pcs_model_report_clear();
+
+  /* strap low, banks 0 and 9 down: eight banks for four channels and no spare */
+  pcs_boot_configure(4, 2);
+  pcs_boot_strap(0);
+  pcs_boot_power_dead(0, 1);
+  pcs_boot_power_dead(9, 1);
+  EXPECT(pcs_boot_predict() == 1, "power case without the test not predicted");
+  EXPECT(ROLE(1) == 0 && pcs_boot_owner(1) == 0 && ROLE(2) == 1 && ROLE(8) == 1 && pcs_boot_owner(8) == 3 &&
+             ROLE(0) == 4 && ROLE(9) == 4 && pcs_boot_value(BOOT_LIVE) == 4 && pcs_boot_value(BOOT_NO_SPARE) == 1,
+         "power case without the test: roles");
+  EXPECT(pcs_boot_value(BOOT_ALARMS) == 0x118 && pcs_boot_value(BOOT_REPAIR_REG) == 0x020000 &&
+             pcs_boot_value(BOOT_RETIRED0_REG) == 0x201,
+         "power case without the test: alarms 0x%x, BOOT_REPAIR 0x%x", pcs_boot_value(BOOT_ALARMS),
+         pcs_boot_value(BOOT_REPAIR_REG));
+  pcs_boot_configure(4, 2);
+}
+
 /* a fuse load that times out at word 5 with the strap high: the boot test runs on the records
    loaded before it, and the banks whose words were never read get soft repair alone */
 static void check_boot_timeout(void) {
@@ -780,9 +828,10 @@ static void check_boot_timeout(void) {
          "timeout case verdicts: bank %lld at %lld, bank %lld at %lld", pcs_boot_verdict(0, BOOT_VERDICT_BANK),
          pcs_boot_verdict(0, BOOT_VERDICT_CYCLE), pcs_boot_verdict(1, BOOT_VERDICT_BANK),
          pcs_boot_verdict(1, BOOT_VERDICT_CYCLE));
-  /* clear, words 0 to 4 at latencies 2, 2, 2, 1, 2 plus two each, the timeout of word 5, the test */
-  EXPECT(pcs_boot_cycles_estimate(0) == 1088 + 19 + 258 + 463536 + 8 &&
-             pcs_boot_fuse_end() == 1088 + 19 + 258 + 8 * 20,
+  /* power phase, clear, words 0 to 4 at latencies 2, 2, 2, 1, 2 plus two each, the timeout of word 5,
+     the test */
+  EXPECT(pcs_boot_cycles_estimate(0) == 1024 + 1088 + 19 + 258 + 463536 + 8 &&
+             pcs_boot_fuse_end() == 1024 + 1088 + 19 + 258 + 8 * 20,
          "timeout case: boot estimated at %lld, fuse end %lld", pcs_boot_cycles_estimate(0), pcs_boot_fuse_end());
 
   /* the refused word, the timeout at word 5 of bank 2, and the repairs of both banks */
@@ -814,6 +863,7 @@ int pcs_model_selftest(void) {
   check_boot_retire();
   check_boot_cam_order();
   check_boot_timeout();
+  check_boot_power();
   failures += pcs_model_rotation_selftest();
   pcs_model_set_verbose(0);
   failures += pcs_model_errors();
