@@ -52,6 +52,7 @@ typedef struct {
   int addr;
   int syndrome;
   slot_t *slot;
+  int optional;
 } report_t;
 
 typedef struct {
@@ -87,6 +88,7 @@ typedef struct {
   int verbose;
 
   long long last_reset;
+  long long reset_first;
   long long release;
   int in_reset;
 
@@ -100,6 +102,10 @@ typedef struct {
   unsigned tte_elem[PCS_ELEMENTS];
   unsigned active_test_ctrl;
   unsigned active_march_ctrl;
+  unsigned active_march_elem[PCS_ELEMENTS];
+  unsigned pwr_ctrl;
+  unsigned pwr_pace;
+  unsigned pwr_timeout;
   long long active_changed;
   int global_pending;
   int global_channel;
@@ -159,6 +165,17 @@ static int boot_tracking;
 static int init_finished(long long cycle);
 static void rotation_reset(void);
 static void rotation_enable(int enabled, long long cycle);
+static void power_setup(int banks);
+static void power_reset(void);
+static void power_advance(long long now);
+static void power_commit(long long cycle);
+static void power_boundary(int channel, long long cycle);
+static void power_boot_done(long long cycle);
+static void power_finalize(void);
+static void power_observe_read(int reg, unsigned index, unsigned value, long long cycle);
+static int power_packet_suspect(const slot_t *slot, long long cycle);
+static void power_judge_snapshot(const unsigned *last, const unsigned *now, long long first_cycle, long long cycle);
+static unsigned power_active_ctrl(void);
 static int error_count;
 static char first_error[512];
 
@@ -240,6 +257,13 @@ static void add_report(int error_class, int memory, int addr, int syndrome, slot
   report->addr = addr;
   report->syndrome = syndrome;
   report->slot = slot;
+  report->optional = 0;
+}
+
+/* a report the block may or may not log, matched only when nothing else matches */
+static void optional_report(int error_class, int memory, int addr, int syndrome) {
+  add_report(error_class, memory, addr, syndrome, NULL);
+  model.reports[model.report_count - 1].optional = 1;
 }
 
 void pcs_model_expect_report(int error_class, int memory, int addr, int syndrome) {
@@ -257,6 +281,8 @@ static int report_live(const report_t *report) {
   return report->slot == NULL || report->slot->dropped != 1;
 }
 
+static int report_counted(const report_t *report) { return report_live(report) && !report->optional; }
+
 static int report_memory(const report_t *report) {
   if (report->memory == -2) {
     return report->slot ? report->slot->bank : -1;
@@ -268,17 +294,19 @@ int pcs_model_report_count(void) {
   size_t index;
   int count = 0;
   for (index = 0; index < model.report_count; index++) {
-    count += report_live(&model.reports[index]);
+    count += report_counted(&model.reports[index]);
   }
   return count;
 }
 
 int pcs_model_report_take(int error_class, int memory, int addr, int syndrome) {
   size_t index;
+  size_t pass;
+  for (pass = 0; pass < 2; pass++)
   for (index = 0; index < model.report_count; index++) {
     report_t *report = &model.reports[index];
     int expected_memory = report_memory(report);
-    if (!report_live(report) || report->error_class != error_class) {
+    if (!report_live(report) || report->error_class != error_class || report->optional != (int)pass) {
       continue;
     }
     if (report->addr >= 0 && report->addr != addr) {
@@ -304,8 +332,8 @@ void pcs_model_report_dump(void) {
   for (index = 0; index < model.report_count; index++) {
     report_t *report = &model.reports[index];
     if (report_live(report)) {
-      printf("  expected report: class %d memory %d addr %d syndrome 0x%02x\n", report->error_class,
-             report_memory(report), report->addr, report->syndrome);
+      printf("  expected report: class %d memory %d addr %d syndrome 0x%02x%s\n", report->error_class,
+             report_memory(report), report->addr, report->syndrome, report->optional ? " (optional)" : "");
     }
   }
   fflush(stdout);
@@ -507,6 +535,10 @@ static void reset_registers(void) {
   model.tte_elem[4] = PCS_TTE_ELEM_RESET_4;
   model.tte_elem[5] = PCS_TTE_ELEM_RESET_5;
   model.tte_elem[6] = PCS_TTE_ELEM_RESET_6;
+  memcpy(model.active_march_elem, model.march_elem, sizeof(model.active_march_elem));
+  model.pwr_ctrl = PCS_PWR_CTRL_RESET;
+  model.pwr_pace = PCS_PWR_PACE_RESET;
+  model.pwr_timeout = PCS_PWR_TIMEOUT_RESET;
   memset(model.rw, 0, sizeof(model.rw));
   model.rw[PCS_ALARM_ENABLE_OFFSET / 4] = PCS_ALARM_ENABLE_RESET;
   model.ref_addr = 0;
@@ -547,6 +579,7 @@ static void reset_state(void) {
   }
   reset_registers();
   rotation_reset();
+  power_reset();
   model.ref = (uint64_t *)calloc(ref_words() ? ref_words() : 1, sizeof(uint64_t));
   for (addr = 0; addr < ref_words(); addr++) {
     model.ref[addr] = secded_encode(0, addr);
@@ -562,6 +595,7 @@ void pcs_model_configure(int channels, int spares, int drop_slack) {
   model.spares = spares;
   model.drop_slack = drop_slack > 0 ? drop_slack : DEFAULT_DROP_SLACK;
   pcs_boot_configure(channels, spares);
+  power_setup(2 * channels + spares);
   reset_state();
 }
 
@@ -569,6 +603,7 @@ void pcs_model_reset(long long cycle) {
   if (!model.in_reset) {
     reset_state();
     model.in_reset = 1;
+    model.reset_first = cycle;
   }
   model.last_reset = cycle;
   model.release = cycle + 1;
@@ -590,6 +625,7 @@ void pcs_model_boundary(int channel, long long cycle) {
     return;
   }
   state = &model.channel[channel];
+  power_advance(cycle);
   if (init_finished(cycle) == 0) {
     model.ignored_starts++;
     model.last_ignored = cycle;
@@ -625,6 +661,8 @@ void pcs_model_boundary(int channel, long long cycle) {
     model.tte_seen |= (model.active_test_ctrl >> PCS_TEST_CTRL_TRANSPARENT_SHIFT) & 1u;
     model.scrub_seen |= (model.active_test_ctrl >> PCS_TEST_CTRL_SCRUB_SHIFT) & 1u;
     model.active_march_ctrl = model.march_ctrl;
+    memcpy(model.active_march_elem, model.march_elem, sizeof(model.active_march_elem));
+    power_commit(cycle);
     model.global_pending = 0;
     model.global_changed = cycle;
     model.active_changed = cycle;
@@ -632,6 +670,7 @@ void pcs_model_boundary(int channel, long long cycle) {
 
   state->open = new_slot(channel, cycle);
   state->last_boundary = cycle;
+  power_boundary(channel, cycle);
   if (model.verbose > 1) {
     printf("model: %lld boundary ch %d seq %u enable %d words %u\n", cycle, channel, state->open->seq,
            state->open->enabled, state->open->words);
@@ -657,6 +696,7 @@ void pcs_model_event(int channel, int bin, long long cycle) {
   secded_result_t decoded;
 
   leave_reset(cycle);
+  power_advance(cycle);
   if (channel < 0 || channel >= model.channels) {
     pcs_model_fail("event on channel %d", channel);
     return;
@@ -848,6 +888,7 @@ void pcs_model_observe_bank(int channel, int has_bank, long long cycle) {
 
 void pcs_model_finalize(void) {
   int channel;
+  power_finalize();
   while (model.queue_head < model.queue_count) {
     slot_t *slot = model.queue[model.queue_head++];
     if (slot->dropped != 1) {
@@ -1103,7 +1144,10 @@ int pcs_model_beat(int tid, int tuser, int tlast, int data0, int data1, int data
   secded_result_t ref = {0, 0, 0};
   int ref_addr;
 
+  int suspect;
+
   leave_reset(cycle);
+  power_advance(cycle);
   model.beats++;
   if (model.packet == NULL) {
     size_t index;
@@ -1133,6 +1177,8 @@ int pcs_model_beat(int tid, int tuser, int tlast, int data0, int data1, int data
   }
   slot = model.packet;
   expected_word = model.beat;
+  /* a bank whose power was lost in service holds nothing to compare */
+  suspect = power_packet_suspect(slot, cycle);
 
   if (tid != slot->channel || seq != slot->seq) {
     pcs_model_fail("%lld: beat %u of channel %d sequence %u shows tid %d sequence %u", cycle, expected_word,
@@ -1147,7 +1193,7 @@ int pcs_model_beat(int tid, int tuser, int tlast, int data0, int data1, int data
                    expected_word, zero);
   }
 
-  if (slot->image != NULL && expected_word < BANK_WORDS) {
+  if (slot->image != NULL && expected_word < BANK_WORDS && suspect == 0) {
     hist = secded_decode(hist_read(slot, (int)expected_word), 0);
     if (hist.data != bins || hist.state != hist_state) {
       pcs_model_fail("%lld: channel %d seq %u word %u: bins %012llx state %u, expected %012llx state %u",
@@ -1202,7 +1248,11 @@ int pcs_model_beat(int tid, int tuser, int tlast, int data0, int data1, int data
     pcs_model_fail("%lld: channel %d seq %u word %u of %u: tlast %d", cycle, slot->channel, slot->seq,
                    expected_word, slot->words, tlast);
   }
-  if (invalid != ((expected_word + 1 == slot->words) ? (unsigned)model.invalid : 0u)) {
+  if (expected_word + 1 == slot->words && suspect == 1) {
+    model.invalid = 1;
+  }
+  if (expected_word + 1 == slot->words && suspect == 2 && !model.invalid) {
+  } else if (invalid != ((expected_word + 1 == slot->words) ? (unsigned)model.invalid : 0u)) {
     pcs_model_fail("%lld: channel %d seq %u word %u: invalid flag %u, expected %u", cycle, slot->channel,
                    slot->seq, expected_word, invalid,
                    (expected_word + 1 == slot->words) ? (unsigned)model.invalid : 0u);
@@ -1291,7 +1341,18 @@ enum {
   REG_BOOT_CYCLES,
   REG_BOOT_RETIRED0,
   REG_BOOT_RETIRED1,
-  REG_ROW_MAP
+  REG_ROW_MAP,
+  REG_PWR_CTRL,
+  REG_PWR_PACE,
+  REG_PWR_TIMEOUT,
+  REG_ACTIVE_PWR_CTRL,
+  REG_PACE_STATUS,
+  REG_PACE_SLOT,
+  REG_PWR_GATINGS,
+  REG_PWR_WAKES,
+  REG_PWR_WAKE_FAILS,
+  REG_PWR_ERRORS,
+  REG_BANK_POWER
 };
 
 enum { ACCESS_RO, ACCESS_RW, ACCESS_WO, ACCESS_W1C };
@@ -1346,7 +1407,21 @@ static int decode_register(unsigned addr, unsigned *index) {
     case PCS_BOOT_CYCLES_OFFSET: return REG_BOOT_CYCLES;
     case PCS_BOOT_RETIRED0_OFFSET: return REG_BOOT_RETIRED0;
     case PCS_BOOT_RETIRED1_OFFSET: return REG_BOOT_RETIRED1;
+    case PCS_PWR_CTRL_OFFSET: return REG_PWR_CTRL;
+    case PCS_PWR_PACE_OFFSET: return REG_PWR_PACE;
+    case PCS_PWR_TIMEOUT_OFFSET: return REG_PWR_TIMEOUT;
+    case PCS_ACTIVE_PWR_CTRL_OFFSET: return REG_ACTIVE_PWR_CTRL;
+    case PCS_PACE_STATUS_OFFSET: return REG_PACE_STATUS;
+    case PCS_PACE_SLOT_OFFSET: return REG_PACE_SLOT;
+    case PCS_PWR_GATINGS_OFFSET: return REG_PWR_GATINGS;
+    case PCS_PWR_WAKES_OFFSET: return REG_PWR_WAKES;
+    case PCS_PWR_WAKE_FAILS_OFFSET: return REG_PWR_WAKE_FAILS;
+    case PCS_PWR_ERRORS_OFFSET: return REG_PWR_ERRORS;
     default: break;
+  }
+  if (addr >= PCS_BANK_POWER_BASE && addr < PCS_BANK_POWER_BASE + PCS_BANK_POWER_STRIDE * banks) {
+    *index = (addr - PCS_BANK_POWER_BASE) / PCS_BANK_POWER_STRIDE;
+    return REG_BANK_POWER;
   }
   if (addr >= PCS_ROW_MAP_BASE && addr < PCS_ROW_MAP_BASE + PCS_ROW_MAP_STRIDE * ((banks + 1u) / 2u)) {
     *index = (addr - PCS_ROW_MAP_BASE) / PCS_ROW_MAP_STRIDE;
@@ -1407,6 +1482,9 @@ static int register_access(int reg) {
     case REG_CH_CFG:
     case REG_MARCH_ELEM:
     case REG_TTE_ELEM:
+    case REG_PWR_CTRL:
+    case REG_PWR_PACE:
+    case REG_PWR_TIMEOUT:
     case REG_REF_ADDR:
     case REG_REF_WDATA0:
     case REG_REF_WDATA1:
@@ -1435,6 +1513,10 @@ static unsigned register_mask(int reg) {
     case REG_MARCH_CTRL: return 0x7F0Fu;
     case REG_TTE_CTRL: return 0x7F0Fu;
     case REG_CH_CFG: return 0x7u;
+    case REG_PWR_CTRL:
+      return (1u << PCS_PWR_CTRL_GATE_SPARES_SHIFT) | (1u << PCS_PWR_CTRL_GATE_RETIRED_SHIFT);
+    case REG_PWR_PACE: return (1u << PCS_PWR_PACE_WIDTH) - 1u;
+    case REG_PWR_TIMEOUT: return (1u << PCS_PWR_TIMEOUT_WIDTH) - 1u;
     case REG_REF_ADDR: return 0x3FFFu;
     case REG_REF_WDATA1: return 0xFFFFu;
     case REG_ALARM_ENABLE: return (1u << PCS_ALARM_BITS) - 1u;
@@ -1473,6 +1555,9 @@ static unsigned *register_store(int reg, unsigned index, unsigned addr) {
     case REG_CH_CFG: return &model.channel[index].shadow_cfg;
     case REG_MARCH_ELEM: return &model.march_elem[index];
     case REG_TTE_ELEM: return &model.tte_elem[index];
+    case REG_PWR_CTRL: return &model.pwr_ctrl;
+    case REG_PWR_PACE: return &model.pwr_pace;
+    case REG_PWR_TIMEOUT: return &model.pwr_timeout;
     case REG_REF_ADDR: return &model.ref_addr;
     case REG_REF_WDATA0: return &model.ref_wdata0;
     case REG_REF_WDATA1: return &model.ref_wdata1;
@@ -1517,6 +1602,7 @@ void pcs_model_track_boot(int enable) { boot_tracking = enable; }
 void pcs_model_boot_done(long long cycle) {
   if (model.boot_done >= 0) return;
   model.boot_done = cycle;
+  power_boot_done(cycle);
   if (model.last_ignored >= cycle - BOOT_WINDOW) {
     pcs_model_fail("testbench drove a slot start at %lld, too close to the boot_done_o rise at %lld",
                    model.last_ignored, cycle);
@@ -1717,6 +1803,12 @@ static unsigned expected_read(int reg, unsigned index, unsigned addr, long long 
     case REG_ACTIVE_MARCH_CTRL:
       *value = model.active_march_ctrl;
       return recent(model.active_changed, cycle) ? 0u : 0xFFFFFFFFu;
+    case REG_ACTIVE_PWR_CTRL:
+      *value = power_active_ctrl();
+      return recent(model.active_changed, cycle) ? 0u : 0xFFFFFFFFu;
+    case REG_PWR_CTRL:
+    case REG_PWR_PACE:
+    case REG_PWR_TIMEOUT:
     case REG_TEST_CTRL:
     case REG_SCRUB_INTERVAL:
     case REG_MARCH_CTRL:
@@ -1833,7 +1925,9 @@ static const char *register_name(int reg) {
       "FI_BANK_MASK1", "FI_BANK_ARM",  "FI_REF_SEL",   "FI_REF_MASK0",   "FI_REF_MASK1",
       "FI_REF_ARM",    "CAM_ENTRY",    "CAM_STATUS",   "TTE_STATUS",     "SCRUB_STATUS",
       "BOOT_STATUS",   "BOOT_FUSE",    "BOOT_REPAIR",  "BOOT_CYCLES",    "BOOT_RETIRED0",
-      "BOOT_RETIRED1", "ROW_MAP"};
+      "BOOT_RETIRED1", "ROW_MAP",      "PWR_CTRL",     "PWR_PACE",       "PWR_TIMEOUT",
+      "ACTIVE_PWR_CTRL", "PACE_STATUS", "PACE_SLOT",   "PWR_GATINGS",    "PWR_WAKES",
+      "PWR_WAKE_FAILS", "PWR_ERRORS",  "BANK_POWER"};
   return names[reg];
 }
 
@@ -1848,6 +1942,7 @@ int pcs_model_apb(int write, int addr, int wdata, int strb, int rdata, int slver
   unsigned command = (unsigned)wdata & written_bits;
 
   leave_reset(cycle);
+  power_advance(cycle);
   reg = decode_register(address, &index);
   if (write && register_access(reg) == ACCESS_RW) {
     merged = (*register_store(reg, index, address) & ~written_bits) | ((unsigned)wdata & written_bits);
@@ -1871,8 +1966,14 @@ int pcs_model_apb(int write, int addr, int wdata, int strb, int rdata, int slver
                      cycle, register_name(reg), address, (unsigned)rdata, value & mask, mask);
     }
     if (reg == REG_CH_STATE) {
-      pcs_model_observe_bank((int)index, ((unsigned)rdata >> PCS_CH_STATE_HAS_BANK_SHIFT) & 1u, cycle);
+      slot_t *open = model.channel[index].open;
+      int has_bank = (int)(((unsigned)rdata >> PCS_CH_STATE_HAS_BANK_SHIFT) & 1u);
+      pcs_model_observe_bank((int)index, has_bank, cycle);
+      if (open != NULL && open->bank < 0 && has_bank && !recent(model.channel[index].last_boundary, cycle)) {
+        open->bank = (int)field((unsigned)rdata, PCS_CH_STATE_BANK_SHIFT, PCS_CH_STATE_BANK_WIDTH);
+      }
     }
+    power_observe_read(reg, index, (unsigned)rdata, cycle);
   }
   return error_count != errors_before;
 }
@@ -2186,6 +2287,7 @@ int pcs_model_roles_check(long long first_cycle, long long cycle) {
   if (under_count >= 2) {
     rotation.stats[MODEL_ROT_TWO_UNDER_TEST]++;
   }
+  power_judge_snapshot(rotation.last, rotation.pending, first_cycle, cycle);
   memcpy(rotation.last, rotation.pending, sizeof(rotation.last));
   rotation.last_cycle = cycle;
   rotation.last_first = first_cycle;
@@ -2405,5 +2507,2234 @@ int pcs_model_rotation_selftest(void) {
   failures += rot_expect("snapshot across reset", found + (int)rotation.stats[MODEL_ROT_SNAPSHOTS], 0);
 
   rotation = saved;
+  return failures;
+}
+
+/* bank power, judged from the pins, the register reads and the role snapshots */
+
+#define PWR_MAX_BANKS ROT_MAX_BANKS
+#define PWR_LONG_AGO (-(1ll << 60))
+#define PWR_SYNC_MIN 2
+#define PWR_SYNC_MAX 3
+#define PWR_PHASE_LOW 1024
+/* the block may settle a threshold this many cycles either way: two or three synchronizer cycles and a
+   counter that starts a cycle late */
+#define PWR_SLACK 4
+/* a register shows a change this many cycles after its cause */
+#define PWR_READ_SLACK 8
+/* a power error reaches BANK_POWER, PWR_ERRORS and the logger this many cycles after its cause */
+#define PWR_ERROR_LATENCY 20
+/* a retired bank is switched off within four cycles of settling and a decision, judged with room for the
+   snapshot that showed it retired */
+#define PWR_OFF_LIMIT 48
+/* a chosen spare in retention is woken within this many cycles of the choice being seen */
+#define PWR_WAKE_LIMIT 16
+/* a woken spare stays chosen at least through its check of about 1,030 cycles */
+#define PWR_CHOICE_HOLD 900
+#define PWR_PACE_SLACK 8
+/* the wake check waits for a march engine, which may run a whole test of about 160,000 cycles first */
+#define PWR_CHECK_LATE 200000
+#define PWR_CHECK_MIN 1000
+#define PWR_MAX_FLIPS 64
+#define PWR_MAX_FAULTS 32
+#define PWR_MAX_CHOICES 64
+#define PWR_UNTRACKED_SLACK 8
+
+typedef struct {
+  long long cycle;
+  unsigned char req;
+  unsigned char ret;
+  unsigned char ack;
+} pin_state_t;
+
+typedef struct {
+  long long cycle;
+  int certain;
+} power_event_t;
+
+typedef struct {
+  pin_state_t *pins;
+  size_t pin_count;
+  size_t pin_capacity;
+
+  /* handshake as the block runs it since its reset */
+  long long edge;
+  long long edge_timeout_min;
+  long long edge_timeout_max;
+  int edge_open;
+  int error;
+  long long error_cycle;
+  int error_reason;
+  int error_role;
+  int error_boot;
+  long long spurious_at;
+  int spurious_value;
+
+  /* boot power phase, in cycles of the synchronized acknowledge */
+  long long phase_high_since;
+  long long phase_low_since;
+  int phase_rises;
+  int dead;
+  long long dead_cycle;
+
+  /* roles and fields as last seen */
+  int role;
+  int owner;
+  long long role_seen;
+  long long ready_from;
+  long long not_ready_seen;
+  unsigned test_seq;
+  int suspect_seen;
+  long long not_armed_seen;
+  int retire_expected;
+  long long retired_seen;
+
+  /* gating and wake */
+  long long gated;
+  long long wake;
+  unsigned wake_seq;
+  int wake_outcome;
+  int wake_first_fail;
+  int wake_judged;
+  long long wake_due;
+  long long off_due;
+  long long switched_off;
+  int flip_word[PWR_MAX_FLIPS];
+  uint64_t flip_mask[PWR_MAX_FLIPS];
+  int flips;
+  march_fault_t faults[PWR_MAX_FAULTS];
+  int fault_count;
+  unsigned char repaired[MARCH_WORDS];
+  int repairs;
+} power_bank_t;
+
+typedef struct {
+  int bank;
+  long long lo;
+  long long hi;
+  long long last_seen;
+  long long ended;
+  int suspect;
+  int pending_pace;
+  long long pace_timer;
+  long long pace_min;
+  int chosen;
+  long long chosen_first;
+  long long chosen_last;
+  int inferred;
+} arming_t;
+
+typedef struct {
+  long long cycle;
+  int spare;
+  size_t arming;
+} choice_t;
+
+typedef struct {
+  long long cycle;
+  long long least;
+  long long largest;
+} pace_change_t;
+
+typedef struct {
+  int tracking;
+  int selftest;
+  int violations;
+  int banks;
+  long long now;
+  power_bank_t bank[PWR_MAX_BANKS];
+
+  /* configuration in force, with the values before the last commit */
+  unsigned active_ctrl;
+  unsigned active_pace;
+  unsigned active_timeout;
+  unsigned old_ctrl;
+  unsigned old_timeout;
+  long long config_changed;
+
+  /* events since reset */
+  power_event_t *gatings;
+  size_t gating_count;
+  size_t gating_capacity;
+  power_event_t *wakes;
+  size_t wake_count;
+  size_t wake_capacity;
+  power_event_t *errors;
+  size_t error_count;
+  size_t error_capacity;
+  power_event_t *wake_fails;
+  size_t wake_fail_count;
+  size_t wake_fail_capacity;
+
+  /* slot length and pace in force */
+  int measure_channel;
+  long long measure_start;
+  long long measured;
+  int measured_valid;
+  long long measure_changed;
+  int measure_uncertain;
+  long long alternative;
+  int alternative_measured;
+  int alternative_valid;
+  pace_change_t *paces;
+  size_t pace_count;
+  size_t pace_capacity;
+
+  /* boot power phase */
+  int phase_started;
+  long long phase_start;
+  long long phase_end;
+  int phase_ambiguous;
+  long long boot_done;
+  long long early_edge;
+  int early_bank;
+
+  /* armings and choices */
+  arming_t *armings;
+  size_t arming_count;
+  size_t arming_capacity;
+  long long none_seen;
+  long long none_seen_before;
+  choice_t choices[PWR_MAX_CHOICES];
+  int choice_count;
+  unsigned tests_done;
+  int no_spare_expected;
+  long long snapshot_first;
+  long long snapshot_cycle;
+  unsigned snapshot_power[PWR_MAX_BANKS];
+  uint64_t snapshot_power_mask;
+  long long stats[MODEL_PWR_VALUES];
+} power_t;
+
+static power_t power;
+
+static void power_fail(const char *format, ...) {
+  char text[400];
+  va_list args;
+  va_start(args, format);
+  vsnprintf(text, sizeof(text), format, args);
+  va_end(args);
+  power.violations++;
+  if (!power.selftest) {
+    pcs_model_fail("%s", text);
+  } else if (model.verbose > 1) {
+    printf("model power selftest: %s\n", text);
+  }
+}
+
+static void power_log(power_event_t **events, size_t *count, size_t *capacity, long long cycle, int certain) {
+  *events = (power_event_t *)grow(*events, capacity, *count + 1, sizeof(power_event_t));
+  (*events)[*count].cycle = cycle;
+  (*events)[*count].certain = certain;
+  (*count)++;
+}
+
+/* events up to a cycle: certain ones, or all */
+static long long power_count(const power_event_t *events, size_t count, long long cycle, int all) {
+  size_t index;
+  long long total = 0;
+  for (index = 0; index < count; index++) {
+    if (events[index].cycle <= cycle && (all || events[index].certain)) {
+      total++;
+    }
+  }
+  return total;
+}
+
+static const pin_state_t *pin_at(int bank, long long cycle) {
+  const power_bank_t *state = &power.bank[bank];
+  size_t index = state->pin_count;
+  while (index > 1 && state->pins[index - 1].cycle > cycle) {
+    index--;
+  }
+  return &state->pins[index - 1];
+}
+
+static const pin_state_t *pin_now(int bank) { return &power.bank[bank].pins[power.bank[bank].pin_count - 1]; }
+
+/* the request held at one value over a window of cycles */
+static int req_held(int bank, int value, long long from, long long to) {
+  const power_bank_t *state = &power.bank[bank];
+  size_t index;
+  if (pin_at(bank, from)->req != value) {
+    return 0;
+  }
+  for (index = 1; index < state->pin_count; index++) {
+    if (state->pins[index].cycle > from && state->pins[index].cycle <= to && state->pins[index].req != value) {
+      return 0;
+    }
+  }
+  return 1;
+}
+
+static int power_in_reset(long long cycle) { return model.in_reset && cycle <= model.last_reset + 1; }
+
+static int gate_spares(unsigned ctrl) { return (int)((ctrl >> PCS_PWR_CTRL_GATE_SPARES_SHIFT) & 1u); }
+
+static int gate_retired(unsigned ctrl) { return (int)((ctrl >> PCS_PWR_CTRL_GATE_RETIRED_SHIFT) & 1u); }
+
+/* a control bit in force over a window, also allowing for the commit landing a few cycles late */
+static int ctrl_held(int retired, int value, long long from) {
+  int now = retired ? gate_retired(power.active_ctrl) : gate_spares(power.active_ctrl);
+  int before = retired ? gate_retired(power.old_ctrl) : gate_spares(power.old_ctrl);
+  if (now != value) {
+    return 0;
+  }
+  return before == value || power.config_changed + PWR_READ_SLACK < from;
+}
+
+static int ctrl_possible(int retired, int value, long long from) {
+  int now = retired ? gate_retired(power.active_ctrl) : gate_spares(power.active_ctrl);
+  int before = retired ? gate_retired(power.old_ctrl) : gate_spares(power.old_ctrl);
+  return now == value || (before == value && power.config_changed + PWR_READ_SLACK >= from);
+}
+
+static long long timeout_cycles(unsigned value) { return value < PCS_PWR_TIMEOUT_MIN ? PCS_PWR_TIMEOUT_MIN : value; }
+
+/* pace in force */
+
+static long long pace_of(long long measured, int valid) {
+  long long pace = (long long)power.active_pace * PCS_PWR_PACE_UNIT;
+  if (pace == 0) {
+    return 0;
+  }
+  return valid && measured < pace ? measured : pace;
+}
+
+/* the pace the block may have in force now: with an uncertain measure, either of two */
+static long long pace_value(int largest) {
+  long long first = pace_of(power.measured, power.measured_valid);
+  long long second = power.alternative_valid ? pace_of(power.alternative, power.alternative_measured) : first;
+  if (largest) {
+    return first > second ? first : second;
+  }
+  return first < second ? first : second;
+}
+
+static void pace_update(long long cycle) {
+  long long least = pace_value(0);
+  long long largest = pace_value(1);
+  pace_change_t *last = power.pace_count ? &power.paces[power.pace_count - 1] : NULL;
+  if (last != NULL && last->least == least && last->largest == largest) {
+    return;
+  }
+  power.paces = (pace_change_t *)grow(power.paces, &power.pace_capacity, power.pace_count + 1, sizeof(pace_change_t));
+  power.paces[power.pace_count].cycle = cycle;
+  power.paces[power.pace_count].least = least;
+  power.paces[power.pace_count].largest = largest;
+  power.pace_count++;
+}
+
+/* least or largest pace in force over a window, with room for the block applying a change late */
+static long long pace_bound(long long from, long long to, int largest) {
+  long long result = -1;
+  size_t index;
+  for (index = 0; index < power.pace_count; index++) {
+    long long start = power.paces[index].cycle;
+    long long end = index + 1 < power.pace_count ? power.paces[index + 1].cycle + PWR_READ_SLACK : (1ll << 62);
+    long long pace = largest ? power.paces[index].largest : power.paces[index].least;
+    if (end < from || start > to) {
+      continue;
+    }
+    if (result < 0 || (largest ? pace > result : pace < result)) {
+      result = pace;
+    }
+  }
+  return result < 0 ? 0 : result;
+}
+
+/* the slot length, on the lowest channel whose current slot is enabled. Whether the boundary that
+   makes a channel the lowest starts its measure is left open, so the first length after it may be taken
+   one boundary later, and until then either value may be in force */
+static void power_boundary(int channel, long long cycle) {
+  int lowest = -1;
+  int index;
+  for (index = 0; index < model.channels; index++) {
+    if (model.channel[index].open != NULL && model.channel[index].open->enabled) {
+      lowest = index;
+      break;
+    }
+  }
+  if (lowest != power.measure_channel) {
+    power.measure_channel = lowest;
+    power.measure_start = lowest == channel ? cycle : -1;
+    power.measure_uncertain = lowest == channel;
+    return;
+  }
+  if (channel != lowest) {
+    return;
+  }
+  if (power.measure_start >= 0) {
+    long long length = cycle - power.measure_start;
+    long long limit = (1ll << PCS_PACE_SLOT_CYCLES_WIDTH) - 1;
+    if (power.measure_uncertain) {
+      power.alternative = power.measured;
+      power.alternative_measured = power.measured_valid;
+      power.alternative_valid = 1;
+      power.measure_uncertain = 0;
+    } else {
+      power.alternative_valid = 0;
+    }
+    power.measured = length > limit ? limit : length;
+    power.measured_valid = 1;
+    power.measure_changed = cycle;
+    pace_update(cycle);
+  }
+  power.measure_start = cycle;
+}
+
+static void power_commit(long long cycle) {
+  power.old_ctrl = power.active_ctrl;
+  power.old_timeout = power.active_timeout;
+  power.active_ctrl = model.pwr_ctrl;
+  power.active_pace = model.pwr_pace;
+  power.active_timeout = model.pwr_timeout;
+  power.config_changed = cycle;
+  pace_update(cycle);
+}
+/* errors */
+
+static void optional_report(int error_class, int memory, int addr, int syndrome);
+
+static void power_error(int bank, int reason, long long cause, int certain) {
+  power_bank_t *state = &power.bank[bank];
+  if (state->error == 1 || (state->error == 2 && !certain)) {
+    return;
+  }
+  state->error = certain ? 1 : 2;
+  state->error_cycle = cause;
+  state->error_reason = reason;
+  state->error_role = state->role_seen >= 0 && state->role_seen <= cause ? state->role : -1;
+  state->error_boot = power.boot_done < 0 || cause < power.boot_done;
+  state->edge_open = 0;
+  state->wake_due = -1;
+  state->off_due = -1;
+  power_log(&power.errors, &power.error_count, &power.error_capacity, cause, certain);
+  /* what the block does with an error in the middle of boot is left open, so its report is optional */
+  if (certain && !state->error_boot) {
+    add_report((int)PCS_CLASS_POWER, bank, 0, reason, NULL);
+    model.extra_class_count[PCS_CLASS_POWER]++;
+  } else {
+    optional_report((int)PCS_CLASS_POWER, bank, 0, reason);
+  }
+  if (model.verbose > 0) {
+    printf("model: %lld power error on bank %d, reason %d, %s\n", cause, bank, reason,
+           certain ? "certain" : "possible");
+  }
+}
+
+/* the boot power phase: every bank that came up low for 1,024 cycles of the synchronized acknowledge */
+
+static void phase_start(void) {
+  int bank;
+  power.phase_started = 1;
+  power.phase_start = model.release;
+  power.phase_end = -1;
+  power.phase_ambiguous = 0;
+  for (bank = 0; bank < power.banks; bank++) {
+    power_bank_t *state = &power.bank[bank];
+    int high = pin_at(bank, model.release - PWR_SYNC_MIN)->ack;
+    state->phase_high_since = high ? model.release : -1;
+    state->phase_low_since = high ? -1 : model.release;
+    state->phase_rises = high;
+    state->dead = 0;
+    state->dead_cycle = -1;
+    pcs_boot_power_dead(bank, 0);
+  }
+  pcs_boot_power_phase(PWR_PHASE_LOW, power.tracking ? 2 * PWR_SLACK : PWR_UNTRACKED_SLACK);
+}
+
+static void phase_dead(int bank, long long cycle, int certain) {
+  power_bank_t *state = &power.bank[bank];
+  if (state->dead) {
+    return;
+  }
+  state->dead = certain ? 1 : 2;
+  state->dead_cycle = cycle;
+  state->error = 1;
+  state->error_cycle = cycle;
+  state->error_reason = (int)PCS_POWER_ERR_BOOT;
+  state->error_boot = 1;
+  power_log(&power.errors, &power.error_count, &power.error_capacity, cycle, certain);
+  if (!certain) {
+    power.phase_ambiguous++;
+  }
+  pcs_boot_power_dead(bank, 1);
+  if (model.verbose > 0) {
+    printf("model: %lld bank %d did not come up in the boot power phase%s\n", cycle, bank,
+           certain ? "" : " (within the tolerance)");
+  }
+}
+
+/* an acknowledge change at the pin in the phase, seen by the block two cycles later */
+static void phase_ack(int bank, int value, long long cycle) {
+  power_bank_t *state = &power.bank[bank];
+  long long seen = cycle + PWR_SYNC_MIN;
+  if (state->dead) {
+    return;
+  }
+  if (value) {
+    state->phase_rises++;
+    state->phase_high_since = seen;
+    state->phase_low_since = -1;
+    if (state->phase_rises >= 2) {
+      phase_dead(bank, seen, 1);
+    }
+  } else {
+    long long high = seen - state->phase_high_since;
+    if (high >= PWR_PHASE_LOW - PWR_SLACK) {
+      phase_dead(bank, state->phase_high_since + PWR_PHASE_LOW, high >= PWR_PHASE_LOW + PWR_SLACK);
+      return;
+    }
+    state->phase_high_since = -1;
+    state->phase_low_since = seen;
+  }
+}
+
+/* the phase ends once every bank that came up has been low for 1,024 cycles; pins are final up to
+   the cycle before now */
+static void phase_advance(long long now) {
+  long long end = power.phase_start + PWR_PHASE_LOW - 1;
+  int bank;
+  if (!power.phase_started || power.phase_end >= 0) {
+    return;
+  }
+  for (bank = 0; bank < power.banks; bank++) {
+    power_bank_t *state = &power.bank[bank];
+    if (!state->dead && state->phase_high_since >= 0 &&
+        now - 1 + PWR_SYNC_MIN > state->phase_high_since + PWR_PHASE_LOW + PWR_SLACK) {
+      phase_dead(bank, state->phase_high_since + PWR_PHASE_LOW, 1);
+    }
+    if (state->dead) {
+      if (state->dead_cycle > end) {
+        end = state->dead_cycle;
+      }
+    } else if (state->phase_high_since >= 0) {
+      return;
+    } else if (state->phase_low_since + PWR_PHASE_LOW - 1 > end) {
+      end = state->phase_low_since + PWR_PHASE_LOW - 1;
+    }
+  }
+  if (now - 1 + PWR_SYNC_MIN <= end) {
+    return;
+  }
+  power.phase_end = end;
+  pcs_boot_power_phase(end - power.phase_start + 1, power.tracking ? 2 * PWR_SLACK : PWR_UNTRACKED_SLACK);
+  if (model.verbose > 0) {
+    printf("model: boot power phase ends at %lld, %lld cycles\n", end, end - power.phase_start + 1);
+  }
+}
+
+static int in_phase(long long cycle) {
+  return power.phase_started && (power.phase_end < 0 || cycle + PWR_SYNC_MIN <= power.phase_end);
+}
+
+/* deadlines, judged once the pins are final up to the cycle before now */
+static void power_advance(long long now) {
+  int bank;
+  if (now <= power.now) {
+    return;
+  }
+  power.now = now;
+  if (power_in_reset(now)) {
+    return;
+  }
+  if (!power.phase_started && now > model.release && model.release > 0) {
+    phase_start();
+  }
+  if (!power.tracking) {
+    return;
+  }
+  phase_advance(now);
+  for (bank = 0; bank < power.banks; bank++) {
+    power_bank_t *state = &power.bank[bank];
+    const pin_state_t *pins = pin_now(bank);
+
+    /* no acknowledge within the timeout: any acknowledge from now on comes too late */
+    if (state->edge_open && state->error != 1 &&
+        now + PWR_SYNC_MIN > state->edge + state->edge_timeout_max + PWR_SLACK) {
+      power_error(bank, pins->req ? (int)PCS_POWER_ERR_TIMEOUT_ENTER : (int)PCS_POWER_ERR_TIMEOUT_LEAVE,
+                  state->edge + state->edge_timeout_max, 1);
+    }
+
+    /* a spurious change is certain unless the request moved to it within the synchronizer's delay */
+    if (state->spurious_at >= 0 && now > state->spurious_at + PWR_SYNC_MAX) {
+      int followed = 0;
+      long long cycle;
+      for (cycle = state->spurious_at + 1; cycle <= state->spurious_at + PWR_SYNC_MAX; cycle++) {
+        followed |= pin_at(bank, cycle)->req == state->spurious_value;
+      }
+      power_error(bank, state->spurious_value ? (int)PCS_POWER_ERR_RISE_ON : (int)PCS_POWER_ERR_FALL_OFF,
+                  state->spurious_at + PWR_SYNC_MIN, !followed);
+      state->spurious_at = -1;
+    }
+
+    if (state->wake_due >= 0 && now > state->wake_due) {
+      if (pins->req && state->error == 0 && ctrl_held(0, 1, state->wake_due) && rotation_held(1, state->wake_due)) {
+        power_fail("%lld: bank %d was chosen in retention and is still not woken", state->wake_due, bank);
+      }
+      state->wake_due = -1;
+    }
+    if (state->off_due >= 0 && now > state->off_due) {
+      if (!pins->req && state->error == 0 && ctrl_held(1, 1, state->off_due - PWR_OFF_LIMIT)) {
+        power_fail("%lld: retired bank %d is not switched off", state->off_due, bank);
+      }
+      state->off_due = -1;
+    }
+  }
+}
+/* the last arming, open or ended */
+static arming_t *arming_last(void) { return power.arming_count ? &power.armings[power.arming_count - 1] : NULL; }
+
+static arming_t *arming_open(void) {
+  arming_t *last = arming_last();
+  return last != NULL && last->ended < 0 ? last : NULL;
+}
+
+/* wake check of a bank as it stands, for an idle time of its cleared words */
+static march_bank_t power_scratch;
+
+static int wake_check_run(int bank, long long idle) {
+  const march_bank_t *booted = pcs_boot_bank(bank);
+  power_bank_t *state = &power.bank[bank];
+  int index;
+  march_bank_init(&power_scratch);
+  if (booted != NULL) {
+    memcpy(power_scratch.faults, booted->faults, sizeof(power_scratch.faults));
+    power_scratch.fault_count = booted->fault_count;
+  }
+  for (index = 0; index < state->fault_count && power_scratch.fault_count < MARCH_MAX_FAULTS; index++) {
+    power_scratch.faults[power_scratch.fault_count++] = state->faults[index];
+  }
+  power_scratch.entry[0] = (unsigned)pcs_boot_entry(bank, 0);
+  power_scratch.entry[1] = (unsigned)pcs_boot_entry(bank, 1);
+  for (index = 0; pcs_boot_cam(index) >= 0; index++) {
+    if (pcs_boot_cam(index) / MARCH_WORDS == bank) {
+      power_scratch.cam[pcs_boot_cam(index) % MARCH_WORDS] = 1;
+    }
+  }
+  for (index = 0; index < MARCH_WORDS; index++) {
+    power_scratch.cam[index] |= state->repaired[index];
+  }
+  return march_bank_wake_check(&power_scratch, idle, state->flip_word, state->flip_mask, state->flips);
+}
+
+/* 1 pass, 0 fail, -1 either, over the idle times the bank may have had */
+static int wake_predict(int bank, long long least_idle, long long most_idle, int *first_fail) {
+  int first = wake_check_run(bank, least_idle);
+  int fail_word = power_scratch.first_fail;
+  int second = wake_check_run(bank, most_idle);
+  *first_fail = first ? power_scratch.first_fail : fail_word;
+  return first == second ? first : -1;
+}
+
+static int cam_free_entries(void) {
+  int used = pcs_boot_value(BOOT_CAM_USED);
+  int bank;
+  for (bank = 0; bank < power.banks; bank++) {
+    used += power.bank[bank].repairs;
+  }
+  return (int)PCS_CAM_ENTRIES - used;
+}
+
+/* a failed wake check goes to the allocator: its words to the CAM and a retest with the program in
+   force, or retirement */
+static void wake_failed(int bank, long long cycle, int certain) {
+  power_bank_t *state = &power.bank[bank];
+  int total = power_scratch.fail_total;
+  int words[MARCH_WORDS];
+  int index;
+  int pass;
+  memcpy(words, power_scratch.fail_list, sizeof(int) * (size_t)total);
+  power_log(&power.wake_fails, &power.wake_fail_count, &power.wake_fail_capacity, cycle, certain);
+  if (!certain) {
+    optional_report((int)PCS_CLASS_MARCH_FAIL, bank, state->wake_first_fail, -1);
+    return;
+  }
+  add_report((int)PCS_CLASS_MARCH_FAIL, bank, state->wake_first_fail, -1, NULL);
+  model.extra_class_count[PCS_CLASS_MARCH_FAIL]++;
+  if (model.cam_open) {
+    return;
+  }
+  if (total > MARCH_LOG_SIZE || total > cam_free_entries()) {
+    add_report((int)PCS_CLASS_RETIRE, bank, 0, -1, NULL);
+    model.extra_class_count[PCS_CLASS_RETIRE]++;
+    state->retire_expected = 1;
+    state->wake_outcome = 2;
+    return;
+  }
+  for (index = 0; index < total; index++) {
+    state->repaired[words[index]] = 1;
+    state->repairs++;
+    add_report((int)PCS_CLASS_REPAIR, bank, words[index], -1, NULL);
+    model.extra_class_count[PCS_CLASS_REPAIR]++;
+  }
+
+  /* the retest runs the program in force over the bank with its repairs */
+  wake_check_run(bank, 0);
+  pass = march_bank_run_program(&power_scratch, model.active_march_elem,
+                                (int)field(model.active_march_ctrl, PCS_MARCH_CTRL_LAST_SHIFT, PCS_MARCH_CTRL_LAST_WIDTH),
+                                (int)field(model.active_march_ctrl, PCS_MARCH_CTRL_BG_MASK_SHIFT,
+                                           PCS_MARCH_CTRL_BG_MASK_WIDTH),
+                                0, 0);
+  if (!pass) {
+    add_report((int)PCS_CLASS_MARCH_FAIL, bank, power_scratch.first_fail, -1, NULL);
+    add_report((int)PCS_CLASS_RETIRE, bank, 0, -1, NULL);
+    model.extra_class_count[PCS_CLASS_MARCH_FAIL]++;
+    model.extra_class_count[PCS_CLASS_RETIRE]++;
+    memset(state->repaired, 0, sizeof(state->repaired));
+    state->repairs = 0;
+    state->retire_expected = 1;
+    state->wake_outcome = 2;
+  }
+}
+
+/* a retained spare woken: its check is predicted from the fault map and the flips of its retention */
+static void power_woken(int bank, long long cycle) {
+  power_bank_t *state = &power.bank[bank];
+  arming_t *open = arming_open();
+  long long least = cycle - (state->gated >= 0 ? state->gated : cycle);
+  long long start = state->not_ready_seen >= 0 ? state->not_ready_seen : power.boot_done;
+  long long most = cycle + PWR_CHECK_LATE - (start >= 0 ? start : 0);
+  int outcome;
+
+  state->wake = cycle;
+  state->wake_due = -1;
+  state->wake_seq = state->test_seq;
+  state->wake_judged = 0;
+  state->ready_from = -1;
+  if (open != NULL && open->chosen >= 0 && open->chosen != bank && ctrl_held(0, 1, cycle - PWR_SLACK) &&
+      open->chosen_last >= cycle - PWR_CHOICE_HOLD && power.bank[open->chosen].error == 0) {
+    power_fail("%lld: bank %d woken while bank %d is the chosen spare", cycle, bank, open->chosen);
+  }
+  if (state->error) {
+    state->wake_outcome = -2;
+    return;
+  }
+  power.stats[MODEL_PWR_WAKE_CHECKS]++;
+  outcome = wake_predict(bank, least, most < least ? least : most, &state->wake_first_fail);
+  state->wake_outcome = outcome;
+  state->flips = 0;
+  if (model.verbose > 0) {
+    printf("model: %lld bank %d woken, wake check %s (first failing word %d)\n", cycle, bank,
+           outcome == 1 ? "passes" : (outcome == 0 ? "fails" : "may fail"), state->wake_first_fail);
+  }
+  if (outcome != 1) {
+    wake_failed(bank, cycle, outcome == 0);
+  }
+}
+
+/* a spare put into retention */
+static void power_gated(int bank, long long cycle) {
+  power_bank_t *state = &power.bank[bank];
+  arming_t *open = arming_open();
+  state->gated = cycle;
+  if (!ctrl_possible(0, 1, cycle)) {
+    power_fail("%lld: bank %d put into retention while gating of spares is off", cycle, bank);
+  }
+  if (pace_bound(cycle - PWR_READ_SLACK, cycle, 1) == 0) {
+    power_fail("%lld: bank %d put into retention while no pace is in force", cycle, bank);
+  }
+  if (open != NULL && open->chosen == bank && open->chosen_last >= cycle - PWR_SLACK) {
+    power_fail("%lld: bank %d put into retention while it is the chosen spare", cycle, bank);
+  }
+}
+
+void pcs_model_power_pin(int bank, int req, int ret, int ack, long long cycle) {
+  power_bank_t *state;
+  pin_state_t before;
+  pin_state_t *after;
+  int reset;
+
+  if (bank < 0 || bank >= power.banks) {
+    pcs_model_fail("power pins of bank %d", bank);
+    return;
+  }
+  power_advance(cycle);
+  state = &power.bank[bank];
+  before = *pin_now(bank);
+  req = req != 0;
+  ret = ret != 0;
+  ack = ack != 0;
+  if (before.req == req && before.ret == ret && before.ack == ack) {
+    return;
+  }
+  if (cycle < before.cycle) {
+    pcs_model_fail("power pins of bank %d at %lld, after pins at %lld", bank, cycle, before.cycle);
+    return;
+  }
+  state->pins = (pin_state_t *)grow(state->pins, &state->pin_capacity, state->pin_count + 1, sizeof(pin_state_t));
+  after = &state->pins[state->pin_count++];
+  after->cycle = cycle;
+  after->req = (unsigned char)req;
+  after->ret = (unsigned char)ret;
+  after->ack = (unsigned char)ack;
+  if (!power.tracking) {
+    return;
+  }
+
+  /* reset drops every request and mode at its first edge */
+  reset = power_in_reset(cycle);
+  if (reset) {
+    if ((req || ret) && model.in_reset && cycle > model.reset_first) {
+      power_fail("%lld: bank %d request %d mode %d in reset", cycle, bank, req, ret);
+    }
+    return;
+  }
+
+  if (ret != before.ret && !(req && !before.req)) {
+    /* the mode holds while the request or the acknowledge is high */
+    if (before.req || req || pin_at(bank, cycle - PWR_SYNC_MIN)->ack || pin_at(bank, cycle - PWR_SYNC_MAX)->ack) {
+      power_fail("%lld: bank %d mode changed to %d with request %d and acknowledge high or request high", cycle,
+                 bank, ret, req);
+    }
+  }
+
+  if (req != before.req) {
+    /* the request changes only when the synchronized acknowledge equals it */
+    if (pin_at(bank, cycle - PWR_SYNC_MAX)->ack != before.req && pin_at(bank, cycle - PWR_SYNC_MAX - 1)->ack != before.req) {
+      power_fail("%lld: bank %d request went to %d while the acknowledge was still %d", cycle, bank, req,
+                 pin_at(bank, cycle - PWR_SYNC_MAX)->ack);
+    }
+    if (state->error == 1 && state->error_cycle + PWR_SLACK < cycle) {
+      power_fail("%lld: bank %d request went to %d after its power error at %lld", cycle, bank, req,
+                 state->error_cycle);
+    }
+    if (power.boot_done < 0 && power.early_edge < 0) {
+      power.early_edge = cycle;
+      power.early_bank = bank;
+    } else if (power.boot_done >= 0 && cycle < power.boot_done - PWR_OFF_LIMIT) {
+      power_fail("%lld: bank %d request went to %d before the roles were assigned", cycle, bank, req);
+    }
+    state->edge = cycle;
+    state->edge_open = pin_at(bank, cycle - PWR_SYNC_MIN)->ack != req;
+    state->edge_timeout_max = timeout_cycles(power.active_timeout);
+    state->edge_timeout_min = state->edge_timeout_max;
+    if (power.config_changed + PWR_READ_SLACK >= cycle) {
+      long long old = timeout_cycles(power.old_timeout);
+      if (old < state->edge_timeout_min) state->edge_timeout_min = old;
+      if (old > state->edge_timeout_max) state->edge_timeout_max = old;
+    }
+    if (req) {
+      power_log(&power.gatings, &power.gating_count, &power.gating_capacity, cycle, 1);
+      if (ret) {
+        power_gated(bank, cycle);
+      } else {
+        state->off_due = -1;
+        state->switched_off = cycle;
+        if (!ctrl_possible(1, 1, cycle)) {
+          power_fail("%lld: bank %d switched off while gating of retired banks is off", cycle, bank);
+        }
+        if (state->dead) {
+          power_fail("%lld: bank %d, which did not come up at boot, switched off", cycle, bank);
+        }
+      }
+    } else {
+      power_log(&power.wakes, &power.wake_count, &power.wake_capacity, cycle, 1);
+      if (before.ret) {
+        power_woken(bank, cycle);
+      } else {
+        state->switched_off = -1;
+        if (!ctrl_possible(1, 0, cycle)) {
+          power_fail("%lld: retired bank %d switched on while gating of retired banks is on", cycle, bank);
+        }
+      }
+    }
+  }
+
+  if (ack != before.ack) {
+    if (!power.phase_started || in_phase(cycle)) {
+      /* the phase takes the state at its start, and follows the changes after it */
+      if (power.phase_started) {
+        phase_ack(bank, ack, cycle);
+      }
+    } else if (state->error == 1 || state->dead) {
+      /* a bank with an error keeps its request; whether a further change is logged is left open */
+      power.stats[MODEL_PWR_LATER_CHANGES]++;
+      optional_report((int)PCS_CLASS_POWER, bank, 0, -1);
+    } else if (ack == req) {
+      if (state->edge_open) {
+        /* the answer against the timeout, seen two or three cycles after the pin */
+        if (cycle + PWR_SYNC_MIN > state->edge + state->edge_timeout_max + PWR_SLACK) {
+          power_error(bank, req ? (int)PCS_POWER_ERR_TIMEOUT_ENTER : (int)PCS_POWER_ERR_TIMEOUT_LEAVE,
+                      state->edge + state->edge_timeout_max, 1);
+        } else if (cycle + PWR_SYNC_MAX >= state->edge + state->edge_timeout_min - PWR_SLACK) {
+          power_error(bank, req ? (int)PCS_POWER_ERR_TIMEOUT_ENTER : (int)PCS_POWER_ERR_TIMEOUT_LEAVE,
+                      state->edge + state->edge_timeout_min, 0);
+        }
+        state->edge_open = 0;
+      }
+    } else {
+      state->spurious_at = cycle;
+      state->spurious_value = ack;
+    }
+  }
+}
+/* armings, from ROT_STATUS and BANK_STATE reads and from the exchanges of the snapshots */
+
+static int ue_known(int bank) {
+  size_t index;
+  for (index = 0; index < model.slot_count; index++) {
+    const slot_t *slot = model.slots[index];
+    if (slot->reports_bank_ue > 0 && (slot->bank < 0 || slot->bank == bank)) {
+      return 1;
+    }
+  }
+  return 0;
+}
+
+/* the armed bank may have been suspect: an uncorrectable error or a power error in service */
+static int suspect_possible(int bank) {
+  const power_bank_t *state = &power.bank[bank];
+  return state->suspect_seen || ue_known(bank) ||
+         (state->error && !state->error_boot && state->error_reason == (int)PCS_POWER_ERR_RISE_ON);
+}
+
+static void pace_judge(arming_t *next) {
+  arming_t *previous = next > power.armings ? next - 1 : NULL;
+  long long start = previous != NULL ? previous->lo + 1 : power.boot_done;
+  long long timer;
+  long long pace;
+  if (start < 0) {
+    return;
+  }
+  timer = next->hi - start;
+  pace = pace_bound(start, next->hi, 0);
+  if (pace == 0) {
+    return;
+  }
+  power.stats[MODEL_PWR_PACE_CHECKS]++;
+  if (timer >= pace - PWR_PACE_SLACK) {
+    return;
+  }
+  if (suspect_possible(next->bank)) {
+    next->suspect = 1;
+    return;
+  }
+  next->pending_pace = 1;
+  next->pace_timer = timer;
+  next->pace_min = pace;
+}
+
+/* an early arming is a fault once the armed bank is known not to have been suspect */
+static void pace_resolve(int bank, int suspect, long long cycle) {
+  size_t index;
+  for (index = 0; index < power.arming_count; index++) {
+    arming_t *arming = &power.armings[index];
+    if (!arming->pending_pace || arming->bank != bank || cycle < arming->hi - PWR_PACE_SLACK) {
+      continue;
+    }
+    arming->pending_pace = 0;
+    if (suspect) {
+      arming->suspect = 1;
+    } else {
+      power_fail("%lld: bank %d armed at most %lld cycles after the previous arming, with a pace of %lld and "
+                 "the bank not suspect",
+                 arming->hi, bank, arming->pace_timer, arming->pace_min);
+    }
+  }
+}
+
+static arming_t *arming_new(int bank, long long lo, long long hi, int inferred) {
+  arming_t *next;
+  power.armings = (arming_t *)grow(power.armings, &power.arming_capacity, power.arming_count + 1, sizeof(arming_t));
+  next = &power.armings[power.arming_count++];
+  memset(next, 0, sizeof(*next));
+  next->bank = bank;
+  next->lo = lo;
+  next->hi = hi;
+  next->last_seen = hi;
+  next->ended = -1;
+  next->chosen = -1;
+  next->chosen_first = -1;
+  next->chosen_last = -1;
+  next->inferred = inferred;
+  power.stats[MODEL_PWR_ARMINGS]++;
+  pace_judge(next);
+  return next;
+}
+
+/* the last cycle seen without this arming; an arming found from an exchange takes only what was seen
+   before the snapshot ahead of it, because later reads may already follow the exchange */
+static long long arming_floor(int bank, int inferred) {
+  arming_t *last = arming_last();
+  long long lo = inferred ? power.none_seen_before : power.none_seen;
+  if (power.bank[bank].not_armed_seen > lo) lo = power.bank[bank].not_armed_seen;
+  if (last != NULL && last->last_seen > lo) lo = last->last_seen;
+  if (power.boot_done > lo) lo = power.boot_done;
+  return lo;
+}
+
+static void arming_seen(int bank, long long cycle) {
+  arming_t *open = arming_open();
+  if (open != NULL && open->bank == bank) {
+    open->last_seen = cycle;
+    return;
+  }
+  if (open != NULL) {
+    open->ended = cycle;
+  }
+  arming_new(bank, arming_floor(bank, 0), cycle, 0);
+}
+
+/* a woken spare stays chosen through its check; judged on each view of the choice */
+static void wake_choice(int chosen, long long cycle) {
+  int bank;
+  for (bank = 0; bank < power.banks; bank++) {
+    power_bank_t *state = &power.bank[bank];
+    if (state->wake < 0 || cycle - state->wake < PWR_WAKE_LIMIT || cycle - state->wake > PWR_CHOICE_HOLD ||
+        state->wake_judged & 2) {
+      continue;
+    }
+    state->wake_judged |= 2;
+    if (chosen != bank && state->error == 0 && ctrl_held(0, 1, state->wake - PWR_SLACK) &&
+        rotation_held(1, state->wake - PWR_SLACK)) {
+      if (chosen < 0) {
+        power_fail("%lld: bank %d woken at %lld with no bank armed", cycle, bank, state->wake);
+      } else {
+        power_fail("%lld: bank %d woken at %lld, while bank %d is chosen", cycle, bank, state->wake, chosen);
+      }
+    }
+  }
+}
+
+static void arming_none(long long cycle) {
+  arming_t *open = arming_open();
+  if (open != NULL) {
+    open->ended = cycle;
+  }
+  power.none_seen = cycle;
+  wake_choice(-1, cycle);
+}
+
+static void arming_not(int bank, long long cycle) {
+  arming_t *open = arming_open();
+  if (open != NULL && open->bank == bank && cycle > open->last_seen) {
+    open->ended = cycle;
+  }
+  power.bank[bank].not_armed_seen = cycle;
+}
+
+static void choice_seen(int spare, long long cycle) {
+  arming_t *open = arming_open();
+  power_bank_t *state;
+  const pin_state_t *pins;
+  if (open == NULL || spare < 0 || spare >= power.banks) {
+    return;
+  }
+  state = &power.bank[spare];
+  if (open->chosen != spare) {
+    open->chosen = spare;
+    open->chosen_first = cycle;
+  }
+  open->chosen_last = cycle;
+  if (state->gated >= open->chosen_first && state->gated <= cycle) {
+    power_fail("%lld: bank %d put into retention while it was the chosen spare, seen chosen at %lld and %lld",
+               state->gated, spare, open->chosen_first, cycle);
+    state->gated = -1;
+  }
+  if (power.choice_count < PWR_MAX_CHOICES) {
+    power.choices[power.choice_count].cycle = cycle;
+    power.choices[power.choice_count].spare = spare;
+    power.choices[power.choice_count].arming = (size_t)(open - power.armings);
+    power.choice_count++;
+  }
+  pins = pin_now(spare);
+  if (power.tracking && pins->req && pins->ack && state->error == 0 && state->wake_due < 0) {
+    long long ready = pins->cycle + PWR_SYNC_MAX;
+    state->wake_due = (ready > cycle ? ready : cycle) + PWR_WAKE_LIMIT;
+  }
+  wake_choice(spare, cycle);
+}
+
+/* register reads */
+
+static void power_read_rot_status(unsigned value, long long cycle) {
+  int armed = (int)((value >> PCS_ROT_STATUS_ARMED_SHIFT) & 1u);
+  int bank = (int)field(value, PCS_ROT_STATUS_ARMED_BANK_SHIFT, PCS_ROT_STATUS_ARMED_BANK_WIDTH);
+  int chosen = (int)((value >> PCS_ROT_STATUS_CHOSEN_SHIFT) & 1u);
+  int spare = (int)field(value, PCS_ROT_STATUS_CHOSEN_BANK_SHIFT, PCS_ROT_STATUS_CHOSEN_BANK_WIDTH);
+  power.tests_done = field(value, PCS_ROT_STATUS_TESTS_DONE_SHIFT, PCS_ROT_STATUS_TESTS_DONE_WIDTH);
+  if (!armed) {
+    arming_none(cycle);
+    return;
+  }
+  if (bank >= power.banks) {
+    power_fail("%lld: ROT_STATUS shows bank %d armed", cycle, bank);
+    return;
+  }
+  arming_seen(bank, cycle);
+  if (chosen) {
+    if (spare >= power.banks || spare == bank) {
+      power_fail("%lld: ROT_STATUS shows bank %d chosen for bank %d", cycle, spare, bank);
+      return;
+    }
+    choice_seen(spare, cycle);
+  }
+}
+
+static void power_read_bank_state(int bank, unsigned value, long long cycle) {
+  int suspect = (int)((value >> PCS_BANK_STATE_SUSPECT_SHIFT) & 1u);
+  unsigned role = rot_role(value);
+  if ((value >> PCS_BANK_STATE_ARMED_SHIFT) & 1u) {
+    arming_seen(bank, cycle);
+  } else if (role <= PCS_ROLE_READOUT) {
+    arming_not(bank, cycle);
+  }
+  if (role <= PCS_ROLE_READOUT) {
+    power.bank[bank].suspect_seen |= suspect;
+    pace_resolve(bank, suspect || (power.bank[bank].error && power.bank[bank].error_reason == (int)PCS_POWER_ERR_RISE_ON &&
+                                   !power.bank[bank].error_boot),
+                 cycle);
+  }
+}
+
+/* one BANK_POWER value against the pins and the errors, read in the given cycle */
+static void power_read_bank_power(int bank, unsigned value, long long cycle) {
+  power_bank_t *state = &power.bank[bank];
+  unsigned shown = field(value, PCS_BANK_POWER_STATE_SHIFT, PCS_BANK_POWER_STATE_WIDTH);
+  int mode = (int)((value >> PCS_BANK_POWER_RET_SHIFT) & 1u);
+  int fault = (int)((value >> PCS_BANK_POWER_FAULT_SHIFT) & 1u);
+  int suspect = (int)((value >> PCS_BANK_POWER_SUSPECT_SHIFT) & 1u);
+  int state_ok = 0;
+  int mode_ok = 0;
+  long long cycle_back;
+
+  if ((value >> PCS_BANK_POWER_CHOSEN_SHIFT) & 1u) {
+    choice_seen(bank, cycle);
+  }
+  if (suspect && state->role >= 0 && state->role <= (int)PCS_ROLE_READOUT) {
+    state->suspect_seen = 1;
+    pace_resolve(bank, 1, cycle);
+  }
+  if (!power.tracking || power_in_reset(cycle) || cycle < model.release + PWR_READ_SLACK) {
+    return;
+  }
+  for (cycle_back = cycle - PWR_READ_SLACK; cycle_back <= cycle; cycle_back++) {
+    const pin_state_t *pins = pin_at(bank, cycle_back);
+    int sync;
+    for (sync = PWR_SYNC_MIN; sync <= PWR_SYNC_MAX; sync++) {
+      int ack = pin_at(bank, cycle_back - sync)->ack;
+      unsigned expected = pins->req ? (ack ? PCS_POWER_OFF : PCS_POWER_ENTERING) : (ack ? PCS_POWER_LEAVING : PCS_POWER_ON);
+      state_ok |= expected == shown;
+    }
+    mode_ok |= pins->ret == mode || (!pins->req && !pin_at(bank, cycle_back - PWR_SYNC_MIN)->ack);
+  }
+  if (!state_ok) {
+    power_fail("%lld: BANK_POWER[%d] shows state %u, the pins give %s", cycle, bank, shown,
+               pin_now(bank)->req ? (pin_now(bank)->ack ? "off" : "entering") : (pin_now(bank)->ack ? "leaving" : "on"));
+  }
+  if (!mode_ok) {
+    power_fail("%lld: BANK_POWER[%d] shows mode %d, the pin is %d", cycle, bank, mode, pin_now(bank)->ret);
+  }
+  if (state->error == 1 && !fault && state->error_cycle + PWR_ERROR_LATENCY < cycle) {
+    power_fail("%lld: BANK_POWER[%d] shows no fault after the power error at %lld (reason %d)", cycle, bank,
+               state->error_cycle, state->error_reason);
+  }
+  if (state->error == 0 && state->spurious_at < 0 && fault &&
+      !(state->edge_open && cycle + PWR_SYNC_MIN >= state->edge + state->edge_timeout_min - PWR_SLACK)) {
+    power_fail("%lld: BANK_POWER[%d] shows a fault the pins do not explain", cycle, bank);
+  }
+  if (suspect && !(state->error && state->error_reason == (int)PCS_POWER_ERR_RISE_ON) && state->spurious_at < 0) {
+    power_fail("%lld: BANK_POWER[%d] shows the bank suspect without an acknowledge rising in service", cycle, bank);
+  }
+}
+
+/* counters and pace registers; returns 1 when the value is wrong */
+static int power_read_value(int reg, unsigned value, long long cycle) {
+  long long least;
+  long long most;
+  size_t index;
+  switch (reg) {
+    case REG_PWR_GATINGS:
+    case REG_PWR_WAKES: {
+      const power_event_t *events = reg == REG_PWR_GATINGS ? power.gatings : power.wakes;
+      size_t count = reg == REG_PWR_GATINGS ? power.gating_count : power.wake_count;
+      if (!power.tracking) return 0;
+      least = power_count(events, count, cycle - PWR_READ_SLACK, 1);
+      most = power_count(events, count, cycle, 1);
+      break;
+    }
+    case REG_PWR_ERRORS:
+      if (!power.tracking) return 0;
+      least = power_count(power.errors, power.error_count, cycle - PWR_ERROR_LATENCY, 0);
+      most = power_count(power.errors, power.error_count, cycle, 1) + power.stats[MODEL_PWR_LATER_CHANGES];
+      break;
+    case REG_PWR_WAKE_FAILS:
+      least = 0;
+      most = power_count(power.wake_fails, power.wake_fail_count, cycle, 1);
+      break;
+    case REG_PACE_STATUS:
+      for (index = 0; index < power.pace_count; index++) {
+        long long end = index + 1 < power.pace_count ? power.paces[index + 1].cycle + PWR_READ_SLACK : (1ll << 62);
+        if (end >= cycle && power.paces[index].cycle <= cycle &&
+            ((long long)value == power.paces[index].least || (long long)value == power.paces[index].largest)) {
+          return 0;
+        }
+      }
+      return power.pace_count > 0 || value != 0;
+    case REG_PACE_SLOT: {
+      long long length = value & ((1u << PCS_PACE_SLOT_CYCLES_WIDTH) - 1u);
+      int measured = (int)((value >> PCS_PACE_SLOT_MEASURED_SHIFT) & 1u);
+      if (cycle - power.measure_changed <= PWR_READ_SLACK) return 0;
+      if (measured == power.measured_valid && (!measured || length == power.measured)) return 0;
+      return !(power.alternative_valid && measured == power.alternative_measured &&
+               (!measured || length == power.alternative));
+    }
+    default:
+      return 0;
+  }
+  return (long long)value < least || (long long)value > most;
+}
+/* judgements on a stable snapshot of the roles, before it becomes the last one */
+
+static int older_spare(unsigned seq, unsigned other_seq, int bank, int other) {
+  int difference = (int16_t)(uint16_t)(other_seq - seq);
+  return difference > 0 || (difference == 0 && bank < other);
+}
+
+/* spares certainly ready, without a power error or a wake, from before a cycle to this snapshot */
+static int definite_candidate(int bank, long long before, const unsigned *states) {
+  const power_bank_t *state = &power.bank[bank];
+  return rot_role(states[bank]) == PCS_ROLE_READY && state->ready_from >= 0 && state->ready_from <= before &&
+         state->error == 0 && state->wake < state->ready_from;
+}
+
+static void judge_choice(int spare, long long before, const unsigned *states, long long cycle, const char *what) {
+  int bank;
+  for (bank = 0; bank < power.banks; bank++) {
+    if (bank != spare && definite_candidate(bank, before, states) &&
+        older_spare(rot_seq(states[bank]), rot_seq(states[spare]), bank, spare)) {
+      power_fail("%lld: bank %d %s, while bank %d, ready since %lld with test_seq %u against %u, passed its test first",
+                 cycle, spare, what, bank, power.bank[bank].ready_from, rot_seq(states[bank]), rot_seq(states[spare]));
+      return;
+    }
+  }
+}
+
+static void power_judge_snapshot(const unsigned *last, const unsigned *now, long long first_cycle, long long cycle) {
+  int ready_before = 0;
+  int ready_after = 0;
+  int newly_retired = 0;
+  int bank;
+  int other;
+  int index;
+
+  if (power.boot_done < 0 || first_cycle < power.boot_done) {
+    return;
+  }
+
+  /* spares and the choices seen since the last snapshot */
+  for (index = 0; index < power.choice_count; index++) {
+    const choice_t *choice = &power.choices[index];
+    const arming_t *arming = &power.armings[choice->arming];
+    unsigned role = rot_role(now[choice->spare]);
+    if (role == PCS_ROLE_READY || role <= PCS_ROLE_READOUT) {
+      judge_choice(choice->spare, arming->lo, now, choice->cycle, "chosen");
+      power.stats[MODEL_PWR_CHOICES]++;
+    }
+  }
+  power.choice_count = 0;
+
+  for (bank = 0; bank < power.banks; bank++) {
+    power_bank_t *state = &power.bank[bank];
+    unsigned role = rot_role(now[bank]);
+    unsigned was = rot_role(last[bank]);
+    unsigned seq = rot_seq(now[bank]);
+    ready_before += was == PCS_ROLE_READY || was == PCS_ROLE_TESTING;
+    ready_after += role == PCS_ROLE_READY || role == PCS_ROLE_TESTING;
+
+    /* exchanges: a bank leaves service and a spare takes its role and owner */
+    if (was <= PCS_ROLE_READOUT && role > PCS_ROLE_READOUT) {
+      int spare = -1;
+      arming_t *arming = NULL;
+      size_t search;
+      for (other = 0; other < power.banks; other++) {
+        if (rot_role(now[other]) == was && rot_role(last[other]) > PCS_ROLE_READOUT &&
+            field(now[other], PCS_BANK_STATE_OWNER_SHIFT, PCS_BANK_STATE_OWNER_WIDTH) ==
+                field(last[bank], PCS_BANK_STATE_OWNER_SHIFT, PCS_BANK_STATE_OWNER_WIDTH)) {
+          spare = other;
+        }
+      }
+      for (search = power.arming_count; search > 0; search--) {
+        if (power.armings[search - 1].bank == bank && power.armings[search - 1].hi >= state->role_seen) {
+          arming = &power.armings[search - 1];
+          break;
+        }
+      }
+      if (arming == NULL) {
+        arming_t *open = arming_open();
+        if (open != NULL) {
+          open->ended = cycle;
+        }
+        arming = arming_new(bank, arming_floor(bank, 1), cycle, 1);
+      }
+      if (arming->ended < 0) {
+        arming->ended = cycle;
+      }
+      if (state->error == 1 && !state->error_boot && state->error_cycle + PWR_ERROR_LATENCY < first_cycle &&
+          role == PCS_ROLE_TESTING) {
+        power_fail("%lld: bank %d left service into testing after its power error at %lld; it must be retired", cycle,
+                   bank, state->error_cycle);
+      }
+      if (spare >= 0) {
+        power.stats[MODEL_PWR_EXCHANGES]++;
+        if (arming->chosen >= 0 && arming->chosen != spare && power.bank[arming->chosen].error == 0 &&
+            rot_role(now[arming->chosen]) == PCS_ROLE_READY && power.bank[arming->chosen].wake < arming->chosen_first) {
+          power_fail("%lld: bank %d exchanged for spare %d, while spare %d was chosen", cycle, bank, spare, arming->chosen);
+        } else {
+          judge_choice(spare, arming->lo, now, cycle, "used in an exchange");
+        }
+      }
+    }
+
+    /* a bank with a power error */
+    if (state->error == 1 && !state->error_boot && !state->dead) {
+      if (role == PCS_ROLE_READY && state->error_role == (int)PCS_ROLE_READY &&
+          state->error_cycle + PWR_ERROR_LATENCY < first_cycle) {
+        power_fail("%lld: ready spare %d still ready after its power error at %lld", cycle, bank, state->error_cycle);
+      }
+      if (role == PCS_ROLE_RETIRED && !state->retire_expected && state->error_role != (int)PCS_ROLE_RETIRED &&
+          !(state->retired_seen >= 0 && state->retired_seen < state->error_cycle)) {
+        add_report((int)PCS_CLASS_RETIRE, bank, 0, -1, NULL);
+        model.extra_class_count[PCS_CLASS_RETIRE]++;
+        state->retire_expected = 1;
+        newly_retired = 1;
+      }
+    }
+
+    /* no access while the request is high: only spares and retired banks are gated */
+    if (power.tracking && req_held(bank, 1, first_cycle - PWR_SYNC_MIN, cycle)) {
+      const pin_state_t *pins = pin_now(bank);
+      if (role <= PCS_ROLE_TESTING) {
+        power_fail("%lld: bank %d in role %u with its power request high", cycle, bank, role);
+      } else if (!pins->ret && role != PCS_ROLE_RETIRED) {
+        power_fail("%lld: bank %d switched off in role %u", cycle, bank, role);
+      } else if (pins->ret && role != PCS_ROLE_READY && !(role == PCS_ROLE_RETIRED && state->error)) {
+        power_fail("%lld: bank %d in retention in role %u", cycle, bank, role);
+      }
+    }
+
+    /* the outcome of a wake check */
+    if (state->wake >= 0 && !(state->wake_judged & 1) && first_cycle > state->wake + PWR_CHECK_MIN &&
+        state->error == 0 && state->wake_outcome >= 0) {
+      int back = role == PCS_ROLE_READY || role <= PCS_ROLE_READOUT;
+      if (state->wake_outcome == 1) {
+        if (role == PCS_ROLE_RETIRED) {
+          power_fail("%lld: bank %d retired after a wake check that the model expects to pass", cycle, bank);
+          state->wake_judged |= 1;
+        } else if (back) {
+          if (seq != state->wake_seq) {
+            power_fail("%lld: bank %d back with test_seq %u after a wake check that the model expects to pass, "
+                       "test_seq was %u",
+                       cycle, bank, seq, state->wake_seq);
+          }
+          state->wake_judged |= 1;
+        }
+      } else if (role == PCS_ROLE_RETIRED || (back && seq != state->wake_seq)) {
+        state->wake_judged |= 1;
+      } else if (back) {
+        power_fail("%lld: bank %d passed its wake check, the model expects a failure at word %d", cycle, bank,
+                   state->wake_first_fail);
+        state->wake_judged |= 1;
+      }
+    }
+
+    /* retired banks without an error are switched off */
+    if (power.tracking && role == PCS_ROLE_RETIRED && state->error == 0 && !state->dead && state->off_due < 0 &&
+        state->switched_off < 0 && ctrl_held(1, 1, first_cycle) && !pin_now(bank)->req) {
+      state->off_due = cycle + PWR_OFF_LIMIT;
+    }
+
+    /* what the bank map asks, when the snapshot has BANK_POWER */
+    if ((power.snapshot_power_mask >> bank) & 1ull) {
+      unsigned want = field(power.snapshot_power[bank], PCS_BANK_POWER_WANT_SHIFT, PCS_BANK_POWER_WANT_WIDTH);
+      if ((role <= PCS_ROLE_TESTING && want != PCS_WANT_ON) || (role == PCS_ROLE_READY && want == PCS_WANT_OFF) ||
+          (role == PCS_ROLE_RETIRED && want == PCS_WANT_RETAIN) || want > PCS_WANT_OFF) {
+        power_fail("%lld: BANK_POWER[%d] asks for %u in role %u", cycle, bank, want, role);
+      }
+      power_read_bank_power(bank, power.snapshot_power[bank], cycle);
+    }
+
+    /* the role as it stands */
+    if (role == PCS_ROLE_READY) {
+      if (was != PCS_ROLE_READY || state->ready_from < 0) {
+        state->ready_from = cycle;
+      }
+    } else {
+      state->ready_from = -1;
+      state->not_ready_seen = cycle;
+    }
+    if (role == PCS_ROLE_RETIRED && state->retired_seen < 0) {
+      state->retired_seen = cycle;
+    }
+    if (role > PCS_ROLE_READOUT) {
+      state->suspect_seen = 0;
+    }
+    if (role != was || state->role < 0) {
+      state->role_seen = cycle;
+    }
+    state->role = (int)role;
+    state->owner = (int)field(now[bank], PCS_BANK_STATE_OWNER_SHIFT, PCS_BANK_STATE_OWNER_WIDTH);
+    state->test_seq = seq;
+  }
+  power.snapshot_power_mask = 0;
+  power.none_seen_before = power.none_seen;
+
+  /* the last spare lost to a power error stops rotation */
+  if (newly_retired && ready_after == 0 && ready_before > 0 && !power.no_spare_expected) {
+    add_report((int)PCS_CLASS_NO_SPARE, 0, 0, -1, NULL);
+    model.extra_class_count[PCS_CLASS_NO_SPARE]++;
+    power.no_spare_expected = 1;
+  }
+}
+
+/* the invalid-point flag of a packet from a bank whose power was lost in service: 0 never suspect,
+   1 certainly, 2 either */
+static int power_packet_suspect(const slot_t *slot, long long cycle) {
+  int result = 0;
+  int bank;
+  for (bank = 0; bank < power.banks; bank++) {
+    const power_bank_t *state = &power.bank[bank];
+    if (!state->error || state->error_boot || state->error_reason != (int)PCS_POWER_ERR_RISE_ON ||
+        state->error_cycle > cycle) {
+      continue;
+    }
+    if (slot->bank >= 0 ? slot->bank != bank : (state->role >= 0 && state->owner != slot->channel && state->role <= (int)PCS_ROLE_READOUT)) {
+      continue;
+    }
+    if (slot->bank == bank && state->error == 1 && state->error_cycle + PWR_ERROR_LATENCY < cycle &&
+        (state->error_role == (int)PCS_ROLE_ACCUMULATE || state->error_role == (int)PCS_ROLE_READOUT)) {
+      return 1;
+    }
+    result = 2;
+  }
+  return result;
+}
+/* set-up, reset and the testbench's calls */
+
+static void power_reset(void) {
+  int banks = power.banks;
+  int tracking = power.tracking;
+  int selftest = power.selftest;
+  int violations = power.violations;
+  long long stats[MODEL_PWR_VALUES];
+  power_bank_t saved[PWR_MAX_BANKS];
+  int bank;
+
+  memcpy(stats, power.stats, sizeof(stats));
+  memcpy(saved, power.bank, sizeof(saved));
+  free(power.gatings);
+  free(power.wakes);
+  free(power.errors);
+  free(power.wake_fails);
+  free(power.paces);
+  free(power.armings);
+  memset(&power, 0, sizeof(power));
+  power.banks = banks;
+  power.tracking = tracking;
+  power.selftest = selftest;
+  power.violations = violations;
+  memcpy(power.stats, stats, sizeof(stats));
+  power.stats[MODEL_PWR_LATER_CHANGES] = 0;
+  power.now = -1;
+  power.active_ctrl = PCS_ACTIVE_PWR_CTRL_RESET;
+  power.old_ctrl = PCS_ACTIVE_PWR_CTRL_RESET;
+  power.active_pace = PCS_PWR_PACE_RESET;
+  power.active_timeout = PCS_PWR_TIMEOUT_RESET;
+  power.old_timeout = PCS_PWR_TIMEOUT_RESET;
+  power.config_changed = PWR_LONG_AGO;
+  power.measure_channel = -1;
+  power.measure_start = -1;
+  power.measure_changed = PWR_LONG_AGO;
+  power.phase_end = -1;
+  power.boot_done = -1;
+  power.early_edge = -1;
+  power.none_seen = -1;
+  power.none_seen_before = -1;
+  pace_update(PWR_LONG_AGO);
+
+  /* the pins and the faults of the memories outlive a reset of the block */
+  for (bank = 0; bank < PWR_MAX_BANKS; bank++) {
+    power_bank_t *state = &power.bank[bank];
+    state->pins = saved[bank].pins;
+    state->pin_count = saved[bank].pin_count;
+    state->pin_capacity = saved[bank].pin_capacity;
+    memcpy(state->faults, saved[bank].faults, sizeof(state->faults));
+    state->fault_count = saved[bank].fault_count;
+    memcpy(state->flip_word, saved[bank].flip_word, sizeof(state->flip_word));
+    memcpy(state->flip_mask, saved[bank].flip_mask, sizeof(state->flip_mask));
+    state->flips = saved[bank].flips;
+    state->edge = -1;
+    state->role = -1;
+    state->role_seen = -1;
+    state->ready_from = -1;
+    state->not_ready_seen = -1;
+    state->not_armed_seen = -1;
+    state->retired_seen = -1;
+    state->gated = -1;
+    state->wake = -1;
+    state->wake_outcome = -2;
+    state->wake_first_fail = -1;
+    state->wake_due = -1;
+    state->off_due = -1;
+    state->switched_off = -1;
+    state->spurious_at = -1;
+    state->error_cycle = -1;
+    state->dead_cycle = -1;
+    state->phase_high_since = -1;
+    state->phase_low_since = -1;
+  }
+}
+
+static void power_setup(int banks) {
+  int bank;
+  for (bank = 0; bank < PWR_MAX_BANKS; bank++) {
+    free(power.bank[bank].pins);
+    power.bank[bank].pins = NULL;
+    power.bank[bank].pin_count = 0;
+    power.bank[bank].pin_capacity = 0;
+    power.bank[bank].fault_count = 0;
+    power.bank[bank].flips = 0;
+  }
+  power.banks = banks > PWR_MAX_BANKS ? PWR_MAX_BANKS : banks;
+  memset(power.stats, 0, sizeof(power.stats));
+  power.violations = 0;
+  power_reset();
+  for (bank = 0; bank < PWR_MAX_BANKS; bank++) {
+    power_bank_t *state = &power.bank[bank];
+    state->pins = (pin_state_t *)grow(NULL, &state->pin_capacity, 1, sizeof(pin_state_t));
+    state->pins[0].cycle = PWR_LONG_AGO;
+    state->pins[0].req = 0;
+    state->pins[0].ret = 0;
+    state->pins[0].ack = 0;
+    state->pin_count = 1;
+  }
+}
+
+static void power_boot_done(long long cycle) {
+  int bank;
+  power.boot_done = cycle;
+  power_advance(cycle);
+  if (!power.tracking) {
+    return;
+  }
+  if (power.early_edge >= 0 && power.early_edge < cycle - PWR_OFF_LIMIT) {
+    power_fail("%lld: bank %d power request changed before the roles were assigned", power.early_edge,
+               power.early_bank);
+  }
+  /* retired at boot, except the banks that did not come up: switched off after role assignment */
+  for (bank = 0; bank < power.banks; bank++) {
+    power_bank_t *state = &power.bank[bank];
+    if (pcs_boot_retired(bank) && !state->dead && state->switched_off < 0 && gate_retired(power.active_ctrl)) {
+      state->off_due = cycle + PWR_OFF_LIMIT;
+    }
+    if (state->dead && pin_now(bank)->req) {
+      power_fail("%lld: bank %d did not come up at boot and its request is high", cycle, bank);
+    }
+  }
+}
+
+static void power_finalize(void) {
+  size_t index;
+  for (index = 0; index < power.arming_count; index++) {
+    arming_t *arming = &power.armings[index];
+    if (arming->pending_pace) {
+      pace_resolve(arming->bank, suspect_possible(arming->bank), arming->hi);
+    }
+  }
+}
+
+void pcs_model_power_track(int enable) { power.tracking = enable != 0; }
+
+void pcs_model_power_snapshot(int bank, int value) {
+  if (bank < 0 || bank >= power.banks) {
+    pcs_model_fail("BANK_POWER snapshot of bank %d", bank);
+    return;
+  }
+  power.snapshot_power[bank] = (unsigned)value;
+  power.snapshot_power_mask |= 1ull << bank;
+}
+
+int pcs_model_power_retention_flip(int bank, int word, long long mask) {
+  power_bank_t *state;
+  if (bank < 0 || bank >= power.banks || word < 0 || word >= MARCH_PHYS_WORDS) {
+    pcs_model_fail("retention flip of bank %d word %d", bank, word);
+    return 0;
+  }
+  state = &power.bank[bank];
+  if (state->flips >= PWR_MAX_FLIPS) {
+    pcs_model_fail("more than %d retention flips in bank %d", PWR_MAX_FLIPS, bank);
+    return 0;
+  }
+  state->flip_word[state->flips] = word;
+  state->flip_mask[state->flips] = (uint64_t)mask & SECDED_WORD_MASK;
+  state->flips++;
+  return 1;
+}
+
+int pcs_model_power_fault(int bank, int kind, int addr, int bit_index, int partner_addr, int partner_bit, int trigger,
+                          int value, long long cycles) {
+  power_bank_t *state;
+  march_fault_t *fault;
+  march_bank_t check;
+  if (bank < 0 || bank >= power.banks || power.bank[bank].fault_count >= PWR_MAX_FAULTS) {
+    pcs_model_fail("runtime fault in bank %d refused", bank);
+    return 0;
+  }
+  state = &power.bank[bank];
+  fault = &state->faults[state->fault_count];
+  fault->kind = kind;
+  fault->addr = addr;
+  fault->bit_index = bit_index;
+  fault->partner_addr = partner_addr;
+  fault->partner_bit = partner_bit;
+  fault->trigger = trigger & 1;
+  fault->value = value & 1;
+  fault->cycles = cycles;
+  march_bank_init(&check);
+  if (!march_bank_add_fault(&check, fault)) {
+    return 0;
+  }
+  state->fault_count++;
+  return 1;
+}
+
+int pcs_model_power_expect_wake(int bank, long long idle) {
+  int first_fail;
+  if (bank < 0 || bank >= power.banks) {
+    return -1;
+  }
+  return wake_predict(bank, idle, idle, &first_fail);
+}
+
+int pcs_model_power_wake_first_fail(int bank) {
+  int first_fail = -1;
+  if (bank < 0 || bank >= power.banks) {
+    return -1;
+  }
+  if (power.bank[bank].wake_outcome >= -1) {
+    return power.bank[bank].wake_first_fail;
+  }
+  wake_predict(bank, 0, 0, &first_fail);
+  return first_fail;
+}
+
+int pcs_model_power_expect_choice(void) {
+  int best = -1;
+  int bank;
+  for (bank = 0; bank < power.banks; bank++) {
+    const power_bank_t *state = &power.bank[bank];
+    if (state->role == (int)PCS_ROLE_READY && state->error == 0 &&
+        (best < 0 || older_spare(state->test_seq, power.bank[best].test_seq, bank, best))) {
+      best = bank;
+    }
+  }
+  return best;
+}
+
+/* the power of every bank against its role in the last snapshot, for a block at rest */
+int pcs_model_power_expect_rest(void) {
+  int before = power.violations;
+  long long now = power.now;
+  arming_t *last = arming_last();
+  arming_t *open = arming_open();
+  long long since = last != NULL ? last->hi : power.boot_done;
+  long long pace = pace_bound(now, now, 0);
+  int running = pace > 0 && since >= 0 && now - since < pace - PWR_PACE_SLACK;
+  int expired = pace == 0 || (since >= 0 && now - (last != NULL ? last->lo : since) > pace + PWR_PACE_SLACK);
+  int bank;
+  if (!power.tracking) {
+    power_fail("power at rest judged without the pins");
+    return 1;
+  }
+  for (bank = 0; bank < power.banks; bank++) {
+    const power_bank_t *state = &power.bank[bank];
+    const pin_state_t *pins = pin_now(bank);
+    int role = state->role;
+    int on = !pins->req && !pins->ack;
+    int retained = pins->req && pins->ret && pins->ack;
+    int off = pins->req && !pins->ret && pins->ack;
+    if (state->error || state->dead || role < 0) {
+      continue;
+    }
+    if (role <= (int)PCS_ROLE_TESTING && !on) {
+      power_fail("at rest: bank %d in role %d is not on", bank, role);
+    } else if (role == (int)PCS_ROLE_RETIRED && gate_retired(power.active_ctrl) && !off) {
+      power_fail("at rest: retired bank %d is not switched off", bank);
+    } else if (role == (int)PCS_ROLE_RETIRED && !gate_retired(power.active_ctrl) && !on) {
+      power_fail("at rest: retired bank %d is not on with gating of retired banks off", bank);
+    } else if (role == (int)PCS_ROLE_READY) {
+      int chosen = open != NULL && open->chosen == bank;
+      if ((chosen || !gate_spares(power.active_ctrl)) && !on) {
+        power_fail("at rest: ready spare %d is not on, %s", bank, chosen ? "it is chosen" : "gating of spares is off");
+      } else if (!chosen && gate_spares(power.active_ctrl) && running && !expired && !retained) {
+        power_fail("at rest: ready spare %d is not in retention while the pace runs", bank);
+      }
+    }
+  }
+  return power.violations - before;
+}
+
+long long pcs_model_power_value(int which) {
+  switch (which) {
+    case MODEL_PWR_GATINGS: return (long long)power.gating_count;
+    case MODEL_PWR_WAKES: return (long long)power.wake_count;
+    case MODEL_PWR_ERRORS: return power_count(power.errors, power.error_count, 1ll << 62, 0);
+    case MODEL_PWR_ERRORS_POSSIBLE: return power_count(power.errors, power.error_count, 1ll << 62, 1);
+    case MODEL_PWR_WAKE_FAILS: return power_count(power.wake_fails, power.wake_fail_count, 1ll << 62, 0);
+    case MODEL_PWR_WAKE_FAILS_POSSIBLE: return power_count(power.wake_fails, power.wake_fail_count, 1ll << 62, 1);
+    case MODEL_PWR_PHASE_CYCLES: return power.phase_end >= 0 ? power.phase_end - power.phase_start + 1 : -1;
+    case MODEL_PWR_PHASE_AMBIGUOUS: return power.phase_ambiguous;
+    case MODEL_PWR_DEAD_MASK: {
+      long long mask = 0;
+      int bank;
+      for (bank = 0; bank < power.banks; bank++) {
+        mask |= (long long)(power.bank[bank].dead != 0) << bank;
+      }
+      return mask;
+    }
+    case MODEL_PWR_VIOLATIONS: return power.violations;
+    case MODEL_PWR_PACE: return pace_value(0);
+    case MODEL_PWR_MEASURED: return power.measured_valid ? power.measured : -1;
+    default:
+      if (which >= 0 && which < MODEL_PWR_VALUES) return power.stats[which];
+      return -1;
+  }
+}
+
+long long pcs_model_power_error_cycle(int bank) {
+  if (bank < 0 || bank >= power.banks || !power.bank[bank].error) {
+    return -1;
+  }
+  return power.bank[bank].error_cycle;
+}
+
+int pcs_model_power_error_reason(int bank) {
+  if (bank < 0 || bank >= power.banks || !power.bank[bank].error) {
+    return 0;
+  }
+  return power.bank[bank].error_reason;
+}
+
+static unsigned power_active_ctrl(void) { return power.active_ctrl; }
+
+static void power_observe_read(int reg, unsigned index, unsigned value, long long cycle) {
+  if (power_in_reset(cycle)) {
+    return;
+  }
+  switch (reg) {
+    case REG_ROT_STATUS:
+      if (power.boot_done >= 0) power_read_rot_status(value, cycle);
+      break;
+    case REG_BANK_STATE:
+      if (power.boot_done >= 0) power_read_bank_state((int)index, value, cycle);
+      break;
+    case REG_BANK_POWER:
+      power_read_bank_power((int)index, value, cycle);
+      break;
+    case REG_PWR_GATINGS:
+    case REG_PWR_WAKES:
+    case REG_PWR_WAKE_FAILS:
+    case REG_PWR_ERRORS:
+    case REG_PACE_STATUS:
+    case REG_PACE_SLOT:
+      if (power_read_value(reg, value, cycle)) {
+        power_fail("%lld: %s reads %u; the model has %lld gatings, %lld wakes, %lld to %lld errors, at most %lld "
+                   "failed wake checks, a pace of %lld to %lld and a slot length of %lld",
+                   cycle, register_name(reg), value, (long long)power.gating_count, (long long)power.wake_count,
+                   power_count(power.errors, power.error_count, cycle, 0),
+                   power_count(power.errors, power.error_count, cycle, 1),
+                   power_count(power.wake_fails, power.wake_fail_count, cycle, 1), pace_value(0), pace_value(1),
+                   power.measured_valid ? power.measured : -1);
+      }
+      break;
+    default:
+      break;
+  }
+}
+
+/* hand-worked cases at four channels and two spares */
+
+static const int pst_banks = 10;
+static unsigned pst_states[10];
+
+static unsigned pst_state(unsigned role, unsigned owner, unsigned seq) {
+  return (role << PCS_BANK_STATE_ROLE_SHIFT) | (owner << PCS_BANK_STATE_OWNER_SHIFT) | (seq << PCS_BANK_STATE_TEST_SEQ_SHIFT);
+}
+
+static void pst_read(unsigned addr, unsigned value, long long cycle) { pcs_model_apb(0, (int)addr, 0, 0, (int)value, 0, cycle); }
+
+static void pst_write(unsigned addr, unsigned value, long long cycle) { pcs_model_apb(1, (int)addr, (int)value, 0xF, 0, 0, cycle); }
+
+/* a sweep of BANK_STATE reads, three cycles each, judged as one snapshot */
+static long long pst_snapshot(long long cycle) {
+  int bank;
+  long long first = cycle;
+  for (bank = 0; bank < pst_banks; bank++) {
+    pst_read(PCS_BANK_STATE_OFFSET(bank), pst_states[bank], cycle);
+    pcs_model_bank_state(bank, (int)pst_states[bank]);
+    cycle += 3;
+  }
+  pcs_model_roles_check(first, cycle);
+  return cycle + 3;
+}
+
+static unsigned pst_rot(int armed, int bank, int chosen, int spare) {
+  return ((unsigned)armed << PCS_ROT_STATUS_ARMED_SHIFT) | (unsigned)bank | ((unsigned)chosen << PCS_ROT_STATUS_CHOSEN_SHIFT) |
+         ((unsigned)spare << PCS_ROT_STATUS_CHOSEN_BANK_SHIFT) | (4u << PCS_ROT_STATUS_TESTS_DONE_SHIFT);
+}
+
+/* reset, a boot without the test ending at 3,000 with both spares ready and a pace of 100 units */
+static void pst_start(int pace) {
+  int bank;
+  long long cycle;
+  pcs_model_configure(4, 2, 0);
+  pcs_model_track_boot(1);
+  pcs_model_power_track(1);
+  power.selftest = 1;
+  rotation.selftest = 1;
+  for (cycle = 0; cycle < 4; cycle++) {
+    pcs_model_reset(cycle);
+  }
+  rotation.release = 4;
+  pcs_model_boot_done(3000);
+  for (bank = 0; bank < 8; bank++) {
+    pst_states[bank] = pst_state((unsigned)(bank % 2), (unsigned)(bank / 2), 0);
+  }
+  pst_states[8] = pst_state(PCS_ROLE_READY, 0, 3);
+  pst_states[9] = pst_state(PCS_ROLE_READY, 0, 1);
+  pst_write(PCS_PWR_CTRL_OFFSET, 3, 3010);
+  pst_write(PCS_PWR_PACE_OFFSET, (unsigned)pace, 3013);
+  pst_write(PCS_COMMIT_OFFSET, 1, 3016);
+  pcs_model_boundary(0, 3100);
+  pst_snapshot(3200);
+  power.violations = 0;
+}
+
+static int pst_check(int failed, int line) {
+  if (failed) {
+    printf("model power selftest: check at line %d failed\n", line);
+  }
+  return failed != 0;
+}
+
+static int pst_expect(const char *name, int expected) {
+  if (power.violations != expected) {
+    printf("model power selftest: %s: %d violations, expected %d\n", name, power.violations, expected);
+    power.violations = 0;
+    return 1;
+  }
+  power.violations = 0;
+  return 0;
+}
+
+static void pst_pin(int bank, int req, int ret, int ack, long long cycle) { pcs_model_power_pin(bank, req, ret, ack, cycle); }
+
+static int pst_handshake(void) {
+  int failures = 0;
+
+  /* a ready spare into retention and back, bank 9 chosen for the arming of bank 1 */
+  pst_start(100);
+  pst_pin(8, 1, 1, 0, 3300);
+  pst_pin(8, 1, 1, 1, 3320);
+  pst_read(PCS_BANK_POWER_OFFSET(8), PCS_POWER_OFF | 1u << PCS_BANK_POWER_RET_SHIFT, 3340);
+  pst_read(PCS_PWR_GATINGS_OFFSET, 1, 3343);
+  failures += pst_expect("retention of a ready spare", 0);
+  pst_read(PCS_BANK_POWER_OFFSET(8), PCS_POWER_ON | 1u << PCS_BANK_POWER_RET_SHIFT, 3350);
+  pst_read(PCS_PWR_GATINGS_OFFSET, 2, 3353);
+  failures += pst_expect("BANK_POWER on and two gatings for one", 2);
+
+  /* the request falls before the acknowledge has risen */
+  pst_start(100);
+  pst_pin(9, 1, 1, 0, 3300);
+  pst_pin(9, 0, 1, 0, 3310);
+  failures += pst_expect("wake while entering before the acknowledge", 1);
+
+  /* the mode changes while the bank is off */
+  pst_start(100);
+  pst_pin(9, 1, 1, 0, 3300);
+  pst_pin(9, 1, 1, 1, 3320);
+  pst_pin(9, 1, 0, 1, 3400);
+  failures += pst_expect("mode changed while off", 1);
+
+  /* gating with gating of spares off in force */
+  pst_start(100);
+  pst_write(PCS_PWR_CTRL_OFFSET, 2, 3300);
+  pst_write(PCS_COMMIT_OFFSET, 1, 3303);
+  pcs_model_boundary(0, 3400);
+  pst_pin(9, 1, 1, 0, 3500);
+  failures += pst_expect("gating with gating of spares off", 1);
+
+  /* the power request of a bank in service */
+  pst_start(100);
+  pst_pin(2, 1, 1, 0, 3300);
+  pst_pin(2, 1, 1, 1, 3320);
+  pst_snapshot(3400);
+  failures += pst_expect("request high on an accumulate bank", 1);
+  return failures;
+}
+
+static int pst_errors(void) {
+  int failures = 0;
+  long long cycle;
+
+  /* no acknowledge within the 1,024 cycles of the timeout: a power report of reason 1 */
+  pst_start(100);
+  pcs_model_report_clear();
+  pst_pin(9, 1, 1, 0, 3300);
+  pst_read(PCS_PWR_ERRORS_OFFSET, 0, 4000);
+  pst_read(PCS_PWR_ERRORS_OFFSET, 1, 4400);
+  pst_read(PCS_BANK_POWER_OFFSET(9), PCS_POWER_ENTERING | 1u << PCS_BANK_POWER_RET_SHIFT | 1u << PCS_BANK_POWER_FAULT_SHIFT,
+           4403);
+  failures += pst_expect("timeout", 0);
+  failures += pst_check(pcs_model_power_error_cycle(9) != 3300 + 1024 || pcs_model_power_error_reason(9) != 1 ||
+              !pcs_model_report_take((int)PCS_CLASS_POWER, 9, 0, 1), __LINE__);
+  /* the spare was ready: retired at once, with a retire report */
+  pst_states[9] = pst_state(PCS_ROLE_RETIRED, 0, 1);
+  pst_snapshot(4500);
+  failures += pst_check(!pcs_model_report_take((int)PCS_CLASS_RETIRE, 9, 0, 0) || pcs_model_report_count() != 0, __LINE__);
+  pst_pin(9, 0, 1, 0, 5000);
+  failures += pst_expect("request moved after a timeout, with the acknowledge low", 2);
+
+  /* a late acknowledge within the tolerance is either */
+  pst_start(100);
+  pcs_model_report_clear();
+  pst_pin(9, 1, 1, 0, 3300);
+  pst_pin(9, 1, 1, 1, 3300 + 1021);
+  pst_read(PCS_PWR_ERRORS_OFFSET, 0, 4400);
+  failures += pst_expect("acknowledge at the timeout", 0);
+  failures += pst_check(pcs_model_report_count() != 0 || !pcs_model_report_take((int)PCS_CLASS_POWER, 9, 0, 1), __LINE__);
+
+  /* an acknowledge rising on an accumulate bank: reason 3, suspect, and retired instead of tested */
+  pst_start(100);
+  pcs_model_report_clear();
+  pst_pin(2, 0, 0, 1, 3300);
+  pst_read(PCS_BANK_POWER_OFFSET(2), PCS_POWER_LEAVING, 3330);
+  failures += pst_expect("spurious rise seen without the fault", 1);
+  pst_read(PCS_BANK_POWER_OFFSET(2), PCS_POWER_LEAVING | 1u << PCS_BANK_POWER_FAULT_SHIFT | 1u << PCS_BANK_POWER_SUSPECT_SHIFT,
+           3340);
+  failures += pst_expect("spurious rise", 0);
+  failures += pst_check(!pcs_model_report_take((int)PCS_CLASS_POWER, 2, 0, 3), __LINE__);
+  pst_states[2] = pst_state(PCS_ROLE_TESTING, 0, 0);
+  pst_states[9] = pst_state(PCS_ROLE_ACCUMULATE, 1, 1);
+  pst_snapshot(3600);
+  failures += pst_expect("suspect bank into testing", 1);
+
+  /* a spurious fall on a retained spare retires it; the last spare lost raises no_spare */
+  pst_start(100);
+  pcs_model_report_clear();
+  pst_pin(8, 1, 1, 0, 3300);
+  pst_pin(8, 1, 1, 1, 3310);
+  pst_pin(8, 1, 1, 0, 3500);
+  pst_states[8] = pst_state(PCS_ROLE_RETIRED, 0, 3);
+  pst_states[9] = pst_state(PCS_ROLE_RETIRED, 0, 1);
+  cycle = pst_snapshot(3600);
+  failures += pst_expect("spurious fall", 0);
+  failures += pst_check(!pcs_model_report_take((int)PCS_CLASS_POWER, 8, 0, 4) || !pcs_model_report_take((int)PCS_CLASS_RETIRE, 8, 0, 0) ||
+              !pcs_model_report_take((int)PCS_CLASS_NO_SPARE, 0, 0, 0) || pcs_model_report_count() != 0, __LINE__);
+  (void)cycle;
+  pcs_model_report_clear();
+  return failures;
+}
+
+static int pst_boot(void) {
+  int failures = 0;
+  long long cycle;
+
+  /* bank 4 finishes a handshake 500 cycles after reset, bank 6 stays up for 2,000 cycles */
+  pcs_model_configure(4, 2, 0);
+  pcs_model_track_boot(1);
+  pcs_model_power_track(1);
+  power.selftest = 1;
+  pst_pin(4, 0, 0, 1, 1);
+  pst_pin(6, 0, 0, 1, 1);
+  for (cycle = 0; cycle < 4; cycle++) {
+    pcs_model_reset(cycle);
+  }
+  pst_pin(4, 0, 0, 0, 500);
+  pst_read(PCS_ID_OFFSET, PCS_ID_RESET, 1500);
+  failures += pst_check(pcs_model_power_value(MODEL_PWR_PHASE_CYCLES) != -1, __LINE__);
+  pst_read(PCS_ID_OFFSET, PCS_ID_RESET, 3100);
+  failures += pst_check(!pcs_boot_dead(6) || pcs_boot_dead(4), __LINE__);
+  /* bank 6 fails at 4 + 2 + 1,024, bank 4 is low from 502 */
+  failures += pst_check(pcs_model_power_value(MODEL_PWR_PHASE_CYCLES) != 502 + 1023 - 4 + 1 || pcs_boot_power_cycles() != 1522, __LINE__);
+  pcs_boot_predict();
+  failures += pst_check(!pcs_boot_retired(6) || pcs_boot_value(BOOT_RETIRED0_REG) != 0x40, __LINE__);
+  failures += pst_expect("late acknowledge at boot", 0);
+  /* bank 6 did not come up and keeps its request low */
+  pst_pin(6, 1, 0, 1, 5000);
+  failures += pst_expect("request of a bank that did not come up", 3);
+
+  /* an acknowledge that rises twice */
+  pcs_model_configure(4, 2, 0);
+  pcs_model_track_boot(1);
+  pcs_model_power_track(1);
+  power.selftest = 1;
+  for (cycle = 0; cycle < 4; cycle++) {
+    pcs_model_reset(cycle);
+  }
+  pst_pin(1, 0, 0, 1, 100);
+  pst_pin(1, 0, 0, 0, 200);
+  pst_pin(1, 0, 0, 1, 300);
+  pst_read(PCS_ID_OFFSET, PCS_ID_RESET, 1500);
+  failures += pst_check(!pcs_boot_dead(1) || pcs_model_power_value(MODEL_PWR_PHASE_CYCLES) != 1024, __LINE__);
+  pcs_model_boot_done(2400);
+  pst_pin(1, 1, 0, 1, 2600);
+  failures += pst_expect("request of a bank that rose twice", 3);
+  return failures;
+}
+
+static int pst_pace(void) {
+  int failures = 0;
+
+  /* a pace of 102,400 cycles: bank 1 armed at 3,300 and exchanged, bank 3 armed 5,000 cycles later */
+  pst_start(100);
+  pst_read(PCS_ROT_STATUS_OFFSET, pst_rot(0, 0, 0, 0), 3290);
+  pst_read(PCS_ROT_STATUS_OFFSET, pst_rot(1, 1, 1, 9), 3300);
+  pst_states[1] = pst_state(PCS_ROLE_TESTING, 0, 0);
+  pst_states[9] = pst_state(PCS_ROLE_READOUT, 0, 1);
+  pst_snapshot(5000);
+  pst_read(PCS_ROT_STATUS_OFFSET, pst_rot(0, 0, 0, 0), 8000);
+  pst_read(PCS_ROT_STATUS_OFFSET, pst_rot(1, 3, 1, 8), 8300);
+  failures += pst_expect("early arming, the bank not yet seen", 0);
+  pst_read(PCS_BANK_STATE_OFFSET(3), pst_state(PCS_ROLE_READOUT, 1, 0) | 1u << PCS_BANK_STATE_ARMED_SHIFT, 8310);
+  failures += pst_expect("arming before the pace, no suspect bank", 1);
+
+  /* the same with bank 3 suspect */
+  pst_start(100);
+  pst_read(PCS_ROT_STATUS_OFFSET, pst_rot(1, 1, 1, 9), 3300);
+  pst_states[1] = pst_state(PCS_ROLE_TESTING, 0, 0);
+  pst_states[9] = pst_state(PCS_ROLE_READOUT, 0, 1);
+  pst_snapshot(5000);
+  pst_read(PCS_ROT_STATUS_OFFSET, pst_rot(1, 3, 1, 8), 8300);
+  pst_read(PCS_BANK_STATE_OFFSET(3),
+           pst_state(PCS_ROLE_READOUT, 1, 0) | 1u << PCS_BANK_STATE_ARMED_SHIFT | 1u << PCS_BANK_STATE_SUSPECT_SHIFT, 8310);
+  power_finalize();
+  failures += pst_expect("arming of a suspect bank before the pace", 0);
+
+  /* after the pace: no fault; an early arming found only from its exchange is judged too */
+  pst_start(100);
+  pst_read(PCS_ROT_STATUS_OFFSET, pst_rot(1, 1, 1, 9), 3300);
+  pst_states[1] = pst_state(PCS_ROLE_TESTING, 0, 0);
+  pst_states[9] = pst_state(PCS_ROLE_READOUT, 0, 1);
+  pst_snapshot(5000);
+  pst_read(PCS_ROT_STATUS_OFFSET, pst_rot(1, 3, 1, 8), 3300 + 102400 + 10);
+  pst_read(PCS_BANK_STATE_OFFSET(3), pst_state(PCS_ROLE_READOUT, 1, 0) | 1u << PCS_BANK_STATE_ARMED_SHIFT, 3300 + 102420);
+  failures += pst_expect("arming after the pace", 0);
+  pst_states[3] = pst_state(PCS_ROLE_TESTING, 0, 0);
+  pst_states[8] = pst_state(PCS_ROLE_READOUT, 1, 3);
+  pst_snapshot(3300 + 103000);
+  pst_states[5] = pst_state(PCS_ROLE_TESTING, 0, 0);
+  pst_states[1] = pst_state(PCS_ROLE_READOUT, 2, 5);
+  pst_snapshot(3300 + 104000);
+  power_finalize();
+  failures += pst_expect("arming seen only from its exchange", 1);
+
+  /* the pace in force is the measured slot of 10,000 cycles, PACE_STATUS and PACE_SLOT show it */
+  pst_start(100);
+  pcs_model_boundary(0, 13100);
+  pcs_model_boundary(0, 23100);
+  pst_read(PCS_PACE_SLOT_OFFSET, 10000u | 1u << PCS_PACE_SLOT_MEASURED_SHIFT, 23200);
+  pst_read(PCS_PACE_STATUS_OFFSET, 10000, 23203);
+  failures += pst_expect("pace from the slot length", 0);
+  pst_read(PCS_PACE_STATUS_OFFSET, 102400, 23206);
+  failures += pst_expect("pace from the register alone", 1);
+  pst_read(PCS_ROT_STATUS_OFFSET, pst_rot(1, 1, 1, 9), 23300);
+  pst_read(PCS_ROT_STATUS_OFFSET, pst_rot(0, 0, 0, 0), 30000);
+  pst_read(PCS_ROT_STATUS_OFFSET, pst_rot(1, 3, 1, 8), 33350);
+  pst_read(PCS_BANK_STATE_OFFSET(3), pst_state(PCS_ROLE_READOUT, 1, 0) | 1u << PCS_BANK_STATE_ARMED_SHIFT, 33353);
+  failures += pst_expect("armings one measured slot apart", 0);
+  pst_read(PCS_ROT_STATUS_OFFSET, pst_rot(0, 0, 0, 0), 35000);
+  pst_read(PCS_ROT_STATUS_OFFSET, pst_rot(1, 5, 1, 8), 36000);
+  pst_read(PCS_BANK_STATE_OFFSET(5), pst_state(PCS_ROLE_READOUT, 2, 0) | 1u << PCS_BANK_STATE_ARMED_SHIFT, 36003);
+  failures += pst_expect("armings 2,650 cycles apart with a measured slot of 10,000", 1);
+  return failures;
+}
+
+static int pst_choice(void) {
+  int failures = 0;
+
+  /* spare 9 (test_seq 1) passed before spare 8 (test_seq 3) and is chosen and used */
+  pst_start(100);
+  pst_read(PCS_ROT_STATUS_OFFSET, pst_rot(1, 1, 1, 9), 3300);
+  pst_states[1] = pst_state(PCS_ROLE_TESTING, 0, 0);
+  pst_states[9] = pst_state(PCS_ROLE_READOUT, 0, 1);
+  pst_snapshot(5000);
+  failures += pst_expect("oldest spare chosen and used", 0);
+  failures += pst_check(pcs_model_power_value(MODEL_PWR_CHOICES) < 1 || pcs_model_power_value(MODEL_PWR_EXCHANGES) < 1, __LINE__);
+
+  /* spare 8 chosen instead */
+  pst_start(100);
+  pst_read(PCS_ROT_STATUS_OFFSET, pst_rot(0, 0, 0, 0), 3290);
+  pst_read(PCS_ROT_STATUS_OFFSET, pst_rot(1, 1, 1, 8), 3300);
+  pst_snapshot(3400);
+  failures += pst_expect("younger spare chosen", 1);
+
+  /* spare 9 chosen, spare 8 used */
+  pst_start(100);
+  pst_read(PCS_ROT_STATUS_OFFSET, pst_rot(1, 1, 1, 9), 3300);
+  pst_states[1] = pst_state(PCS_ROLE_TESTING, 0, 0);
+  pst_states[8] = pst_state(PCS_ROLE_READOUT, 0, 3);
+  pst_snapshot(5000);
+  failures += pst_expect("exchange with a spare that is not chosen", 1);
+
+  /* without a view of the choice, the exchange itself must use the oldest spare that was certainly
+     ready at the arming: both were seen ready before bank 1 was seen in service unarmed */
+  pst_start(100);
+  pst_snapshot(4000);
+  pst_states[1] = pst_state(PCS_ROLE_TESTING, 0, 0);
+  pst_states[8] = pst_state(PCS_ROLE_READOUT, 0, 3);
+  pst_snapshot(5000);
+  failures += pst_expect("exchange with the younger spare", 1);
+  pst_states[1] = pst_state(PCS_ROLE_READY, 0, 4);
+  pst_snapshot(6000);
+  pst_states[9] = pst_state(PCS_ROLE_READOUT, 3, 1);
+  pst_states[7] = pst_state(PCS_ROLE_TESTING, 0, 0);
+  pst_snapshot(6000 + 102400);
+  failures += pst_expect("exchange with the oldest spare", 0);
+  return failures;
+}
+
+static int pst_gating(void) {
+  int failures = 0;
+
+  /* spare 8 gated while spare 9 is chosen; then spare 9 woken and checked */
+  pst_start(100);
+  pst_read(PCS_ROT_STATUS_OFFSET, pst_rot(1, 1, 1, 9), 3300);
+  pst_pin(8, 1, 1, 0, 3310);
+  pst_pin(8, 1, 1, 1, 3330);
+  pst_read(PCS_ROT_STATUS_OFFSET, pst_rot(1, 1, 1, 9), 3350);
+  failures += pst_expect("gating of the spare not chosen", 0);
+
+  /* spare 9 gated while chosen */
+  pst_start(100);
+  pst_read(PCS_ROT_STATUS_OFFSET, pst_rot(1, 1, 1, 9), 3300);
+  pst_pin(9, 1, 1, 0, 3310);
+  pst_read(PCS_ROT_STATUS_OFFSET, pst_rot(1, 1, 1, 9), 3350);
+  failures += pst_expect("gating of the chosen spare", 1);
+
+  /* spare 9 retained, then chosen: woken within 16 cycles; spare 8 woken while 9 is chosen */
+  pst_start(100);
+  pst_pin(9, 1, 1, 0, 3300);
+  pst_pin(9, 1, 1, 1, 3320);
+  pst_pin(8, 1, 1, 0, 3300);
+  pst_pin(8, 1, 1, 1, 3320);
+  pst_read(PCS_ROT_STATUS_OFFSET, pst_rot(1, 1, 1, 9), 3400);
+  pst_pin(9, 0, 1, 1, 3405);
+  pst_pin(9, 0, 1, 0, 3420);
+  failures += pst_expect("wake of the chosen spare", 0);
+  failures += pst_check(pcs_model_power_value(MODEL_PWR_WAKE_CHECKS) != 1, __LINE__);
+  pst_pin(8, 0, 1, 1, 3430);
+  failures += pst_expect("wake of a spare that is not chosen", 1);
+
+  /* the chosen spare left in retention */
+  pst_start(100);
+  pst_pin(9, 1, 1, 0, 3300);
+  pst_pin(9, 1, 1, 1, 3320);
+  pst_read(PCS_ROT_STATUS_OFFSET, pst_rot(1, 1, 1, 9), 3400);
+  pst_read(PCS_ID_OFFSET, PCS_ID_RESET, 3500);
+  failures += pst_expect("chosen spare not woken", 1);
+
+  /* a retired bank switched off, and one left on */
+  pst_start(100);
+  pst_states[8] = pst_state(PCS_ROLE_RETIRED, 0, 3);
+  pst_states[9] = pst_state(PCS_ROLE_RETIRED, 0, 1);
+  pst_snapshot(3400);
+  pst_pin(8, 1, 0, 0, 3440);
+  pst_pin(8, 1, 0, 1, 3460);
+  pst_read(PCS_ID_OFFSET, PCS_ID_RESET, 3600);
+  failures += pst_expect("retired bank left on", 1);
+  return failures;
+}
+
+static int pst_wake(void) {
+  int failures = 0;
+
+  /* spare 9 retained for 20,000 cycles: a stuck cell at word 100 reading 1, and a leaky cell at word 700
+     losing 0 after 5,000 cycles, fail its wake check at word 100 */
+  pst_start(100);
+  pcs_model_report_clear();
+  pcs_model_power_fault(9, MARCH_FAULT_RETENTION, 700, 3, 700, 3, 0, 0, 5000);
+  failures += pst_check(pcs_model_power_expect_wake(9, 4000) != 1 || pcs_model_power_expect_wake(9, 6000) != 0, __LINE__);
+  pst_pin(9, 1, 1, 0, 3300);
+  pst_pin(9, 1, 1, 1, 3320);
+  pst_read(PCS_ROT_STATUS_OFFSET, pst_rot(1, 1, 1, 9), 23300);
+  pst_pin(9, 0, 1, 1, 23305);
+  pst_pin(9, 0, 1, 0, 23320);
+  failures += pst_check(pcs_model_power_wake_first_fail(9) != 700 || pcs_model_power_value(MODEL_PWR_WAKE_FAILS) != 1, __LINE__);
+  failures += pst_check(!pcs_model_report_take((int)PCS_CLASS_MARCH_FAIL, 9, 700, 0) ||
+              !pcs_model_report_take((int)PCS_CLASS_REPAIR, 9, 700, 0) || pcs_model_report_count() != 0, __LINE__);
+  /* the repaired bank back ready with the same test_seq: the retest that must follow is missing */
+  pst_states[9] = pst_state(PCS_ROLE_READY, 0, 1);
+  pst_snapshot(26000);
+  failures += pst_expect("wake check passed, expected to fail", 1);
+
+  /* a flip during retention of a word in spare row 0, which holds row 4 of bank 8 */
+  pst_start(100);
+  pcs_model_report_clear();
+  pcs_model_power_retention_flip(8, 32 * 32 + 5, 1ll << 9);
+  pst_pin(8, 1, 1, 0, 3300);
+  pst_pin(8, 1, 1, 1, 3320);
+  pst_read(PCS_ROT_STATUS_OFFSET, pst_rot(1, 1, 1, 8), 5000);
+  pst_pin(8, 0, 1, 1, 5005);
+  failures += pst_check(pcs_model_power_value(MODEL_PWR_WAKE_FAILS) != 0, __LINE__);
+  pst_pin(8, 0, 1, 0, 5020);
+  pst_states[8] = pst_state(PCS_ROLE_READY, 0, 3);
+  pst_snapshot(7000);
+  failures += pst_expect("flip in an unused spare row", 0);
+  return failures;
+}
+
+/* the invalid-point flag of packets from a bank whose power was lost in service */
+static int pst_packet(void) {
+  int failures = 0;
+  int word;
+  int before;
+  pst_start(100);
+  pcs_model_report_clear();
+  pcs_model_set_verbose(-1);
+  pcs_model_boundary(0, 4000);
+  pcs_model_slot_bank(0, 0);
+  pcs_model_event(0, 8, 4010);
+  pst_pin(0, 0, 0, 1, 4400);
+  for (word = 0; word < 1024; word++) {
+    pcs_model_beat(0, 0, word == 1023, 0, 0, 0, word << 4, 4500 + word);
+  }
+  pcs_model_boundary(0, 6000);
+  pcs_model_slot_bank(0, 0);
+  for (word = 0; word < 1024; word++) {
+    pcs_model_beat(0, 1 | (word == 1023) << 16, word == 1023, 0, 0, 0, word << 4, 6100 + word);
+  }
+  failures += pst_check(pcs_model_errors() != 0, __LINE__);
+  pcs_model_boundary(0, 8000);
+  before = pcs_model_errors();
+  for (word = 0; word < 1024; word++) {
+    pcs_model_beat(0, 2, word == 1023, 0, 0, 0, word << 4, 8100 + word);
+  }
+  failures += pst_check(pcs_model_errors() != before + 1, __LINE__);
+  pcs_model_clear_errors();
+  pcs_model_set_verbose(0);
+  pcs_model_report_clear();
+  return failures;
+}
+
+int pcs_model_power_selftest(void) {
+  int failures = 0;
+  int verbose = model.verbose;
+  failures += pst_handshake();
+  failures += pst_errors();
+  failures += pst_boot();
+  failures += pst_pace();
+  failures += pst_choice();
+  failures += pst_gating();
+  failures += pst_wake();
+  failures += pst_packet();
+  power.selftest = 0;
+  rotation.selftest = 0;
+  pcs_model_power_track(0);
+  pcs_model_report_clear();
+  pcs_model_configure(4, 2, 0);
+  model.verbose = verbose;
   return failures;
 }

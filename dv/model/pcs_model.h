@@ -200,6 +200,70 @@ int pcs_model_rotation_engine(int bank);
 int pcs_model_bank_field(int value, int which);
 int pcs_model_rotation_selftest(void);
 
+/* power gating of idle spares.
+   The testbench reports the power pins of every bank with pcs_model_power_pin, at the rising edge that
+   samples them and with the cycle counter of the other inputs, whenever one of the three changes (calls
+   with unchanged values are ignored, so a call every cycle is fine); pcs_model_power_track(1) turns the
+   judgement of the pins on. The model then judges the handshake (the request moves only when the
+   acknowledge, two or three cycles earlier, equals it; the mode holds while the request or the
+   acknowledge is high; nothing moves in reset or before role assignment), finds timeouts and spurious
+   acknowledges, follows the boot power phase (its length and the banks that do not come up go to the
+   boot model, so pcs_boot_cycles_estimate grows with a late acknowledge) and predicts each wake check from
+   the fault map of the boot model, the faults of pcs_model_power_fault and the flips of
+   pcs_model_power_retention_flip.
+   Without further calls it also judges every APB read that pcs_model_apb sees: ROT_STATUS and BANK_STATE
+   (armings against the pace, the choice of the spare, wakes and gatings against the choice), BANK_POWER
+   (state, mode and fault against the pins), PACE_STATUS and PACE_SLOT (against the slot starts and the
+   commits), and the PWR_* counters; and every snapshot of pcs_model_roles_check (exchanges with the
+   chosen spare, roles of gated banks, retirements after power errors, wake check outcomes). A sweep that
+   also reads BANK_POWER may hand each value to pcs_model_power_snapshot before pcs_model_roles_check.
+   The model adds these expected reports itself: power (class 12) for every timeout and spurious
+   acknowledge after boot, retire for a bank retired after a power error, no_spare when that was the last
+   spare, and march_fail, repair and retire for a failing wake check (only march_fail while
+   pcs_model_cam_open is set). Reports that the block may or may not log are optional: they match a
+   FIFO entry but are not counted by pcs_model_report_count. The boot power reports (reason 5) and the
+   retirements at boot come from pcs_boot_expect_reports. */
+#define MODEL_PWR_GATINGS 0
+#define MODEL_PWR_WAKES 1
+#define MODEL_PWR_ERRORS 2
+#define MODEL_PWR_ERRORS_POSSIBLE 3
+#define MODEL_PWR_WAKE_FAILS 4
+#define MODEL_PWR_WAKE_FAILS_POSSIBLE 5
+#define MODEL_PWR_PHASE_CYCLES 6
+#define MODEL_PWR_PHASE_AMBIGUOUS 7
+#define MODEL_PWR_DEAD_MASK 8
+#define MODEL_PWR_VIOLATIONS 9
+#define MODEL_PWR_PACE 10
+#define MODEL_PWR_MEASURED 11
+#define MODEL_PWR_ARMINGS 12
+#define MODEL_PWR_PACE_CHECKS 13
+#define MODEL_PWR_CHOICES 14
+#define MODEL_PWR_EXCHANGES 15
+#define MODEL_PWR_WAKE_CHECKS 16
+#define MODEL_PWR_LATER_CHANGES 17
+#define MODEL_PWR_VALUES 18
+void pcs_model_power_track(int enable);
+void pcs_model_power_pin(int bank, int req, int ret, int ack, long long cycle);
+void pcs_model_power_snapshot(int bank, int value);
+/* a cell flip of the memory model during a retention, at a physical word (0 to 1,087) */
+int pcs_model_power_retention_flip(int bank, int word, long long mask);
+/* a fault added after boot, known to the wake checks and not to the boot prediction */
+int pcs_model_power_fault(int bank, int kind, int addr, int bit_index, int partner_addr, int partner_bit, int trigger,
+                          int value, long long cycles);
+/* the wake check of a bank after a retention of idle cycles: 1 pass, 0 fail; and the first failing word
+   of its last wake check (or of a check without retention) */
+int pcs_model_power_expect_wake(int bank, long long idle);
+int pcs_model_power_wake_first_fail(int bank);
+/* the spare the model would choose from the last snapshot, -1 none */
+int pcs_model_power_expect_choice(void);
+/* the pins of every bank against its role in the last snapshot, for a block at rest; returns the faults */
+int pcs_model_power_expect_rest(void);
+long long pcs_model_power_value(int which);
+/* the cycle in which the block sees a bank's power error (for the alarm latency) and its reason */
+long long pcs_model_power_error_cycle(int bank);
+int pcs_model_power_error_reason(int bank);
+int pcs_model_power_selftest(void);
+
 /* self test */
 int pcs_model_selftest(void);
 

@@ -865,6 +865,7 @@ int pcs_model_selftest(void) {
   check_boot_timeout();
   check_boot_power();
   failures += pcs_model_rotation_selftest();
+  failures += pcs_model_power_selftest();
   pcs_model_set_verbose(0);
   failures += pcs_model_errors();
   printf("model selftest: %d checks, %d failures\n", checks, failures);
