@@ -19,6 +19,11 @@
 #define BOOT_WINDOW 4
 #define DEFAULT_DROP_SLACK 64
 #define MAX_PRINTED_ERRORS 20
+/* who expects a report: the block model, the power judge, a test, or the power judge and a test */
+#define REPORT_BLOCK 0
+#define REPORT_POWER 1
+#define REPORT_TEST 2
+#define REPORT_MERGED 3
 
 typedef struct slot {
   int channel;
@@ -53,6 +58,7 @@ typedef struct {
   int syndrome;
   slot_t *slot;
   int optional;
+  int origin;
 } report_t;
 
 typedef struct {
@@ -258,6 +264,34 @@ static void add_report(int error_class, int memory, int addr, int syndrome, slot
   report->syndrome = syndrome;
   report->slot = slot;
   report->optional = 0;
+  report->origin = REPORT_BLOCK;
+}
+
+static int report_fits(int expected, int value) { return expected < 0 || value < 0 || expected == value; }
+
+/* a report of the power judge and the same report expected by a test are one report, whichever
+   comes first */
+static int report_merge(int from, int error_class, int memory, int addr, int syndrome) {
+  size_t index;
+  for (index = 0; index < model.report_count; index++) {
+    report_t *report = &model.reports[index];
+    if (report->origin == from && !report->optional && report->error_class == error_class &&
+        report_fits(report->memory, memory) && report_fits(report->addr, addr) &&
+        report_fits(report->syndrome, syndrome)) {
+      report->origin = REPORT_MERGED;
+      return 1;
+    }
+  }
+  return 0;
+}
+
+static void power_report(int error_class, int memory, int addr, int syndrome) {
+  if (report_merge(REPORT_TEST, error_class, memory, addr, syndrome)) {
+    return;
+  }
+  add_report(error_class, memory, addr, syndrome, NULL);
+  model.reports[model.report_count - 1].origin = REPORT_POWER;
+  model.extra_class_count[error_class]++;
 }
 
 /* a report the block may or may not log, matched only when nothing else matches */
@@ -267,10 +301,14 @@ static void optional_report(int error_class, int memory, int addr, int syndrome)
 }
 
 void pcs_model_expect_report(int error_class, int memory, int addr, int syndrome) {
+  if (report_merge(REPORT_POWER, error_class, memory, addr, syndrome)) {
+    return;
+  }
   if (error_class >= 0 && error_class < (int)PCS_ERR_CLASSES) {
     model.extra_class_count[error_class]++;
   }
   add_report(error_class, memory, addr, syndrome, NULL);
+  model.reports[model.report_count - 1].origin = REPORT_TEST;
 }
 
 void pcs_model_report_add(int error_class, int memory, int addr, int syndrome) {
@@ -2684,6 +2722,7 @@ typedef struct {
   int phase_started;
   long long phase_start;
   long long phase_end;
+  long long phase_latest;
   int phase_ambiguous;
   long long boot_done;
   long long early_edge;
@@ -2894,8 +2933,6 @@ static void power_commit(long long cycle) {
 }
 /* errors */
 
-static void optional_report(int error_class, int memory, int addr, int syndrome);
-
 static void power_error(int bank, int reason, long long cause, int certain) {
   power_bank_t *state = &power.bank[bank];
   if (state->error == 1 || (state->error == 2 && !certain)) {
@@ -2912,8 +2949,7 @@ static void power_error(int bank, int reason, long long cause, int certain) {
   power_log(&power.errors, &power.error_count, &power.error_capacity, cause, certain);
   /* what the block does with an error in the middle of boot is left open, so its report is optional */
   if (certain && !state->error_boot) {
-    add_report((int)PCS_CLASS_POWER, bank, 0, reason, NULL);
-    model.extra_class_count[PCS_CLASS_POWER]++;
+    power_report((int)PCS_CLASS_POWER, bank, 0, reason);
   } else {
     optional_report((int)PCS_CLASS_POWER, bank, 0, reason);
   }
@@ -2992,9 +3028,13 @@ static void phase_ack(int bank, int value, long long cycle) {
 }
 
 /* the phase ends once every bank that came up has been low for 1,024 cycles; pins are final up to
-   the cycle before now */
+   the cycle before now. Whether the count restarts when a failing bank is dropped is left open, so a
+   bank that does not come up may also end the phase 1,024 cycles after it fails */
 static void phase_advance(long long now) {
   long long end = power.phase_start + PWR_PHASE_LOW - 1;
+  long long latest;
+  long long least;
+  long long most;
   int bank;
   if (!power.phase_started || power.phase_end >= 0) {
     return;
@@ -3015,18 +3055,28 @@ static void phase_advance(long long now) {
       end = state->phase_low_since + PWR_PHASE_LOW - 1;
     }
   }
-  if (now - 1 + PWR_SYNC_MIN <= end) {
+  latest = end;
+  for (bank = 0; bank < power.banks; bank++) {
+    if (power.bank[bank].dead && power.bank[bank].dead_cycle + PWR_PHASE_LOW - 1 > latest) {
+      latest = power.bank[bank].dead_cycle + PWR_PHASE_LOW - 1;
+    }
+  }
+  if (now - 1 + PWR_SYNC_MIN <= latest) {
     return;
   }
   power.phase_end = end;
-  pcs_boot_power_phase(end - power.phase_start + 1, power.tracking ? 2 * PWR_SLACK : PWR_UNTRACKED_SLACK);
+  power.phase_latest = latest;
+  least = end - power.phase_start + 1;
+  most = latest - power.phase_start + 1;
+  pcs_boot_power_phase((least + most) / 2,
+                       (most - least + 1) / 2 + (power.tracking ? 2 * PWR_SLACK : PWR_UNTRACKED_SLACK));
   if (model.verbose > 0) {
-    printf("model: boot power phase ends at %lld, %lld cycles\n", end, end - power.phase_start + 1);
+    printf("model: boot power phase ends at %lld to %lld, %lld to %lld cycles\n", end, latest, least, most);
   }
 }
 
 static int in_phase(long long cycle) {
-  return power.phase_started && (power.phase_end < 0 || cycle + PWR_SYNC_MIN <= power.phase_end);
+  return power.phase_started && (power.phase_end < 0 || cycle + PWR_SYNC_MIN <= power.phase_latest);
 }
 
 /* deadlines, judged once the pins are final up to the cycle before now */
@@ -3151,14 +3201,12 @@ static void wake_failed(int bank, long long cycle, int certain) {
     optional_report((int)PCS_CLASS_MARCH_FAIL, bank, state->wake_first_fail, -1);
     return;
   }
-  add_report((int)PCS_CLASS_MARCH_FAIL, bank, state->wake_first_fail, -1, NULL);
-  model.extra_class_count[PCS_CLASS_MARCH_FAIL]++;
+  power_report((int)PCS_CLASS_MARCH_FAIL, bank, state->wake_first_fail, -1);
   if (model.cam_open) {
     return;
   }
   if (total > MARCH_LOG_SIZE || total > cam_free_entries()) {
-    add_report((int)PCS_CLASS_RETIRE, bank, 0, -1, NULL);
-    model.extra_class_count[PCS_CLASS_RETIRE]++;
+    power_report((int)PCS_CLASS_RETIRE, bank, 0, -1);
     state->retire_expected = 1;
     state->wake_outcome = 2;
     return;
@@ -3166,8 +3214,7 @@ static void wake_failed(int bank, long long cycle, int certain) {
   for (index = 0; index < total; index++) {
     state->repaired[words[index]] = 1;
     state->repairs++;
-    add_report((int)PCS_CLASS_REPAIR, bank, words[index], -1, NULL);
-    model.extra_class_count[PCS_CLASS_REPAIR]++;
+    power_report((int)PCS_CLASS_REPAIR, bank, words[index], -1);
   }
 
   /* the retest runs the program in force over the bank with its repairs */
@@ -3178,10 +3225,8 @@ static void wake_failed(int bank, long long cycle, int certain) {
                                            PCS_MARCH_CTRL_BG_MASK_WIDTH),
                                 0, 0);
   if (!pass) {
-    add_report((int)PCS_CLASS_MARCH_FAIL, bank, power_scratch.first_fail, -1, NULL);
-    add_report((int)PCS_CLASS_RETIRE, bank, 0, -1, NULL);
-    model.extra_class_count[PCS_CLASS_MARCH_FAIL]++;
-    model.extra_class_count[PCS_CLASS_RETIRE]++;
+    power_report((int)PCS_CLASS_MARCH_FAIL, bank, power_scratch.first_fail, -1);
+    power_report((int)PCS_CLASS_RETIRE, bank, 0, -1);
     memset(state->repaired, 0, sizeof(state->repaired));
     state->repairs = 0;
     state->retire_expected = 1;
@@ -3796,8 +3841,7 @@ static void power_judge_snapshot(const unsigned *last, const unsigned *now, long
       }
       if (role == PCS_ROLE_RETIRED && !state->retire_expected && state->error_role != (int)PCS_ROLE_RETIRED &&
           !(state->retired_seen >= 0 && state->retired_seen < state->error_cycle)) {
-        add_report((int)PCS_CLASS_RETIRE, bank, 0, -1, NULL);
-        model.extra_class_count[PCS_CLASS_RETIRE]++;
+        power_report((int)PCS_CLASS_RETIRE, bank, 0, -1);
         state->retire_expected = 1;
         newly_retired = 1;
       }
@@ -3883,8 +3927,7 @@ static void power_judge_snapshot(const unsigned *last, const unsigned *now, long
 
   /* the last spare lost to a power error stops rotation */
   if (newly_retired && ready_after == 0 && ready_before > 0 && !power.no_spare_expected) {
-    add_report((int)PCS_CLASS_NO_SPARE, 0, 0, -1, NULL);
-    model.extra_class_count[PCS_CLASS_NO_SPARE]++;
+    power_report((int)PCS_CLASS_NO_SPARE, 0, 0, -1);
     power.no_spare_expected = 1;
   }
 }
@@ -4185,6 +4228,7 @@ long long pcs_model_power_value(int which) {
     case MODEL_PWR_WAKE_FAILS: return power_count(power.wake_fails, power.wake_fail_count, 1ll << 62, 0);
     case MODEL_PWR_WAKE_FAILS_POSSIBLE: return power_count(power.wake_fails, power.wake_fail_count, 1ll << 62, 1);
     case MODEL_PWR_PHASE_CYCLES: return power.phase_end >= 0 ? power.phase_end - power.phase_start + 1 : -1;
+    case MODEL_PWR_PHASE_LATEST: return power.phase_end >= 0 ? power.phase_latest - power.phase_start + 1 : -1;
     case MODEL_PWR_PHASE_AMBIGUOUS: return power.phase_ambiguous;
     case MODEL_PWR_DEAD_MASK: {
       long long mask = 0;
@@ -4397,6 +4441,19 @@ static int pst_errors(void) {
   pst_pin(9, 0, 1, 0, 5000);
   failures += pst_expect("request moved after a timeout, with the acknowledge low", 2);
 
+  /* a report that the test expects as well as the model is one report */
+  pst_start(100);
+  pcs_model_report_clear();
+  pcs_model_expect_report((int)PCS_CLASS_POWER, 9, 0, 1);
+  pst_pin(9, 1, 1, 0, 3300);
+  pst_read(PCS_PWR_ERRORS_OFFSET, 1, 4400);
+  failures += pst_check(pcs_model_report_count() != 1 || pcs_model_class_count((int)PCS_CLASS_POWER) != 1, __LINE__);
+  pcs_model_expect_report((int)PCS_CLASS_RETIRE, 9, 0, -1);
+  pst_states[9] = pst_state(PCS_ROLE_RETIRED, 0, 1);
+  pst_snapshot(4500);
+  failures += pst_check(pcs_model_report_count() != 2 || pcs_model_class_count((int)PCS_CLASS_RETIRE) != 1, __LINE__);
+  failures += pst_expect("timeout expected by the test", 0);
+
   /* a late acknowledge within the tolerance is either */
   pst_start(100);
   pcs_model_report_clear();
@@ -4458,7 +4515,10 @@ static int pst_boot(void) {
   pst_read(PCS_ID_OFFSET, PCS_ID_RESET, 3100);
   failures += pst_check(!pcs_boot_dead(6) || pcs_boot_dead(4), __LINE__);
   /* bank 6 fails at 4 + 2 + 1,024, bank 4 is low from 502 */
-  failures += pst_check(pcs_model_power_value(MODEL_PWR_PHASE_CYCLES) != 502 + 1023 - 4 + 1 || pcs_boot_power_cycles() != 1522, __LINE__);
+  failures += pst_check(pcs_model_power_value(MODEL_PWR_PHASE_CYCLES) != 502 + 1023 - 4 + 1 ||
+                            pcs_model_power_value(MODEL_PWR_PHASE_LATEST) != 1028 + 1023 - 4 + 1 ||
+                            pcs_boot_power_cycles() != (1522 + 2048) / 2,
+                        __LINE__);
   pcs_boot_predict();
   failures += pst_check(!pcs_boot_retired(6) || pcs_boot_value(BOOT_RETIRED0_REG) != 0x40, __LINE__);
   failures += pst_expect("late acknowledge at boot", 0);

@@ -217,12 +217,16 @@ int pcs_model_rotation_selftest(void);
    commits), and the PWR_* counters; and every snapshot of pcs_model_roles_check (exchanges with the
    chosen spare, roles of gated banks, retirements after power errors, wake check outcomes). A sweep that
    also reads BANK_POWER may hand each value to pcs_model_power_snapshot before pcs_model_roles_check.
-   The model adds these expected reports itself: power (class 12) for every timeout and spurious
-   acknowledge after boot, retire for a bank retired after a power error, no_spare when that was the last
-   spare, and march_fail, repair and retire for a failing wake check (only march_fail while
-   pcs_model_cam_open is set). Reports that the block may or may not log are optional: they match a
-   FIFO entry but are not counted by pcs_model_report_count. The boot power reports (reason 5) and the
-   retirements at boot come from pcs_boot_expect_reports. */
+   With the pins tracked the model adds these expected reports itself: power (class 12) for every
+   timeout and spurious acknowledge after boot, retire for a bank retired after a power error, no_spare
+   when that was the last spare, and march_fail, repair and retire for a failing wake check (only
+   march_fail while pcs_model_cam_open is set). A test may expect the same reports with
+   pcs_model_expect_report, before or after the model does: a report expected by both is one report.
+   Reports that the block may or may not log are optional: they match a FIFO entry but are not counted
+   by pcs_model_report_count. The boot power reports (reason 5) and the retirements at boot come from
+   pcs_boot_expect_reports. The boot power phase counts 1,024 cycles per bank; whether a bank that
+   does not come up restarts the count when it is dropped is left open, so its phase length is a
+   range (MODEL_PWR_PHASE_CYCLES to MODEL_PWR_PHASE_LATEST). */
 #define MODEL_PWR_GATINGS 0
 #define MODEL_PWR_WAKES 1
 #define MODEL_PWR_ERRORS 2
@@ -241,7 +245,8 @@ int pcs_model_rotation_selftest(void);
 #define MODEL_PWR_EXCHANGES 15
 #define MODEL_PWR_WAKE_CHECKS 16
 #define MODEL_PWR_LATER_CHANGES 17
-#define MODEL_PWR_VALUES 18
+#define MODEL_PWR_PHASE_LATEST 18
+#define MODEL_PWR_VALUES 19
 void pcs_model_power_track(int enable);
 void pcs_model_power_pin(int bank, int req, int ret, int ack, long long cycle);
 void pcs_model_power_snapshot(int bank, int value);

@@ -67,5 +67,6 @@
   localparam int PwrValueExchanges = 15;
   localparam int PwrValueWakeChecks = 16;
   localparam int PwrValueLaterChanges = 17;
+  localparam int PwrValuePhaseLatest = 18;
   // boot value of pcs_boot_value: banks that did not come up in the power phase
   localparam int BootValuePowerDead = 22;
