@@ -2570,6 +2570,8 @@ int pcs_model_rotation_selftest(void) {
 /* a woken spare stays chosen at least through its check of about 1,030 cycles */
 #define PWR_CHOICE_HOLD 900
 #define PWR_PACE_SLACK 8
+/* an arming is due this long after the pace has expired with a spare ready */
+#define PWR_ARMING_SLACK 64
 /* the wake check waits for a march engine, which may run a whole test of about 160,000 cycles first */
 #define PWR_CHECK_LATE 200000
 #define PWR_CHECK_MIN 1000
@@ -2734,6 +2736,7 @@ typedef struct {
   size_t arming_capacity;
   long long none_seen;
   long long none_seen_before;
+  long long arming_missed;
   choice_t choices[PWR_MAX_CHOICES];
   int choice_count;
   unsigned tests_done;
@@ -3170,12 +3173,25 @@ static int wake_check_run(int bank, long long idle) {
 }
 
 /* 1 pass, 0 fail, -1 either, over the idle times the bank may have had */
+/* 1 pass, 0 fail, -1 either, over the idle times the bank may have had; a failure is certain only when
+   both ends fail at the same words, because the allocator takes the words */
 static int wake_predict(int bank, long long least_idle, long long most_idle, int *first_fail) {
+  static int fail_list[MARCH_WORDS];
   int first = wake_check_run(bank, least_idle);
   int fail_word = power_scratch.first_fail;
-  int second = wake_check_run(bank, most_idle);
+  int fail_total = power_scratch.fail_total;
+  int second;
+  memcpy(fail_list, power_scratch.fail_list, sizeof(int) * (size_t)fail_total);
+  second = wake_check_run(bank, most_idle);
   *first_fail = first ? power_scratch.first_fail : fail_word;
-  return first == second ? first : -1;
+  if (first != second) {
+    return -1;
+  }
+  if (!first && (fail_total != power_scratch.fail_total ||
+                 memcmp(fail_list, power_scratch.fail_list, sizeof(int) * (size_t)fail_total) != 0)) {
+    return -1;
+  }
+  return first;
 }
 
 static int cam_free_entries(void) {
@@ -3609,7 +3625,24 @@ static void power_read_rot_status(unsigned value, long long cycle) {
     return;
   }
   arming_seen(bank, cycle);
-  if (chosen) {
+  if (!chosen) {
+    /* a spare is chosen within four cycles of the arming when one is certainly ready */
+    arming_t *open = arming_open();
+    int other;
+    if (open == NULL || open->chosen >= 0 || open->hi > cycle - 2 * PWR_SLACK) {
+      return;
+    }
+    for (other = 0; other < power.banks; other++) {
+      const power_bank_t *state = &power.bank[other];
+      if (state->role == (int)PCS_ROLE_READY && state->ready_from >= 0 && state->ready_from <= open->lo &&
+          state->error == 0 && state->wake < state->ready_from && other != bank) {
+        power_fail("%lld: bank %d armed since %lld or earlier without a chosen spare, while spare %d is ready", cycle,
+                   bank, open->hi, other);
+        open->chosen = other;
+        return;
+      }
+    }
+  } else {
     if (spare >= power.banks || spare == bank) {
       power_fail("%lld: ROT_STATUS shows bank %d chosen for bank %d", cycle, spare, bank);
       return;
@@ -3706,6 +3739,7 @@ static int power_read_value(int reg, unsigned value, long long cycle) {
       most = power_count(power.errors, power.error_count, cycle, 1) + power.stats[MODEL_PWR_LATER_CHANGES];
       break;
     case REG_PWR_WAKE_FAILS:
+      if (!power.tracking) return 0;
       least = 0;
       most = power_count(power.wake_fails, power.wake_fail_count, cycle, 1);
       break;
@@ -3925,6 +3959,36 @@ static void power_judge_snapshot(const unsigned *last, const unsigned *now, long
   power.snapshot_power_mask = 0;
   power.none_seen_before = power.none_seen;
 
+  /* a ready spare and an expired pace make an arming, so two snapshots without one and without an
+     exchange between them are a fault once the pace has long expired */
+  {
+    int armed = 0;
+    int changed = 0;
+    int in_service = 0;
+    int spare = -1;
+    arming_t *last_arming = arming_last();
+    long long since = last_arming != NULL ? last_arming->hi : power.boot_done;
+    long long previous = rotation.last_cycle;
+    for (bank = 0; bank < power.banks; bank++) {
+      armed |= (int)(((now[bank] | last[bank]) >> PCS_BANK_STATE_ARMED_SHIFT) & 1u);
+      changed |= rot_role(now[bank]) != rot_role(last[bank]);
+      in_service += rot_role(now[bank]) <= PCS_ROLE_READOUT;
+      if (rot_role(now[bank]) == PCS_ROLE_READY && rot_role(last[bank]) == PCS_ROLE_READY && power.bank[bank].error == 0 &&
+          power.bank[bank].ready_from >= 0 && power.bank[bank].ready_from <= previous &&
+          power.bank[bank].wake < power.bank[bank].ready_from) {
+        spare = bank;
+      }
+    }
+    if (!armed && !changed && in_service > 0 && spare >= 0 && !rotation.from_reset && rotation_held(1, previous) &&
+        since >= 0 && since + pace_bound(since, first_cycle, 1) + PWR_ARMING_SLACK < first_cycle &&
+        previous + PWR_ARMING_SLACK < first_cycle && power.arming_missed != since) {
+      power.arming_missed = since;
+      power_fail("%lld: no bank armed while spare %d has been ready since %lld and the pace of at most %lld cycles "
+                 "has run since %lld",
+                 cycle, spare, power.bank[spare].ready_from, pace_bound(since, first_cycle, 1), since);
+    }
+  }
+
   /* the last spare lost to a power error stops rotation */
   if (newly_retired && ready_after == 0 && ready_before > 0 && !power.no_spare_expected) {
     power_report((int)PCS_CLASS_NO_SPARE, 0, 0, -1);
@@ -3995,6 +4059,7 @@ static void power_reset(void) {
   power.early_edge = -1;
   power.none_seen = -1;
   power.none_seen_before = -1;
+  power.arming_missed = -1;
   pace_update(PWR_LONG_AGO);
 
   /* the pins and the faults of the memories outlive a reset of the block */
@@ -4591,6 +4656,15 @@ static int pst_pace(void) {
   power_finalize();
   failures += pst_expect("arming seen only from its exchange", 1);
 
+  /* both spares ready and nothing armed long after the pace of 102,400 cycles has run */
+  pst_start(100);
+  pst_snapshot(50000);
+  pst_snapshot(100000);
+  failures += pst_expect("no arming before the pace expires", 0);
+  pst_snapshot(106000);
+  pst_snapshot(107000);
+  failures += pst_expect("no arming after the pace expired", 1);
+
   /* the pace in force is the measured slot of 10,000 cycles, PACE_STATUS and PACE_SLOT show it */
   pst_start(100);
   pcs_model_boundary(0, 13100);
@@ -4623,6 +4697,18 @@ static int pst_choice(void) {
   pst_snapshot(5000);
   failures += pst_expect("oldest spare chosen and used", 0);
   failures += pst_check(pcs_model_power_value(MODEL_PWR_CHOICES) < 1 || pcs_model_power_value(MODEL_PWR_EXCHANGES) < 1, __LINE__);
+
+  /* no spare chosen well after the arming */
+  pst_start(100);
+  pst_read(PCS_ROT_STATUS_OFFSET, pst_rot(0, 0, 0, 0), 3290);
+  pst_read(PCS_ROT_STATUS_OFFSET, pst_rot(1, 1, 1, 9), 3300);
+  pst_read(PCS_ROT_STATUS_OFFSET, pst_rot(1, 1, 1, 9), 3400);
+  failures += pst_expect("spare chosen at the arming", 0);
+  pst_start(100);
+  pst_read(PCS_ROT_STATUS_OFFSET, pst_rot(0, 0, 0, 0), 3290);
+  pst_read(PCS_ROT_STATUS_OFFSET, pst_rot(1, 1, 0, 0), 3300);
+  pst_read(PCS_ROT_STATUS_OFFSET, pst_rot(1, 1, 0, 0), 3400);
+  failures += pst_expect("no spare chosen", 1);
 
   /* spare 8 chosen instead */
   pst_start(100);
