@@ -47,6 +47,15 @@
   import "DPI-C" function int pcs_model_power_selftest();
   import "DPI-C" function int pcs_boot_dead(input int bank);
   import "DPI-C" function longint pcs_boot_power_cycles();
+  // the boot power phase for the boot model, set by the model itself while it tracks the pins
+  import "DPI-C" function void pcs_boot_power_phase(
+    input longint cycles,
+    input longint slack
+  );
+  import "DPI-C" function void pcs_boot_power_dead(
+    input int bank,
+    input int dead
+  );
 
   // selectors of pcs_model_power_value, as in the model's header
   localparam int PwrValueGatings = 0;
