@@ -3851,7 +3851,7 @@ static void power_judge_snapshot(const unsigned *last, const unsigned *now, long
       if (arming->ended < 0) {
         arming->ended = cycle;
       }
-      if (state->error == 1 && !state->error_boot && state->error_cycle + PWR_ERROR_LATENCY < first_cycle &&
+      if (state->error == 1 && !state->error_boot && state->error_cycle + PWR_ERROR_LATENCY < rotation.last_first &&
           role == PCS_ROLE_TESTING) {
         power_fail("%lld: bank %d left service into testing after its power error at %lld; it must be retired", cycle,
                    bank, state->error_cycle);
@@ -4026,7 +4026,7 @@ static void power_reset(void) {
   int selftest = power.selftest;
   int violations = power.violations;
   long long stats[MODEL_PWR_VALUES];
-  power_bank_t saved[PWR_MAX_BANKS];
+  static power_bank_t saved[PWR_MAX_BANKS];
   int bank;
 
   memcpy(stats, power.stats, sizeof(stats));
@@ -4185,7 +4185,7 @@ int pcs_model_power_fault(int bank, int kind, int addr, int bit_index, int partn
                           int value, long long cycles) {
   power_bank_t *state;
   march_fault_t *fault;
-  march_bank_t check;
+  static march_bank_t check;
   if (bank < 0 || bank >= power.banks || power.bank[bank].fault_count >= PWR_MAX_FAULTS) {
     pcs_model_fail("runtime fault in bank %d refused", bank);
     return 0;
@@ -4538,6 +4538,7 @@ static int pst_errors(void) {
            3340);
   failures += pst_expect("spurious rise", 0);
   failures += pst_check(!pcs_model_report_take((int)PCS_CLASS_POWER, 2, 0, 3), __LINE__);
+  pst_snapshot(3400);
   pst_states[2] = pst_state(PCS_ROLE_TESTING, 0, 0);
   pst_states[9] = pst_state(PCS_ROLE_ACCUMULATE, 1, 1);
   pst_snapshot(3600);
