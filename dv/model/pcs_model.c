@@ -2607,6 +2607,7 @@ typedef struct {
   int error_reason;
   int error_role;
   int error_boot;
+  size_t error_event;
   long long spurious_at;
   int spurious_value;
 
@@ -2936,12 +2937,30 @@ static void power_commit(long long cycle) {
 }
 /* errors */
 
+/* a bank reports one power error until reset: a certain error after a possible one is the same report,
+   with either reason */
 static void power_error(int bank, int reason, long long cause, int certain) {
   power_bank_t *state = &power.bank[bank];
+  size_t index;
   if (state->error == 1 || (state->error == 2 && !certain)) {
     return;
   }
+  if (state->error == 2) {
+    state->error = 1;
+    power.errors[state->error_event].certain = 1;
+    for (index = 0; index < model.report_count; index++) {
+      report_t *report = &model.reports[index];
+      if (report->optional && report->error_class == (int)PCS_CLASS_POWER && report->memory == bank) {
+        report->optional = 0;
+        report->syndrome = -1;
+        model.extra_class_count[PCS_CLASS_POWER]++;
+        break;
+      }
+    }
+    return;
+  }
   state->error = certain ? 1 : 2;
+  state->error_event = power.error_count;
   state->error_cycle = cause;
   state->error_reason = reason;
   state->error_role = state->role_seen >= 0 && state->role_seen <= cause ? state->role : -1;
@@ -2994,6 +3013,7 @@ static void phase_dead(int bank, long long cycle, int certain) {
   state->error_cycle = cycle;
   state->error_reason = (int)PCS_POWER_ERR_BOOT;
   state->error_boot = 1;
+  state->error_event = power.error_count;
   power_log(&power.errors, &power.error_count, &power.error_capacity, cycle, certain);
   if (!certain) {
     power.phase_ambiguous++;
@@ -3410,9 +3430,8 @@ void pcs_model_power_pin(int bank, int req, int ret, int ack, long long cycle) {
         phase_ack(bank, ack, cycle);
       }
     } else if (state->error == 1 || state->dead) {
-      /* a bank with an error keeps its request; whether a further change is logged is left open */
+      /* a bank with an error keeps its request and reports nothing more */
       power.stats[MODEL_PWR_LATER_CHANGES]++;
-      optional_report((int)PCS_CLASS_POWER, bank, 0, -1);
     } else if (ack == req) {
       if (state->edge_open) {
         /* the answer against the timeout, seen two or three cycles after the pin */
@@ -3736,7 +3755,7 @@ static int power_read_value(int reg, unsigned value, long long cycle) {
     case REG_PWR_ERRORS:
       if (!power.tracking) return 0;
       least = power_count(power.errors, power.error_count, cycle - PWR_ERROR_LATENCY, 0);
-      most = power_count(power.errors, power.error_count, cycle, 1) + power.stats[MODEL_PWR_LATER_CHANGES];
+      most = power_count(power.errors, power.error_count, cycle, 1);
       break;
     case REG_PWR_WAKE_FAILS:
       if (!power.tracking) return 0;
