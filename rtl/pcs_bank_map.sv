@@ -67,47 +67,23 @@ module pcs_bank_map
   test_seq_t [NumBanks-1:0] test_seq_q;
   test_seq_t [NumBanks-1:0] test_seq_d;
 
-  // current slot of each channel
-  logic [NumChannels-1:0] in_slot_q;
-  logic [NumChannels-1:0] in_slot_d;
-  logic [NumChannels-1:0] enable_q;
-  logic [NumChannels-1:0] enable_d;
-  hist_len_e [NumChannels-1:0] length_q;
-  hist_len_e [NumChannels-1:0] length_d;
-  slot_seq_t [NumChannels-1:0] seq_q;
-  slot_seq_t [NumChannels-1:0] seq_d;
-  overrun_count_t [NumChannels-1:0] overruns_q;
-  overrun_count_t [NumChannels-1:0] overruns_d;
-
-  // channels given banks at boot, the others never hold one
+  // channel state, kept by the slots unit
   logic [NumChannels-1:0] live_q;
-  logic [NumChannels-1:0] live_d;
-
-  // banks of each channel: the accumulate bank or none, and one or two readout banks, oldest first
+  logic [NumChannels-1:0] in_slot_q;
+  logic [NumChannels-1:0] enable_q;
+  hist_len_e [NumChannels-1:0] length_q;
+  slot_seq_t [NumChannels-1:0] seq_q;
+  overrun_count_t [NumChannels-1:0] overruns_q;
   logic [NumChannels-1:0] accum_valid_q;
-  logic [NumChannels-1:0] accum_valid_d;
   bank_id_t [NumChannels-1:0] accum_bank_q;
-  bank_id_t [NumChannels-1:0] accum_bank_d;
   bank_id_t [NumChannels-1:0] oldest_q;
-  bank_id_t [NumChannels-1:0] oldest_d;
   logic [NumChannels-1:0] second_valid_q;
-  logic [NumChannels-1:0] second_valid_d;
   bank_id_t [NumChannels-1:0] second_q;
-  bank_id_t [NumChannels-1:0] second_d;
-
-  // accumulate bank of the next slot, from the state that the next cycle will see
   logic [NumChannels-1:0] next_valid_q;
-  logic [NumChannels-1:0] next_valid_d;
   bank_id_t [NumChannels-1:0] next_bank_q;
-  bank_id_t [NumChannels-1:0] next_bank_d;
-
-  // drain handshake
   logic [NumChannels-1:0] drain_wait_q;
-  logic [NumChannels-1:0] drain_wait_d;
   logic [NumChannels-1:0] drain_pending_q;
-  logic [NumChannels-1:0] drain_pending_d;
   bank_id_t [NumChannels-1:0] drain_bank_q;
-  bank_id_t [NumChannels-1:0] drain_bank_d;
 
   // rotation
   logic armed_valid_q;
@@ -144,12 +120,9 @@ module pcs_bank_map
   // boundary decisions
   logic [NumChannels-1:0] boundary;
   logic [NumChannels-1:0] drained;
-  logic [NumChannels-1:0] keep;
   logic [NumChannels-1:0] seal;
   logic [NumChannels-1:0] take;
   logic [NumChannels-1:0] overrun;
-  logic [NumChannels-1:0] drained_old;
-  logic [NumChannels-1:0] drained_now;
 
   // per-bank views of the registered table
   bank_set_t is_accum;
@@ -204,16 +177,20 @@ module pcs_bank_map
   logic report_overrun_lost;
 
   // slot interface
+  logic [NumChannels-1:0] ctx_in_slot;
+  logic [NumChannels-1:0] ctx_enable;
+  hist_len_e [NumChannels-1:0] ctx_length;
+  logic [NumChannels-1:0] ctx_bank_valid;
+  bank_id_t [NumChannels-1:0] ctx_bank;
+
   for (genvar channel = 0; channel < NumChannels; channel++) begin : g_slot
     assign boundary[channel] = slot[channel].boundary;
     assign drained[channel] = slot[channel].drained;
-
-    assign slot[channel].in_slot = boundary[channel] || in_slot_q[channel];
-    assign slot[channel].enable = boundary[channel] ? cfg.next_enable[channel] : enable_q[channel];
-    assign slot[channel].length = boundary[channel] ? cfg.next_length[channel] : length_q[channel];
-    assign slot[channel].bank_valid = boundary[channel] ? next_valid_q[channel]
-        : accum_valid_q[channel];
-    assign slot[channel].bank = boundary[channel] ? next_bank_q[channel] : accum_bank_q[channel];
+    assign slot[channel].in_slot = ctx_in_slot[channel];
+    assign slot[channel].enable = ctx_enable[channel];
+    assign slot[channel].length = ctx_length[channel];
+    assign slot[channel].bank_valid = ctx_bank_valid[channel];
+    assign slot[channel].bank = ctx_bank[channel];
   end
 
   assign cfg.boundary = boundary;
@@ -230,41 +207,6 @@ module pcs_bank_map
       owner_boundary[bank] = channel_bit(boundary, owner_q[bank]);
       in_service[bank] = is_accum[bank] || is_readout[bank];
       exchangeable[bank] = is_readout[bank] || (is_accum[bank] && !owner_enable[bank]);
-    end
-  end
-
-  // boundaries: a drained in the boundary cycle itself belongs to that boundary, because the
-  // previous one has had its drained within 16 cycles
-  always_comb begin
-    for (int unsigned channel = 0; channel < NumChannels; channel++) begin
-      keep[channel] = accum_valid_q[channel] && !enable_q[channel];
-      seal[channel] = boundary[channel] && enable_q[channel] && accum_valid_q[channel];
-      take[channel] = boundary[channel] && !keep[channel] && next_valid_q[channel];
-      overrun[channel] = boundary[channel] && cfg.next_enable[channel] && !next_valid_q[channel]
-          && live_q[channel];
-      drained_old[channel] = drained[channel] && drain_wait_q[channel];
-      drained_now[channel] = drained[channel] && !drain_wait_q[channel] && boundary[channel];
-    end
-  end
-
-  always_comb begin
-    seal_set = '0;
-    seal_drain_set = '0;
-    take_set = '0;
-    drained_set = '0;
-    for (int unsigned channel = 0; channel < NumChannels; channel++) begin
-      if (seal[channel]) begin
-        seal_set |= bank_bit(accum_bank_q[channel]);
-      end
-      if (seal[channel] && !drained_now[channel]) begin
-        seal_drain_set |= bank_bit(accum_bank_q[channel]);
-      end
-      if (take[channel]) begin
-        take_set |= bank_bit(oldest_q[channel]);
-      end
-      if (drained_old[channel] && drain_pending_q[channel]) begin
-        drained_set |= bank_bit(drain_bank_q[channel]);
-      end
     end
   end
 
@@ -535,89 +477,6 @@ module pcs_bank_map
     idle_d = ~draining_d & cleared_d & ~queued_d;
   end
 
-  // channel update
-  always_comb begin
-    for (int unsigned channel = 0; channel < NumChannels; channel++) begin
-      in_slot_d[channel] = in_slot_q[channel];
-      enable_d[channel] = enable_q[channel];
-      length_d[channel] = length_q[channel];
-      seq_d[channel] = seq_q[channel];
-      overruns_d[channel] = overruns_q[channel];
-      accum_valid_d[channel] = accum_valid_q[channel];
-      accum_bank_d[channel] = accum_bank_q[channel];
-      oldest_d[channel] = oldest_q[channel];
-      second_valid_d[channel] = second_valid_q[channel];
-      second_d[channel] = second_q[channel];
-      drain_wait_d[channel] = drain_wait_q[channel] && !drained[channel];
-      drain_pending_d[channel] = drain_pending_q[channel] && !drained_old[channel];
-      drain_bank_d[channel] = drain_bank_q[channel];
-      live_d[channel] = live_q[channel];
-
-      if (boundary[channel]) begin
-        in_slot_d[channel] = 1'b1;
-        enable_d[channel] = cfg.next_enable[channel];
-        length_d[channel] = cfg.next_length[channel];
-        seq_d[channel] = in_slot_q[channel] ? seq_q[channel] + 1'b1 : '0;
-        drain_wait_d[channel] = !drained_now[channel];
-        drain_pending_d[channel] = seal[channel] && !drained_now[channel];
-        drain_bank_d[channel] = accum_bank_q[channel];
-        if (seal[channel] && take[channel]) begin
-          accum_bank_d[channel] = oldest_q[channel];
-          oldest_d[channel] = accum_bank_q[channel];
-        end else if (seal[channel]) begin
-          accum_valid_d[channel] = 1'b0;
-          second_valid_d[channel] = 1'b1;
-          second_d[channel] = accum_bank_q[channel];
-        end else if (take[channel]) begin
-          accum_valid_d[channel] = 1'b1;
-          accum_bank_d[channel] = oldest_q[channel];
-          oldest_d[channel] = second_q[channel];
-          second_valid_d[channel] = 1'b0;
-        end
-      end else if (exchange && exchange_owner == channel_id_t'(channel)) begin
-        if (accum_valid_q[channel] && accum_bank_q[channel] == armed_bank_q) begin
-          accum_bank_d[channel] = spare_bank;
-        end
-        if (oldest_q[channel] == armed_bank_q) begin
-          oldest_d[channel] = spare_bank;
-        end
-        if (second_valid_q[channel] && second_q[channel] == armed_bank_q) begin
-          second_d[channel] = spare_bank;
-        end
-      end
-
-      if (overrun[channel] && overruns_q[channel] != '1) begin
-        overruns_d[channel] = overruns_q[channel] + 1'b1;
-      end
-
-      if (load) begin
-        live_d[channel] = assignment.live[channel];
-        accum_valid_d[channel] = assignment.live[channel];
-        accum_bank_d[channel] = assignment.accum_bank[channel];
-        oldest_d[channel] = assignment.readout_bank[channel];
-        second_valid_d[channel] = 1'b0;
-        second_d[channel] = '0;
-      end
-    end
-  end
-
-  // next-slot bank: keep a disabled slot's bank, else take the oldest readout bank if idle
-  always_comb begin
-    for (int unsigned channel = 0; channel < NumChannels; channel++) begin
-      logic keep_next;
-      logic oldest_idle;
-      keep_next   = accum_valid_d[channel] && !enable_d[channel];
-      oldest_idle = 1'b0;
-      for (int unsigned bank = 0; bank < NumBanks; bank++) begin
-        if (oldest_d[channel] == bank_id_t'(bank)) begin
-          oldest_idle = idle_d[bank];
-        end
-      end
-      next_valid_d[channel] = live_d[channel] && (keep_next || oldest_idle);
-      next_bank_d[channel]  = keep_next ? accum_bank_d[channel] : oldest_d[channel];
-    end
-  end
-
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       for (int unsigned bank = 0; bank < NumBanks; bank++) begin
@@ -645,45 +504,55 @@ module pcs_bank_map
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      for (int unsigned channel = 0; channel < NumChannels; channel++) begin
-        accum_bank_q[channel] <= bank_id_t'(2 * channel);
-        oldest_q[channel] <= bank_id_t'(2 * channel + 1);
-        next_bank_q[channel] <= bank_id_t'(2 * channel);
-        length_q[channel] <= Len1024;
-      end
-      live_q <= '1;
-      in_slot_q <= '0;
-      enable_q <= '0;
-      seq_q <= '0;
-      overruns_q <= '0;
-      accum_valid_q <= '1;
-      second_valid_q <= '0;
-      second_q <= '0;
-      next_valid_q <= '1;
-      drain_wait_q <= '0;
-      drain_pending_q <= '0;
-      drain_bank_q <= '0;
-    end else begin
-      live_q <= live_d;
-      in_slot_q <= in_slot_d;
-      enable_q <= enable_d;
-      length_q <= length_d;
-      seq_q <= seq_d;
-      overruns_q <= overruns_d;
-      accum_valid_q <= accum_valid_d;
-      accum_bank_q <= accum_bank_d;
-      oldest_q <= oldest_d;
-      second_valid_q <= second_valid_d;
-      second_q <= second_d;
-      next_valid_q <= next_valid_d;
-      next_bank_q <= next_bank_d;
-      drain_wait_q <= drain_wait_d;
-      drain_pending_q <= drain_pending_d;
-      drain_bank_q <= drain_bank_d;
-    end
-  end
+  // slot and bank state of each channel
+  pcs_bank_map_slots #(
+      .NumChannels(NumChannels),
+      .NumBanks   (NumBanks)
+  ) u_slots (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .boundary_i         (boundary),
+      .drained_i          (drained),
+      .next_enable_i      (cfg.next_enable),
+      .next_length_i      (cfg.next_length),
+      .idle_d_i           (idle_d),
+      .exchange_i         (exchange),
+      .exchange_owner_i   (exchange_owner),
+      .exchange_bank_i    (armed_bank_q),
+      .spare_bank_i       (spare_bank),
+      .load_i             (load),
+      .load_live_i        (assignment.live),
+      .load_accum_bank_i  (assignment.accum_bank),
+      .load_readout_bank_i(assignment.readout_bank),
+      .ctx_in_slot_o      (ctx_in_slot),
+      .ctx_enable_o       (ctx_enable),
+      .ctx_length_o       (ctx_length),
+      .ctx_bank_valid_o   (ctx_bank_valid),
+      .ctx_bank_o         (ctx_bank),
+      .seal_o             (seal),
+      .take_o             (take),
+      .overrun_o          (overrun),
+      .seal_set_o         (seal_set),
+      .seal_drain_set_o   (seal_drain_set),
+      .take_set_o         (take_set),
+      .drained_set_o      (drained_set),
+      .live_o             (live_q),
+      .in_slot_o          (in_slot_q),
+      .enable_o           (enable_q),
+      .length_o           (length_q),
+      .seq_o              (seq_q),
+      .overruns_o         (overruns_q),
+      .accum_valid_o      (accum_valid_q),
+      .accum_bank_o       (accum_bank_q),
+      .oldest_o           (oldest_q),
+      .second_valid_o     (second_valid_q),
+      .second_o           (second_q),
+      .next_valid_o       (next_valid_q),
+      .next_bank_o        (next_bank_q),
+      .drain_wait_o       (drain_wait_q),
+      .drain_pending_o    (drain_pending_q),
+      .drain_bank_o       (drain_bank_q)
+  );
 
   // readout jobs
   pcs_bank_map_jobs #(

@@ -12,6 +12,7 @@ rtl/pcs_bank_map_search.sv
 rtl/pcs_bank_map_jobs.sv
 rtl/pcs_bank_map_report.sv
 rtl/pcs_bank_map_tests.sv
+rtl/pcs_bank_map_slots.sv
 rtl/pcs_bank_map.sv
 rtl/sva/pcs_bank_map_checker.sv
 dv/unit/bank_map/tb_bank_map.sv
