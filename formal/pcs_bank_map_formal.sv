@@ -324,12 +324,25 @@ module pcs_bank_map_formal
             !u_map.enable_q[channel]) ? u_map.accum_bank_q[channel] : u_map.oldest_q[channel]));
         assert (u_map.next_valid_q[channel] == ((u_map.accum_valid_q[channel] &&
             !u_map.enable_q[channel]) || u_map.idle[u_map.oldest_q[channel]]));
+        assert (u_map.oldest_idle_q[channel] == u_map.idle[u_map.oldest_q[channel]]);
+        if (u_map.second_valid_q[channel]) begin
+          assert (u_map.second_idle_q[channel] == u_map.idle[u_map.second_q[channel]]);
+        end
       end
       for (int unsigned bank = 0; bank < NumBanks; bank++) begin
         assert (u_map.role_q[bank] <= RoleRetired);
         assert (u_map.owner_q[bank] < channel_id_t'(NumChannels));
         if (u_map.draining_q[bank] || u_map.queued_q[bank]) begin
           assert (u_map.role_q[bank] == RoleReadout);
+        end
+        if (u_map.draining_q[bank]) begin
+          assert (u_map.queued_q[bank]);
+        end
+        if (u_map.queued_q[bank]) begin
+          assert (!u_map.cleared_q[bank] && init_q);
+        end
+        if (u_map.role_q[bank] == RoleReady) begin
+          assert (u_map.cleared_q[bank]);
         end
       end
       assert (32'(testing_count) == 32'(u_map.test_count) + 32'($countones(u_map.held)));
@@ -342,6 +355,7 @@ module pcs_bank_map_formal
         assert (u_map.verdict_wait == '0 && u_map.retest_wait == '0);
         assert (u_map.fail_count == '0 && !u_map.alloc_busy);
         assert (u_map.is_ready == '0 && !u_map.armed_valid_q);
+        assert (u_map.in_slot_q == '0 && u_map.enable_q == '0 && u_map.second_valid_q == '0);
       end
       if (32'(u_map.test_count) == 32'd2) begin
         assert (u_map.test_queue[0] != u_map.test_queue[1]);

@@ -79,6 +79,8 @@ module pcs_bank_map
   bank_id_t [NumChannels-1:0] oldest_q;
   logic [NumChannels-1:0] second_valid_q;
   bank_id_t [NumChannels-1:0] second_q;
+  logic [NumChannels-1:0] oldest_idle_q;
+  logic [NumChannels-1:0] second_idle_q;
   logic [NumChannels-1:0] next_valid_q;
   bank_id_t [NumChannels-1:0] next_bank_q;
   logic [NumChannels-1:0] drain_wait_q;
@@ -132,9 +134,7 @@ module pcs_bank_map
   bank_set_t idle;
   bank_set_t in_service;
   bank_set_t exchangeable;
-  bank_set_t owner_boundary;
   bank_set_t owner_enable;
-  bank_set_t idle_d;
 
   // events of this cycle, one bit per bank
   bank_set_t seal_set;
@@ -145,12 +145,14 @@ module pcs_bank_map
   bank_set_t pass_set;
   bank_set_t fail_set;
   bank_set_t init_set;
+  logic init_rise;
   bank_set_t exchange_out_set;
   bank_set_t exchange_in_set;
 
   logic spare_any;
   bank_set_t spare_set;
   bank_id_t spare_bank;
+  logic armed_idle;
   logic exchange;
   bank_role_e exchange_role;
   channel_id_t exchange_owner;
@@ -204,7 +206,6 @@ module pcs_bank_map
       is_ready[bank] = (role_q[bank] == RoleReady);
       idle[bank] = !draining_q[bank] && cleared_q[bank] && !queued_q[bank];
       owner_enable[bank] = channel_bit(enable_q, owner_q[bank]);
-      owner_boundary[bank] = channel_bit(boundary, owner_q[bank]);
       in_service[bank] = is_accum[bank] || is_readout[bank];
       exchangeable[bank] = is_readout[bank] || (is_accum[bank] && !owner_enable[bank]);
     end
@@ -223,9 +224,12 @@ module pcs_bank_map
     end
   end
 
+  // the boundary comes late in the cycle, so it is looked up once, through the armed bank's owner
   assign spare_any = |is_ready;
-  assign exchange = armed_valid_q && cfg.rotation_enable && spare_any
-      && (|(armed_set_q & exchangeable & idle & ~owner_boundary));
+  assign armed_idle = |(armed_set_q & exchangeable & idle);
+  assign exchange = armed_valid_q && cfg.rotation_enable && spare_any && armed_idle && !channel_bit(
+      boundary, exchange_owner
+  );
 
   always_comb begin
     logic [$bits(bank_role_e)-1:0] role_bits;
@@ -428,7 +432,8 @@ module pcs_bank_map
 
   // role table update
   assign done_set = job.done ? bank_bit(job.done_bank) : '0;
-  assign init_set = (init_done_i && !init_seen_q) ? (is_accum | is_readout) : '0;
+  assign init_rise = init_done_i && !init_seen_q;
+  assign init_set = init_rise ? (is_accum | is_readout) : '0;
 
   always_comb begin
     for (int unsigned bank = 0; bank < NumBanks; bank++) begin
@@ -474,7 +479,6 @@ module pcs_bank_map
       cleared_d = load_ready;
       suspect_d = '0;
     end
-    idle_d = ~draining_d & cleared_d & ~queued_d;
   end
 
   always_ff @(posedge clk_i) begin
@@ -515,7 +519,9 @@ module pcs_bank_map
       .drained_i          (drained),
       .next_enable_i      (cfg.next_enable),
       .next_length_i      (cfg.next_length),
-      .idle_d_i           (idle_d),
+      .done_i             (job.done),
+      .done_bank_i        (job.done_bank),
+      .init_i             (init_rise),
       .exchange_i         (exchange),
       .exchange_owner_i   (exchange_owner),
       .exchange_bank_i    (armed_bank_q),
@@ -547,6 +553,8 @@ module pcs_bank_map
       .oldest_o           (oldest_q),
       .second_valid_o     (second_valid_q),
       .second_o           (second_q),
+      .oldest_idle_o      (oldest_idle_q),
+      .second_idle_o      (second_idle_q),
       .next_valid_o       (next_valid_q),
       .next_bank_o        (next_bank_q),
       .drain_wait_o       (drain_wait_q),

@@ -10,7 +10,9 @@ module pcs_bank_map_slots
     input  logic        [NumChannels-1:0]                   drained_i,
     input  logic        [NumChannels-1:0]                   next_enable_i,
     input  hist_len_e   [NumChannels-1:0]                   next_length_i,
-    input  logic        [   NumBanks-1:0]                   idle_d_i,
+    input  logic                                            done_i,
+    input  bank_id_t                                        done_bank_i,
+    input  logic                                            init_i,
     input  logic                                            exchange_i,
     input  channel_id_t                                     exchange_owner_i,
     input  bank_id_t                                        exchange_bank_i,
@@ -42,6 +44,8 @@ module pcs_bank_map_slots
     output bank_id_t    [NumChannels-1:0]                   oldest_o,
     output logic        [NumChannels-1:0]                   second_valid_o,
     output bank_id_t    [NumChannels-1:0]                   second_o,
+    output logic        [NumChannels-1:0]                   oldest_idle_o,
+    output logic        [NumChannels-1:0]                   second_idle_o,
     output logic        [NumChannels-1:0]                   next_valid_o,
     output bank_id_t    [NumChannels-1:0]                   next_bank_o,
     output logic        [NumChannels-1:0]                   drain_wait_o,
@@ -90,6 +94,13 @@ module pcs_bank_map_slots
   logic [NumChannels-1:0] second_valid_d;
   bank_id_t [NumChannels-1:0] second_q;
   bank_id_t [NumChannels-1:0] second_d;
+
+  // the readout banks idle (drained, read out and cleared), kept from the events that change them
+  // so that the next-slot bank does not wait for the role table update
+  logic [NumChannels-1:0] oldest_idle_q;
+  logic [NumChannels-1:0] oldest_idle_d;
+  logic [NumChannels-1:0] second_idle_q;
+  logic [NumChannels-1:0] second_idle_d;
 
   // accumulate bank of the next slot, from the state that the next cycle will see
   logic [NumChannels-1:0] next_valid_q;
@@ -224,20 +235,40 @@ module pcs_bank_map_slots
     end
   end
 
+  // idle readout banks: a readout done makes its bank idle, and so does the end of boot for the
+  // banks that it assigned. A bank that is sealed is queued, so not idle, and an exchange leaves
+  // the flag as it is, because it takes only an idle bank and puts an idle spare in its place.
+  always_comb begin
+    for (int unsigned channel = 0; channel < NumChannels; channel++) begin
+      logic oldest_idle;
+      logic second_idle;
+      oldest_idle = oldest_idle_q[channel] || init_i
+          || (done_i && done_bank_i == oldest_q[channel]);
+      second_idle = second_idle_q[channel] || (done_i && done_bank_i == second_q[channel]);
+      oldest_idle_d[channel] = oldest_idle;
+      second_idle_d[channel] = second_idle;
+      if (boundary_i[channel] && seal[channel] && take[channel]) begin
+        oldest_idle_d[channel] = 1'b0;
+      end else if (boundary_i[channel] && seal[channel]) begin
+        second_idle_d[channel] = 1'b0;
+      end else if (boundary_i[channel] && take[channel]) begin
+        oldest_idle_d[channel] = second_idle;
+        second_idle_d[channel] = 1'b0;
+      end
+      if (load_i) begin
+        oldest_idle_d[channel] = 1'b0;
+        second_idle_d[channel] = 1'b0;
+      end
+    end
+  end
+
   // next-slot bank: keep a disabled slot's bank, else take the oldest readout bank if idle
   always_comb begin
     for (int unsigned channel = 0; channel < NumChannels; channel++) begin
       logic keep_next;
-      logic oldest_idle;
-      keep_next   = accum_valid_d[channel] && !enable_d[channel];
-      oldest_idle = 1'b0;
-      for (int unsigned bank = 0; bank < NumBanks; bank++) begin
-        if (oldest_d[channel] == bank_id_t'(bank)) begin
-          oldest_idle = idle_d_i[bank];
-        end
-      end
-      next_valid_d[channel] = live_d[channel] && (keep_next || oldest_idle);
-      next_bank_d[channel]  = keep_next ? accum_bank_d[channel] : oldest_d[channel];
+      keep_next = accum_valid_d[channel] && !enable_d[channel];
+      next_valid_d[channel] = live_d[channel] && (keep_next || oldest_idle_d[channel]);
+      next_bank_d[channel] = keep_next ? accum_bank_d[channel] : oldest_d[channel];
     end
   end
 
@@ -258,6 +289,8 @@ module pcs_bank_map_slots
       second_valid_q <= '0;
       second_q <= '0;
       next_valid_q <= '1;
+      oldest_idle_q <= '0;
+      second_idle_q <= '0;
       drain_wait_q <= '0;
       drain_pending_q <= '0;
       drain_bank_q <= '0;
@@ -275,6 +308,8 @@ module pcs_bank_map_slots
       second_q <= second_d;
       next_valid_q <= next_valid_d;
       next_bank_q <= next_bank_d;
+      oldest_idle_q <= oldest_idle_d;
+      second_idle_q <= second_idle_d;
       drain_wait_q <= drain_wait_d;
       drain_pending_q <= drain_pending_d;
       drain_bank_q <= drain_bank_d;
@@ -295,6 +330,8 @@ module pcs_bank_map_slots
   assign oldest_o = oldest_q;
   assign second_valid_o = second_valid_q;
   assign second_o = second_q;
+  assign oldest_idle_o = oldest_idle_q;
+  assign second_idle_o = second_idle_q;
   assign next_valid_o = next_valid_q;
   assign next_bank_o = next_bank_q;
   assign drain_wait_o = drain_wait_q;

@@ -38,6 +38,8 @@ module pcs_bank_map_checker
     input bank_id_t    [    NumChannels-1:0]                    oldest_q,
     input logic        [    NumChannels-1:0]                    second_valid_q,
     input bank_id_t    [    NumChannels-1:0]                    second_q,
+    input logic        [    NumChannels-1:0]                    oldest_idle_q,
+    input logic        [    NumChannels-1:0]                    second_idle_q,
     input logic        [    NumChannels-1:0]                    next_valid_q,
     input bank_id_t    [    NumChannels-1:0]                    next_bank_q,
     input logic        [    NumChannels-1:0]                    drain_wait_q,
@@ -52,7 +54,6 @@ module pcs_bank_map_checker
     input logic                                                 err_valid,
     input err_class_e                                           err_class,
     input mem_id_t                                              err_mem,
-    input logic        [       NumBanks-1:0]                    owner_boundary,
     input logic        [       NumBanks-1:0]                    is_ready,
     input logic        [     NumEngines-1:0]                    held,
     input bank_id_t    [     NumEngines-1:0]                    held_bank,
@@ -165,6 +166,7 @@ module pcs_bank_map_checker
   logic [NumBanks-1:0] exchangeable;
   logic [NumBanks-1:0] bank_idle;
   logic [NumBanks-1:0] settled;
+  logic [NumBanks-1:0] owner_boundary;
   logic [NumBanks-1:0][RunWidth-1:0] service_run_q;
 
   always_comb begin
@@ -174,6 +176,7 @@ module pcs_bank_map_checker
           || (role_q[bank] == RoleAccum && !channel_flag(enable_q, owner_q[bank]));
       bank_idle[bank] = !draining_q[bank] && cleared_q[bank] && !queued_q[bank];
       settled[bank] = service_run_q[bank] > RunWidth'(EntryWindow);
+      owner_boundary[bank] = channel_flag(boundary, owner_q[bank]);
     end
   end
 
@@ -261,6 +264,25 @@ module pcs_bank_map_checker
     else
       flag($sformatf(
            "channel %0d second readout bank %0d not in the table", channel, second_q[channel]));
+
+    // the idle flags kept per channel agree with the role table
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        live_q[channel] |-> oldest_idle_q[channel] == bank_bit(
+        bank_idle, oldest_q[channel]
+    ))
+    else
+      flag($sformatf(
+           "channel %0d idle flag of readout bank %0d out of step", channel, oldest_q[channel]));
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        second_valid_q[channel] |-> second_idle_q[channel] == bank_bit(
+        bank_idle, second_q[channel]
+    ))
+    else
+      flag(
+          $sformatf(
+          "channel %0d idle flag of second readout bank %0d out of step", channel, second_q[channel]
+          ));
 
     // the next-slot bank is what the registered state gives
     assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -892,6 +914,8 @@ bind pcs_bank_map pcs_bank_map_checker #(
     .oldest_q            (oldest_q),
     .second_valid_q      (second_valid_q),
     .second_q            (second_q),
+    .oldest_idle_q       (oldest_idle_q),
+    .second_idle_q       (second_idle_q),
     .next_valid_q        (next_valid_q),
     .next_bank_q         (next_bank_q),
     .drain_wait_q        (drain_wait_q),
@@ -906,7 +930,6 @@ bind pcs_bank_map pcs_bank_map_checker #(
     .err_valid           (err.valid),
     .err_class           (err.err_class),
     .err_mem             (err.mem),
-    .owner_boundary      (owner_boundary),
     .is_ready            (is_ready),
     .held                (held),
     .held_bank           (held_bank),
