@@ -16,15 +16,14 @@ module pcs_bank_map
           pcs_assign_if.map                assignment,
           pcs_job_if.map                   job,
           pcs_test_if.map                  test       [ NumEngines],
+          pcs_power_if.map                 power,
           pcs_err_if.source                err
 );
 
   localparam int unsigned ChannelBanks = 2 * NumChannels;
   localparam int unsigned QueueCountWidth = $clog2(NumEngines + 1);
   localparam int unsigned EngineIdWidth = (NumEngines > 1) ? $clog2(NumEngines) : 1;
-  localparam int unsigned PassCountWidth = $clog2(NumEngines + 1);
   localparam int unsigned OverrunWidth = 32;
-  localparam int unsigned EntryWindow = 4;
 
   typedef logic [NumBanks-1:0] bank_set_t;
   typedef logic [OverrunWidth-1:0] overrun_count_t;
@@ -91,8 +90,6 @@ module pcs_bank_map
   logic armed_valid_q;
   bank_id_t armed_bank_q;
   bank_set_t armed_set_q;
-  bank_set_t [EntryWindow-1:0] entered_q;
-  bank_set_t entered_recently;
   test_seq_t tests_done_q;
   logic no_spare_q;
   logic init_seen_q;
@@ -105,6 +102,10 @@ module pcs_bank_map
   logic [NumEngines-1:0] held;
   bank_id_t [NumEngines-1:0] held_bank;
   logic [NumEngines-1:0] engine_pass;
+  logic [NumEngines-1:0] test_wake;
+  bank_set_t wake_fail_set;
+  logic [QueueCountWidth-1:0] wake_fail_count;
+  bank_set_t wake_end_set;
   bank_id_t [NumEngines-1:0] test_queue;
   logic [QueueCountWidth-1:0] test_count;
   logic [NumEngines-1:0] verdict_wait;
@@ -114,8 +115,7 @@ module pcs_bank_map
   logic alloc_busy;
   engine_id_t alloc_engine;
   bank_id_t retire_bank;
-  test_seq_t [NumEngines-1:0] pass_seq;
-  logic [PassCountWidth-1:0] pass_count;
+  test_seq_t [NumBanks-1:0] pass_seq;
   bank_set_t under_test;
   engine_id_t [NumBanks-1:0] test_engine;
 
@@ -148,22 +148,25 @@ module pcs_bank_map
   logic init_rise;
   bank_set_t exchange_out_set;
   bank_set_t exchange_in_set;
+  bank_set_t exchange_retire_set;
+  bank_set_t wake_pass_set;
+  bank_set_t wake_set;
 
-  logic spare_any;
   bank_set_t spare_set;
   bank_id_t spare_bank;
+  logic spare_ok;
   logic armed_idle;
+  logic armed_fault;
   logic exchange;
+  logic exchange_test;
   bank_role_e exchange_role;
   channel_id_t exchange_owner;
-  logic disarm;
   logic arm;
-  logic search_found;
-  bank_id_t search_bank;
-  bank_set_t search_set;
-  test_seq_t [NumBanks-1:0] test_age;
 
   logic retire;
+  bank_set_t test_retire_set;
+  bank_set_t ready_retire_set;
+  bank_set_t retire_pending;
   logic any_spare;
   logic no_spare_rise;
 
@@ -173,6 +176,17 @@ module pcs_bank_map
   bank_set_t load_ready;
   bank_set_t load_service;
   bank_set_t load_entered;
+
+  // power gating
+  logic [PaceCycleWidth-1:0] pace_cycles;
+  logic slot_measured;
+  logic [PaceCycleWidth-1:0] slot_cycles;
+  logic chosen_valid;
+  logic wake;
+  bank_id_t wake_bank;
+  bank_set_t waking;
+  bank_set_t power_suspect_q;
+  logic [31:0] wake_fails;
 
   logic job_order_overflow;
   logic [NumChannels-1:0] job_channel_overflow;
@@ -211,25 +225,15 @@ module pcs_bank_map
     end
   end
 
-  // exchange of the armed bank with the lowest ready bank
-  always_comb begin
-    spare_set  = '0;
-    spare_bank = '0;
-    for (int unsigned bank = NumBanks; bank > 0; bank--) begin
-      if (is_ready[bank-1]) begin
-        spare_set = '0;
-        spare_set[bank-1] = 1'b1;
-        spare_bank = bank_id_t'(bank - 1);
-      end
-    end
-  end
-
-  // the boundary comes late in the cycle, so it is looked up once, through the armed bank's owner
-  assign spare_any = |is_ready;
+  // exchange of the armed bank with the chosen spare; the boundary comes late in the cycle, so it
+  // is looked up once, through the armed bank's owner. A bank that had a power error in service
+  // is retired instead of going to testing.
   assign armed_idle = |(armed_set_q & exchangeable & idle);
-  assign exchange = armed_valid_q && cfg.rotation_enable && spare_any && armed_idle && !channel_bit(
+  assign armed_fault = |(armed_set_q & power.fault);
+  assign exchange = armed_valid_q && cfg.rotation_enable && spare_ok && armed_idle && !channel_bit(
       boundary, exchange_owner
   );
+  assign exchange_test = exchange && !armed_fault;
 
   always_comb begin
     logic [$bits(bank_role_e)-1:0] role_bits;
@@ -243,63 +247,8 @@ module pcs_bank_map
   end
 
   assign exchange_out_set = exchange ? armed_set_q : '0;
-  assign exchange_in_set  = exchange ? spare_set : '0;
-
-  // arming: the age counts modulo the test counter, so the oldest test still wins after
-  // tests_done wraps. The search sees roles and ages four cycles late, so its bank is checked
-  // against the current roles, and a bank exchanged in during the last four cycles is skipped.
-  always_comb begin
-    for (int unsigned bank = 0; bank < NumBanks; bank++) begin
-      test_age[bank] = tests_done_q - test_seq_q[bank];
-    end
-  end
-
-  pcs_bank_map_search #(
-      .NumBanks(NumBanks)
-  ) u_search (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .valid_i (in_service),
-      .urgent_i(suspect_q),
-      .age_i   (test_age),
-      .found_o (search_found),
-      .bank_o  (search_bank)
-  );
-
-  assign search_set = bank_bit(search_bank);
-  always_comb begin
-    entered_recently = '0;
-    for (int unsigned stage = 0; stage < EntryWindow; stage++) begin
-      entered_recently |= entered_q[stage];
-    end
-  end
-
-  assign disarm = armed_valid_q && (exchange || !cfg.rotation_enable);
-  assign arm = !armed_valid_q && cfg.rotation_enable && spare_any && search_found
-      && (|(search_set & in_service & ~entered_recently));
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      entered_q <= '0;
-    end else begin
-      entered_q <= {entered_q[EntryWindow-2:0], exchange_in_set | load_entered};
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      armed_valid_q <= 1'b0;
-      armed_bank_q  <= '0;
-      armed_set_q   <= '0;
-    end else if (arm) begin
-      armed_valid_q <= 1'b1;
-      armed_bank_q  <= search_bank;
-      armed_set_q   <= search_set;
-    end else if (disarm) begin
-      armed_valid_q <= 1'b0;
-      armed_set_q   <= '0;
-    end
-  end
+  assign exchange_in_set = exchange ? spare_set : '0;
+  assign exchange_retire_set = (exchange && armed_fault) ? armed_set_q : '0;
 
   // bank tests: one queue, one test in flight per engine, failed tests to the allocator in order
   for (genvar engine = 0; engine < NumEngines; engine++) begin : g_test
@@ -311,6 +260,7 @@ module pcs_bank_map
     assign test[engine].boot = 1'b0;
     assign test[engine].spare_rows = 1'b0;
     assign test[engine].skip_rows = '0;
+    assign test[engine].wake = test_wake[engine];
   end
 
   pcs_bank_map_tests #(
@@ -318,77 +268,53 @@ module pcs_bank_map
       .NumEngines(NumEngines),
       .FirstSpare(ChannelBanks)
   ) u_tests (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .run_i           (cfg.rotation_enable && init_seen_q),
-      .load_i          (load),
-      .load_testing_i  (load_testing),
-      .enter_i         (exchange),
-      .enter_bank_i    (armed_bank_q),
-      .busy_i          (test_busy),
-      .done_i          (test_done),
-      .pass_i          (test_pass),
-      .start_o         (test_start),
-      .held_o          (held),
-      .bank_o          (held_bank),
-      .pass_o          (engine_pass),
-      .retire_o        (retire),
-      .retire_bank_o   (retire_bank),
-      .take_o          (repair.take),
-      .take_engine_o   (repair.take_engine),
-      .take_bank_o     (repair.take_bank),
-      .take_retest_o   (repair.take_retest),
-      .verdict_i       (repair.verdict),
-      .verdict_retest_i(repair.retest),
-      .queue_o         (test_queue),
-      .queue_count_o   (test_count),
-      .wait_o          (verdict_wait),
-      .again_o         (retest_wait),
-      .order_o         (fail_order),
-      .order_count_o   (fail_count),
-      .alloc_o         (alloc_busy),
-      .alloc_engine_o  (alloc_engine)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .run_i            (cfg.rotation_enable && init_seen_q),
+      .load_i           (load),
+      .load_testing_i   (load_testing),
+      .enter_i          (exchange_test || wake),
+      .enter_bank_i     (exchange_test ? armed_bank_q : wake_bank),
+      .enter_wake_i     (!exchange_test),
+      .fault_i          (power.fault),
+      .busy_i           (test_busy),
+      .done_i           (test_done),
+      .pass_i           (test_pass),
+      .start_o          (test_start),
+      .held_o           (held),
+      .bank_o           (held_bank),
+      .wake_o           (test_wake),
+      .pass_o           (engine_pass),
+      .pass_set_o       (pass_set),
+      .pass_seq_o       (pass_seq),
+      .wake_pass_set_o  (wake_pass_set),
+      .wake_fail_set_o  (wake_fail_set),
+      .wake_fail_count_o(wake_fail_count),
+      .wake_end_set_o   (wake_end_set),
+      .under_test_o     (under_test),
+      .test_engine_o    (test_engine),
+      .tests_done_o     (tests_done_q),
+      .retire_o         (retire),
+      .retire_bank_o    (retire_bank),
+      .retire_set_o     (test_retire_set),
+      .take_o           (repair.take),
+      .take_engine_o    (repair.take_engine),
+      .take_bank_o      (repair.take_bank),
+      .take_retest_o    (repair.take_retest),
+      .verdict_i        (repair.verdict),
+      .verdict_retest_i (repair.retest),
+      .queue_o          (test_queue),
+      .queue_count_o    (test_count),
+      .wait_o           (verdict_wait),
+      .again_o          (retest_wait),
+      .order_o          (fail_order),
+      .order_count_o    (fail_count),
+      .alloc_o          (alloc_busy),
+      .alloc_engine_o   (alloc_engine)
   );
 
-  // two passes in one cycle are counted lower bank first
-  always_comb begin
-    pass_count = '0;
-    for (int unsigned engine = 0; engine < NumEngines; engine++) begin
-      pass_seq[engine] = tests_done_q + 1'b1;
-      for (int unsigned other = 0; other < NumEngines; other++) begin
-        if (other != engine && engine_pass[other] && held_bank[other] < held_bank[engine]) begin
-          pass_seq[engine] = pass_seq[engine] + 1'b1;
-        end
-      end
-      pass_count = pass_count + PassCountWidth'(engine_pass[engine]);
-    end
-  end
-
-  always_comb begin
-    pass_set = '0;
-    fail_set = retire ? bank_bit(retire_bank) : '0;
-    under_test = '0;
-    test_engine = '0;
-    for (int unsigned engine = 0; engine < NumEngines; engine++) begin
-      if (engine_pass[engine]) begin
-        pass_set |= bank_bit(held_bank[engine]);
-      end
-      for (int unsigned bank = 0; bank < NumBanks; bank++) begin
-        if (held[engine] && held_bank[engine] == bank_id_t'(bank)) begin
-          under_test[bank]  = 1'b1;
-          test_engine[bank] = engine_id_t'(engine);
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      tests_done_q <= '0;
-    end else begin
-      tests_done_q <= tests_done_q + test_seq_t'(pass_count);
-    end
-  end
+  // every retirement of the cycle, reported one a cycle
+  assign fail_set = test_retire_set | ready_retire_set | exchange_retire_set;
 
   // no bank left to rotate
   assign any_spare = |(is_ready | is_testing);
@@ -452,22 +378,20 @@ module pcs_bank_map
         role_d[bank]  = exchange_role;
         owner_d[bank] = exchange_owner;
       end
-      if (pass_set[bank]) begin
+      if (wake_set[bank]) begin
+        role_d[bank] = RoleTesting;
+      end
+      if (pass_set[bank] || wake_pass_set[bank]) begin
         role_d[bank] = RoleReady;
       end
       if (fail_set[bank]) begin
         role_d[bank] = RoleRetired;
       end
-      test_seq_d[bank] = test_seq_q[bank];
-      for (int unsigned engine = 0; engine < NumEngines; engine++) begin
-        if (engine_pass[engine] && held_bank[engine] == bank_id_t'(bank)) begin
-          test_seq_d[bank] = pass_seq[engine];
-        end
-      end
+      test_seq_d[bank] = pass_set[bank] ? pass_seq[bank] : test_seq_q[bank];
     end
     draining_d = seal_drain_set | (draining_q & ~drained_set);
     queued_d = seal_set | (queued_q & ~done_set);
-    cleared_d = init_set | done_set | exchange_in_set | pass_set
+    cleared_d = init_set | done_set | exchange_in_set | pass_set | wake_pass_set
         | (cleared_q & ~(seal_set | exchange_out_set | fail_set));
     suspect_d = suspect_i | (suspect_q & ~pass_set);
     if (load) begin
@@ -586,21 +510,74 @@ module pcs_bank_map
 
   // error reports
   pcs_bank_map_report #(
-      .NumChannels(NumChannels)
+      .NumChannels(NumChannels),
+      .NumBanks   (NumBanks)
   ) u_report (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .retire_i      (retire),
-      .retire_bank_i (retire_bank),
-      .no_spare_i    (no_spare_rise),
-      .overrun_i     (overrun),
-      .overrun_bank_i(oldest_q),
-      .valid_o       (err.valid),
-      .class_o       (err.err_class),
-      .mem_o         (err.mem),
-      .addr_o        (err.addr),
-      .syndrome_o    (err.syndrome),
-      .overrun_lost_o(report_overrun_lost)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .retire_i        (fail_set),
+      .no_spare_i      (no_spare_rise),
+      .overrun_i       (overrun),
+      .overrun_bank_i  (oldest_q),
+      .valid_o         (err.valid),
+      .class_o         (err.err_class),
+      .mem_o           (err.mem),
+      .addr_o          (err.addr),
+      .syndrome_o      (err.syndrome),
+      .retire_pending_o(retire_pending),
+      .overrun_lost_o  (report_overrun_lost)
+  );
+
+  // power gating: pace, spare choice, power wants, wake checks and power errors
+  pcs_bank_map_power #(
+      .NumChannels(NumChannels),
+      .NumBanks   (NumBanks)
+  ) u_power (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .init_rise_i      (init_rise),
+      .init_seen_i      (init_seen_q),
+      .rotation_i       (cfg.rotation_enable),
+      .gate_spares_i    (cfg.gate_spares),
+      .gate_retired_i   (cfg.gate_retired),
+      .pace_i           (cfg.pace),
+      .boundary_i       (boundary),
+      .enable_i         (enable_q),
+      .role_i           (role_q),
+      .suspect_i        (suspect_q),
+      .test_seq_i       (test_seq_q),
+      .tests_done_i     (tests_done_q),
+      .entered_i        (exchange_in_set | load_entered),
+      .load_i           (load),
+      .load_role_i      (assignment.role),
+      .exchange_i       (exchange),
+      .enter_busy_i     (exchange_test),
+      .retire_i         (fail_set),
+      .wake_fail_i      (wake_fail_set),
+      .wake_fail_count_i(wake_fail_count),
+      .wake_end_i       (wake_end_set),
+      .want_o           (power.want),
+      .state_i          (power.state),
+      .on_i             (power.on),
+      .fault_i          (power.fault),
+      .arm_o            (arm),
+      .armed_valid_o    (armed_valid_q),
+      .armed_bank_o     (armed_bank_q),
+      .armed_set_o      (armed_set_q),
+      .pace_cycles_o    (pace_cycles),
+      .slot_measured_o  (slot_measured),
+      .slot_cycles_o    (slot_cycles),
+      .chosen_valid_o   (chosen_valid),
+      .chosen_bank_o    (spare_bank),
+      .chosen_set_o     (spare_set),
+      .spare_ok_o       (spare_ok),
+      .wake_o           (wake),
+      .wake_bank_o      (wake_bank),
+      .wake_set_o       (wake_set),
+      .waking_o         (waking),
+      .power_suspect_o  (power_suspect_q),
+      .ready_retire_o   (ready_retire_set),
+      .wake_fails_o     (wake_fails)
   );
 
   // role view
@@ -624,6 +601,14 @@ module pcs_bank_map
   assign role.accum_bank = accum_bank_q;
   assign role.slot_seq = seq_q;
   assign role.overruns = overruns_q;
+  assign role.power_suspect = power_suspect_q;
+  assign role.waking = waking;
+  assign role.chosen_valid = chosen_valid;
+  assign role.chosen_bank = spare_bank;
+  assign role.pace_cycles = pace_cycles;
+  assign role.slot_measured = slot_measured;
+  assign role.slot_cycles = slot_cycles;
+  assign role.wake_fails = wake_fails;
 
   // the fail details belong to the repair allocator and the boot controller, the overflow flags
   // and the allocator's bank to the bound checker
@@ -643,7 +628,7 @@ module pcs_bank_map
   assign unused_signals = ^{
     unused_fail, job_order_overflow, job_channel_overflow, report_overrun_lost, repair.bank,
     test_queue, test_count, verdict_wait, retest_wait, fail_order, fail_count, alloc_busy,
-    alloc_engine
+    alloc_engine, retire, retire_bank, retire_pending, power.ret
   };
   /* verilator lint_on UNUSEDSIGNAL */
 

@@ -1,12 +1,12 @@
 module pcs_bank_map_report
   import pcs_pkg::*;
 #(
-    parameter int unsigned NumChannels = 16
+    parameter int unsigned NumChannels = 16,
+    parameter int unsigned NumBanks    = 2 * NumChannels + pcs_pkg::NumSpares
 ) (
     input  logic                         clk_i,
     input  logic                         rst_ni,
-    input  logic                         retire_i,
-    input  bank_id_t                     retire_bank_i,
+    input  logic       [   NumBanks-1:0] retire_i,
     input  logic                         no_spare_i,
     input  logic       [NumChannels-1:0] overrun_i,
     input  bank_id_t   [NumChannels-1:0] overrun_bank_i,
@@ -15,9 +15,14 @@ module pcs_bank_map_report
     output mem_id_t                      mem_o,
     output ref_addr_t                    addr_o,
     output check_t                       syndrome_o,
+    output logic       [   NumBanks-1:0] retire_pending_o,
     output logic                         overrun_lost_o
 );
 
+  logic [NumBanks-1:0] retire_pending_q;
+  logic [NumBanks-1:0] retire_pick;
+  logic retire_any;
+  bank_id_t retire_bank;
   logic no_spare_pending_q;
   logic [NumChannels-1:0] overrun_pending_q;
   bank_id_t [NumChannels-1:0] overrun_bank_q;
@@ -34,12 +39,26 @@ module pcs_bank_map_report
   mem_id_t mem_q;
   ref_addr_t addr_q;
 
+  assign retire_any   = |retire_pending_q;
   assign no_spare_any = no_spare_i || no_spare_pending_q;
   assign overrun_any  = overrun_i | overrun_pending_q;
 
   for (genvar channel = 0; channel < NumChannels; channel++) begin : g_channel
     assign overrun_bank[channel] = overrun_i[channel] ? overrun_bank_i[channel]
         : overrun_bank_q[channel];
+  end
+
+  // lowest pending retirement: retirements of one cycle wait here and are reported one a cycle
+  always_comb begin
+    retire_pick = '0;
+    retire_bank = '0;
+    for (int unsigned bank = NumBanks; bank > 0; bank--) begin
+      if (retire_pending_q[bank-1]) begin
+        retire_pick = '0;
+        retire_pick[bank-1] = 1'b1;
+        retire_bank = bank_id_t'(bank - 1);
+      end
+    end
   end
 
   // lowest pending overrun
@@ -64,15 +83,17 @@ module pcs_bank_map_report
       class_q <= ErrRetire;
       mem_q <= '0;
       addr_q <= '0;
+      retire_pending_q <= '0;
       no_spare_pending_q <= 1'b0;
       overrun_pending_q <= '0;
     end else begin
-      valid_q <= retire_i || no_spare_any || (|overrun_any);
-      no_spare_pending_q <= no_spare_any && retire_i;
+      valid_q <= retire_any || no_spare_any || (|overrun_any);
+      retire_pending_q <= (retire_pending_q & ~retire_pick) | retire_i;
+      no_spare_pending_q <= no_spare_any && retire_any;
       overrun_pending_q <= overrun_any;
-      if (retire_i) begin
+      if (retire_any) begin
         class_q <= ErrRetire;
-        mem_q   <= mem_id_t'(retire_bank_i);
+        mem_q   <= mem_id_t'(retire_bank);
         addr_q  <= '0;
       end else if (no_spare_any) begin
         class_q <= ErrNoSpare;
@@ -100,6 +121,7 @@ module pcs_bank_map_report
   assign mem_o = mem_q;
   assign addr_o = addr_q;
   assign syndrome_o = '0;
+  assign retire_pending_o = retire_pending_q;
   assign overrun_lost_o = |(overrun_i & overrun_pending_q);
 
 endmodule

@@ -7,86 +7,103 @@ module pcs_bank_map_checker
     parameter int unsigned QueueCountWidth = $clog2(NumEngines + 1),
     parameter int unsigned EngineIdWidth = (NumEngines > 1) ? $clog2(NumEngines) : 1
 ) (
-    input logic                                                 clk_i,
-    input logic                                                 rst_ni,
-    input logic                                                 init_done_i,
-    input logic                                                 init_seen_q,
-    input logic        [    NumChannels-1:0]                    live_q,
-    input logic        [    NumChannels-1:0]                    take,
-    input logic        [    NumChannels-1:0]                    overrun,
-    input logic                                                 load,
-    input bank_role_e  [       NumBanks-1:0]                    load_role,
-    input channel_id_t [       NumBanks-1:0]                    load_owner,
-    input logic        [    NumChannels-1:0]                    load_live,
-    input bank_id_t    [    NumChannels-1:0]                    load_accum_bank,
-    input bank_id_t    [    NumChannels-1:0]                    load_readout_bank,
-    input logic        [       NumBanks-1:0]                    suspect_q,
-    input logic        [       NumBanks-1:0][ TestSeqWidth-1:0] test_seq_q,
-    input logic                                                 no_spare_q,
-    input logic        [       NumBanks-1:0]                    load_entered,
-    input logic        [    NumChannels-1:0]                    boundary,
-    input logic        [    NumChannels-1:0]                    drained,
-    input logic        [    NumChannels-1:0]                    seal,
-    input logic        [    NumChannels-1:0]                    enable_q,
-    input bank_role_e  [       NumBanks-1:0]                    role_q,
-    input channel_id_t [       NumBanks-1:0]                    owner_q,
-    input logic        [       NumBanks-1:0]                    draining_q,
-    input logic        [       NumBanks-1:0]                    queued_q,
-    input logic        [       NumBanks-1:0]                    cleared_q,
-    input logic        [    NumChannels-1:0]                    accum_valid_q,
-    input bank_id_t    [    NumChannels-1:0]                    accum_bank_q,
-    input bank_id_t    [    NumChannels-1:0]                    oldest_q,
-    input logic        [    NumChannels-1:0]                    second_valid_q,
-    input bank_id_t    [    NumChannels-1:0]                    second_q,
-    input logic        [    NumChannels-1:0]                    oldest_idle_q,
-    input logic        [    NumChannels-1:0]                    second_idle_q,
-    input logic        [    NumChannels-1:0]                    next_valid_q,
-    input bank_id_t    [    NumChannels-1:0]                    next_bank_q,
-    input logic        [    NumChannels-1:0]                    drain_wait_q,
-    input logic        [    NumChannels-1:0]                    drain_pending_q,
-    input bank_id_t    [    NumChannels-1:0]                    drain_bank_q,
-    input logic                                                 exchange,
-    input logic                                                 armed_valid_q,
-    input logic        [       NumBanks-1:0]                    armed_set_q,
-    input logic                                                 rotation_enable,
-    input logic                                                 retire,
-    input bank_id_t                                             retire_bank,
-    input logic                                                 err_valid,
-    input err_class_e                                           err_class,
-    input mem_id_t                                              err_mem,
-    input logic        [       NumBanks-1:0]                    is_ready,
-    input logic        [     NumEngines-1:0]                    held,
-    input bank_id_t    [     NumEngines-1:0]                    held_bank,
-    input bank_id_t    [     NumEngines-1:0]                    test_queue,
-    input logic        [QueueCountWidth-1:0]                    test_count,
-    input logic        [     NumEngines-1:0]                    test_start,
-    input logic        [     NumEngines-1:0]                    test_busy,
-    input logic        [     NumEngines-1:0]                    test_done,
-    input logic        [     NumEngines-1:0]                    test_pass,
-    input logic        [     NumEngines-1:0]                    verdict_wait,
-    input logic        [     NumEngines-1:0]                    retest_wait,
-    input logic        [     NumEngines-1:0][EngineIdWidth-1:0] fail_order,
-    input logic        [QueueCountWidth-1:0]                    fail_count,
-    input logic                                                 alloc_busy,
-    input logic        [  EngineIdWidth-1:0]                    alloc_engine,
-    input logic                                                 repair_take_i,
-    input logic        [  EngineIdWidth-1:0]                    repair_take_engine_i,
-    input bank_id_t                                             repair_take_bank_i,
-    input logic                                                 repair_verdict_i,
-    input bank_id_t                                             repair_bank_i,
-    input logic        [       NumBanks-1:0]                    under_test,
-    input logic        [       NumBanks-1:0][EngineIdWidth-1:0] test_engine,
-    input logic                                                 job_valid,
-    input logic                                                 job_ready,
-    input channel_id_t                                          job_channel,
-    input bank_id_t                                             job_bank,
-    input hist_len_e                                            job_length,
-    input logic        [   SlotSeqWidth-1:0]                    job_seq,
-    input logic                                                 done,
-    input bank_id_t                                             done_bank,
-    input logic                                                 job_order_overflow,
-    input logic        [    NumChannels-1:0]                    job_channel_overflow,
-    input logic                                                 report_overrun_lost
+    input logic                                                  clk_i,
+    input logic                                                  rst_ni,
+    input logic                                                  init_done_i,
+    input logic                                                  init_seen_q,
+    input logic         [    NumChannels-1:0]                    live_q,
+    input logic         [    NumChannels-1:0]                    take,
+    input logic         [    NumChannels-1:0]                    overrun,
+    input logic                                                  load,
+    input bank_role_e   [       NumBanks-1:0]                    load_role,
+    input channel_id_t  [       NumBanks-1:0]                    load_owner,
+    input logic         [    NumChannels-1:0]                    load_live,
+    input bank_id_t     [    NumChannels-1:0]                    load_accum_bank,
+    input bank_id_t     [    NumChannels-1:0]                    load_readout_bank,
+    input logic         [       NumBanks-1:0]                    suspect_q,
+    input logic         [       NumBanks-1:0][ TestSeqWidth-1:0] test_seq_q,
+    input logic                                                  no_spare_q,
+    input logic         [       NumBanks-1:0]                    load_entered,
+    input logic         [    NumChannels-1:0]                    boundary,
+    input logic         [    NumChannels-1:0]                    drained,
+    input logic         [    NumChannels-1:0]                    seal,
+    input logic         [    NumChannels-1:0]                    enable_q,
+    input bank_role_e   [       NumBanks-1:0]                    role_q,
+    input channel_id_t  [       NumBanks-1:0]                    owner_q,
+    input logic         [       NumBanks-1:0]                    draining_q,
+    input logic         [       NumBanks-1:0]                    queued_q,
+    input logic         [       NumBanks-1:0]                    cleared_q,
+    input logic         [    NumChannels-1:0]                    accum_valid_q,
+    input bank_id_t     [    NumChannels-1:0]                    accum_bank_q,
+    input bank_id_t     [    NumChannels-1:0]                    oldest_q,
+    input logic         [    NumChannels-1:0]                    second_valid_q,
+    input bank_id_t     [    NumChannels-1:0]                    second_q,
+    input logic         [    NumChannels-1:0]                    oldest_idle_q,
+    input logic         [    NumChannels-1:0]                    second_idle_q,
+    input logic         [    NumChannels-1:0]                    next_valid_q,
+    input bank_id_t     [    NumChannels-1:0]                    next_bank_q,
+    input logic         [    NumChannels-1:0]                    drain_wait_q,
+    input logic         [    NumChannels-1:0]                    drain_pending_q,
+    input bank_id_t     [    NumChannels-1:0]                    drain_bank_q,
+    input logic                                                  exchange,
+    input logic                                                  armed_valid_q,
+    input logic         [       NumBanks-1:0]                    armed_set_q,
+    input logic                                                  rotation_enable,
+    input logic         [       NumBanks-1:0]                    retire_set,
+    input logic         [       NumBanks-1:0]                    retire_pending,
+    input logic         [     NumEngines-1:0]                    engine_pass,
+    input logic                                                  err_valid,
+    input err_class_e                                            err_class,
+    input mem_id_t                                               err_mem,
+    input logic         [       NumBanks-1:0]                    is_ready,
+    input logic                                                  spare_ok,
+    input logic                                                  arm,
+    input logic                                                  init_rise,
+    input logic                                                  chosen_valid,
+    input bank_id_t                                              chosen_bank,
+    input logic         [       NumBanks-1:0]                    chosen_set,
+    input logic         [       NumBanks-1:0]                    waking,
+    input logic         [       NumBanks-1:0]                    wake_set,
+    input logic         [       NumBanks-1:0]                    power_suspect_q,
+    input logic         [ PaceCycleWidth-1:0]                    pace_cycles,
+    input logic                                                  gate_spares,
+    input logic                                                  gate_retired,
+    input power_want_e  [       NumBanks-1:0]                    power_want,
+    input power_state_e [       NumBanks-1:0]                    power_state,
+    input logic         [       NumBanks-1:0]                    power_on,
+    input logic         [       NumBanks-1:0]                    power_fault,
+    input logic         [     NumEngines-1:0]                    held,
+    input bank_id_t     [     NumEngines-1:0]                    held_bank,
+    input bank_id_t     [     NumEngines-1:0]                    test_queue,
+    input logic         [QueueCountWidth-1:0]                    test_count,
+    input logic         [     NumEngines-1:0]                    test_start,
+    input logic         [     NumEngines-1:0]                    test_busy,
+    input logic         [     NumEngines-1:0]                    test_done,
+    input logic         [     NumEngines-1:0]                    test_pass,
+    input logic         [     NumEngines-1:0]                    verdict_wait,
+    input logic         [     NumEngines-1:0]                    retest_wait,
+    input logic         [     NumEngines-1:0][EngineIdWidth-1:0] fail_order,
+    input logic         [QueueCountWidth-1:0]                    fail_count,
+    input logic                                                  alloc_busy,
+    input logic         [  EngineIdWidth-1:0]                    alloc_engine,
+    input logic                                                  repair_take_i,
+    input logic         [  EngineIdWidth-1:0]                    repair_take_engine_i,
+    input bank_id_t                                              repair_take_bank_i,
+    input logic                                                  repair_verdict_i,
+    input bank_id_t                                              repair_bank_i,
+    input logic         [       NumBanks-1:0]                    under_test,
+    input logic         [       NumBanks-1:0][EngineIdWidth-1:0] test_engine,
+    input logic                                                  job_valid,
+    input logic                                                  job_ready,
+    input channel_id_t                                           job_channel,
+    input bank_id_t                                              job_bank,
+    input hist_len_e                                             job_length,
+    input logic         [   SlotSeqWidth-1:0]                    job_seq,
+    input logic                                                  done,
+    input bank_id_t                                              done_bank,
+    input logic                                                  job_order_overflow,
+    input logic         [    NumChannels-1:0]                    job_channel_overflow,
+    input logic                                                  report_overrun_lost
 );
 
   localparam int unsigned SpareBanks = NumEngines;
@@ -377,7 +394,7 @@ module pcs_bank_map_checker
   else flag($sformatf("exchange of a bank that is not exchangeable"));
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      exchange |-> (|(armed_set_q & bank_idle)) && (|is_ready))
+      exchange |-> (|(armed_set_q & bank_idle)) && (|is_ready) && spare_ok)
   else flag($sformatf("exchange of a bank that is not idle, or without a ready bank"));
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -385,27 +402,21 @@ module pcs_bank_map_checker
   else flag($sformatf("exchange in a boundary cycle of the bank's channel"));
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      armed_valid_q && rotation_enable && (|is_ready)
+      armed_valid_q && rotation_enable && spare_ok
       && (|(armed_set_q & exchangeable & bank_idle & ~owner_boundary)) |-> exchange)
   else flag($sformatf("armed bank exchangeable and idle but not exchanged"));
 
   // state of the cycle before
   logic armed_before_q;
   logic rotation_before_q;
-  logic retire_before_q;
-  bank_id_t retire_bank_before_q;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       armed_before_q <= 1'b0;
       rotation_before_q <= 1'b0;
-      retire_before_q <= 1'b0;
-      retire_bank_before_q <= '0;
     end else begin
       armed_before_q <= armed_valid_q;
       rotation_before_q <= rotation_enable;
-      retire_before_q <= retire;
-      retire_bank_before_q <= retire_bank;
     end
   end
 
@@ -418,13 +429,45 @@ module pcs_bank_map_checker
       armed_valid_q && !armed_before_q |-> (|(armed_set_q & settled)))
   else flag($sformatf("armed a bank that entered service in the last %0d cycles", EntryWindow));
 
-  // a retirement is reported in the next cycle on the bank map's own port, ahead of no_spare and
-  // overruns, so that its alarm never waits behind other reports
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      retire_before_q |-> err_valid && err_class == ErrRetire
-      && err_mem == mem_id_t'(retire_bank_before_q))
-  else
-    flag($sformatf("retirement of bank %0d not reported in the next cycle", retire_bank_before_q));
+  // retirements wait as pending bits and are reported one a cycle, ahead of no_spare and
+  // overruns, so that their alarm never waits behind other reports
+  localparam int unsigned RetireReportLimit = 8;
+  logic [NumBanks-1:0][3:0] retire_age_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned bank = 0; bank < NumBanks; bank++) begin
+      if (!rst_ni || !retire_pending[bank]) begin
+        retire_age_q[bank] <= '0;
+      end else if (retire_age_q[bank] != '1) begin
+        retire_age_q[bank] <= retire_age_q[bank] + 1'b1;
+      end
+    end
+  end
+
+  logic [NumBanks-1:0] retire_pending_before_q;
+
+  always_ff @(posedge clk_i) begin
+    retire_pending_before_q <= retire_pending;
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) |retire_pending |=> err_valid
+      && err_class == ErrRetire && bank_bit(
+      retire_pending_before_q, bank_id_t'(err_mem)
+  ))
+  else flag($sformatf("pending retirement not reported in the next cycle"));
+
+  for (genvar bank = 0; bank < NumBanks; bank++) begin : g_retire
+    assert property (@(posedge clk_i) disable iff (!rst_ni) retire_set[bank] |=> retire_pending[bank])
+    else flag($sformatf("retirement of bank %0d not pending for its report", bank));
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        32'(retire_age_q[bank]) < RetireReportLimit)
+    else flag($sformatf("retirement of bank %0d waits over %0d cycles", bank, RetireReportLimit));
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        retire_set[bank] |-> role_q[bank] != RoleRetired)
+    else flag($sformatf("bank %0d retired twice", bank));
+  end
 
   // rotation off: no arming, no test start
   assert property (@(posedge clk_i) disable iff (!rst_ni) !rotation_before_q |-> !armed_valid_q)
@@ -470,6 +513,13 @@ module pcs_bank_map_checker
         test_done[engine]
     ))
     else flag($sformatf("engine %0d busy while its failed test waits", engine));
+
+    // a counted pass is the passing end of a test on a bank without a power error
+    assert property (@(posedge clk_i) disable iff (!rst_ni) engine_pass[engine] |->
+        test_done[engine] && test_pass[engine] && held[engine] && !bank_bit(
+        power_fault, held_bank[engine]
+    ))
+    else flag($sformatf("engine %0d pass counted without a passing test", engine));
 
     // the role view names the bank and its engine
     assert property (@(posedge clk_i) disable iff (!rst_ni) held[engine] |-> bank_bit(
@@ -761,7 +811,9 @@ module pcs_bank_map_checker
         if (repair_take_i && repair_take_engine_i == EngineIdWidth'(engine)) begin
           failed_open_q[engine] <= 1'b0;
         end
-        if (test_done[engine] && !test_pass[engine] && held[engine]) begin
+        if (test_done[engine] && !test_pass[engine] && held[engine] && !bank_bit(
+                power_fault, held_bank[engine]
+            )) begin
           failed_open_q[engine] <= 1'b1;
           failed_at_q[engine]   <= test_cycle_q;
         end
@@ -877,6 +929,97 @@ module pcs_bank_map_checker
     end
   end
 
+  // power gating: the pace timer, counted here apart from the design, from the last arming or the
+  // end of boot
+  logic [PaceCycleWidth-1:0] since_arm_q;
+  logic pace_running;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      since_arm_q <= '0;
+    end else if (arm || init_rise) begin
+      since_arm_q <= PaceCycleWidth'(1);
+    end else if (init_seen_q && since_arm_q != '1) begin
+      since_arm_q <= since_arm_q + 1'b1;
+    end
+  end
+
+  assign pace_running = pace_cycles != '0 && since_arm_q < pace_cycles;
+
+  // arming before the pace has expired only for a suspect bank
+  assert property (@(posedge clk_i) disable iff (!rst_ni) arm && pace_running |=> (|(armed_set_q
+      & $past(
+      suspect_q | power_suspect_q
+  ))))
+  else flag($sformatf("bank armed before the pace expired, and not suspect"));
+
+  // the spare chosen for the armed exchange is ready or under its wake check
+  assert property (@(posedge clk_i) disable iff (!rst_ni) chosen_valid |-> armed_valid_q && $onehot(
+      chosen_set
+  ) && chosen_set[chosen_bank] && (|(chosen_set & (is_ready | waking))))
+  else flag($sformatf("chosen spare %0d is not a ready or waking spare of an arming", chosen_bank));
+
+  for (genvar bank = 0; bank < NumBanks; bank++) begin : g_power
+    // the chosen spare is never gated, and the exchange takes it ready, on and asked to be on
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        chosen_set[bank] |-> power_want[bank] == WantOn)
+    else flag($sformatf("chosen spare %0d asked to power down", bank));
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni) exchange && chosen_set[bank] |->
+        role_q[bank] == RoleReady && power_state[bank] == PowerOn && power_on[bank]
+        && !power_fault[bank] && power_want[bank] == WantOn)
+    else flag($sformatf("spare %0d exchanged while not ready and on", bank));
+
+    // what the rotation asks follows the role: retention for a ready spare while gating is in
+    // force, newly only while the pace runs and no arming waits for a choice, power-off for a
+    // retired bank, and on for a bank with a power error
+    assert property (@(posedge clk_i) disable iff (!rst_ni) power_want[bank] == WantRetain |->
+        $past(
+        role_q[bank] == RoleReady && gate_spares && !power_fault[bank]
+    ))
+    else flag($sformatf("bank %0d retained outside the rules", bank));
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni) power_want[bank] == WantRetain && $past(
+        power_want[bank]
+    ) != WantRetain |-> $past(
+        pace_running && !arm && !(armed_valid_q && !chosen_valid)
+    ))
+    else flag($sformatf("spare %0d gated while the pace was not running or a choice waited", bank));
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni) power_want[bank] == WantOff |-> $past(
+        load || (role_q[bank] == RoleRetired && gate_retired && !power_fault[bank])
+    ))
+    else flag($sformatf("bank %0d switched off outside the rules", bank));
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        power_want[bank] != WantOn |=> power_want[bank] == WantOn || $stable(
+        power_want[bank]
+    ))
+    else flag($sformatf("bank %0d request changed between retention and power-off", bank));
+
+    // a bank with a power error never returns to ready
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        power_fault[bank] && role_q[bank] != RoleReady |=> role_q[bank] != RoleReady)
+    else flag($sformatf("bank %0d ready again after a power error", bank));
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        power_fault[bank] && role_q[bank] == RoleReady |=> role_q[bank] == RoleRetired)
+    else flag($sformatf("ready bank %0d not retired at its power error", bank));
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        exchange && armed_set_q[bank] && power_fault[bank] |=> role_q[bank] == RoleRetired)
+    else flag($sformatf("bank %0d left service after a power error but was not retired", bank));
+
+    // wake checks: a ready spare that is on goes to testing, and stays waking until its check ends
+    assert property (@(posedge clk_i) disable iff (!rst_ni) wake_set[bank] |->
+        role_q[bank] == RoleReady && power_on[bank] && power_want[bank] == WantOn)
+    else flag($sformatf("wake check of bank %0d started while it was not a ready spare on", bank));
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        waking[bank] |-> role_q[bank] == RoleTesting)
+    else flag($sformatf("waking bank %0d not in testing", bank));
+  end
+
 endmodule
 
 bind pcs_bank_map pcs_bank_map_checker #(
@@ -925,12 +1068,29 @@ bind pcs_bank_map pcs_bank_map_checker #(
     .armed_valid_q       (armed_valid_q),
     .armed_set_q         (armed_set_q),
     .rotation_enable     (cfg.rotation_enable),
-    .retire              (retire),
-    .retire_bank         (retire_bank),
+    .retire_set          (fail_set),
+    .retire_pending      (retire_pending),
+    .engine_pass         (engine_pass),
     .err_valid           (err.valid),
     .err_class           (err.err_class),
     .err_mem             (err.mem),
     .is_ready            (is_ready),
+    .spare_ok            (spare_ok),
+    .arm                 (arm),
+    .init_rise           (init_rise),
+    .chosen_valid        (chosen_valid),
+    .chosen_bank         (spare_bank),
+    .chosen_set          (spare_set),
+    .waking              (waking),
+    .wake_set            (wake_set),
+    .power_suspect_q     (power_suspect_q),
+    .pace_cycles         (pace_cycles),
+    .gate_spares         (cfg.gate_spares),
+    .gate_retired        (cfg.gate_retired),
+    .power_want          (power.want),
+    .power_state         (power.state),
+    .power_on            (power.on),
+    .power_fault         (power.fault),
     .held                (held),
     .held_bank           (held_bank),
     .test_queue          (test_queue),
