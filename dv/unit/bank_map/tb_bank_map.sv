@@ -25,14 +25,20 @@ module tb_bank_map #(
   localparam int unsigned StressCycles = 160_000;
   localparam int unsigned ExhaustCycles = 30_000;
   localparam longint unsigned CycleLimit = 400_000;
+  localparam longint unsigned PowerCycleLimit = 400_000;
   localparam int unsigned ErrorLimit = 50;
   localparam int unsigned VerdictDelayMax = 12;
   localparam int unsigned TakeWaitLimit = 4;
+  localparam int unsigned WakeWaitLimit = 3;
+  localparam int unsigned ChoiceWaitLimit = 6;
+  localparam longint PaceCycleMax = (longint'(1) << PaceCycleWidth) - 1;
 
   typedef enum int {
     PhaseInit,
     PhaseRotation,
+    PhasePower,
     PhaseStress,
+    PhaseFaults,
     PhaseExhaust,
     PhaseEnd
   } phase_e;
@@ -75,6 +81,7 @@ module tb_bank_map #(
   pcs_job_if job_bus ();
   pcs_test_if test_bus[NumSpares] ();
   pcs_err_if err_bus ();
+  pcs_power_if #(.NumBanks(NumBanks)) power_bus ();
 
   logic init_done;
   logic [NumBanks-1:0] suspect;
@@ -105,8 +112,50 @@ module tb_bank_map #(
       .assignment (assign_bus),
       .job        (job_bus),
       .test       (test_bus),
+      .power      (power_bus),
       .err        (err_bus)
   );
+
+  // power controller stub and power gating configuration
+  logic gate_spares;
+  logic gate_retired;
+  logic [PaceWidth-1:0] pace;
+  logic [NumBanks-1:0] fault_set;
+  int unsigned pwr_latency_min;
+  int unsigned pwr_latency_max;
+  logic [NumBanks-1:0] pwr_req;
+  logic [NumBanks-1:0] pwr_ret;
+  logic [NumBanks-1:0] pwr_ack;
+  logic [NumBanks-1:0] pwr_fault;
+  power_state_e [NumBanks-1:0] pwr_state;
+  logic [NumBanks-1:0] pwr_on;
+  logic [NumSpares-1:0] test_wake;
+
+  tb_bank_map_power_stub #(
+      .NumBanks(NumBanks)
+  ) u_power (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .want       (power_bus.want),
+      .fault_set  (fault_set),
+      .latency_min(pwr_latency_min),
+      .latency_max(pwr_latency_max),
+      .req        (pwr_req),
+      .ret        (pwr_ret),
+      .ack        (pwr_ack),
+      .fault      (pwr_fault),
+      .state      (pwr_state),
+      .on         (pwr_on)
+  );
+
+  assign power_bus.state = pwr_state;
+  assign power_bus.ret = pwr_ret;
+  assign power_bus.on = pwr_on;
+  assign power_bus.fault = pwr_fault;
+  assign cfg_bus.gate_spares = gate_spares;
+  assign cfg_bus.gate_retired = gate_retired;
+  assign cfg_bus.pace = pace;
+  assign cfg_bus.power_timeout = PowerTimeoutReset;
 
   // driven by the testbench
   logic [NumChannels-1:0] boundary;
@@ -179,6 +228,7 @@ module tb_bank_map #(
     assign test_bus[engine].fail_word = '0;
     assign test_start[engine] = test_bus[engine].start;
     assign test_bank[engine] = test_bus[engine].bank;
+    assign test_wake[engine] = test_bus[engine].wake;
   end
 
   // reference model of the role table, from the specification
@@ -216,6 +266,49 @@ module tb_bank_map #(
   bit m_no_spare;
   bit m_init_seen;
   bit m_live[NumChannels];
+
+  // model of power gating, from the specification
+  bit m_queue_wake[$];
+  bit m_engine_wake[NumSpares];
+  bit m_expect_start[NumSpares];
+  int m_expect_bank[NumSpares];
+  bit m_expect_wake[NumSpares];
+  bit m_power_suspect[NumBanks];
+  bit m_waking[NumBanks];
+  bit m_rose[NumBanks];
+  longint m_role_since[NumBanks];
+  longint unsigned m_wake_fails;
+  int m_chosen;
+  int m_best_history[$];
+  bit m_choice_ok[NumBanks];
+  int m_choice_wait;
+  bit m_wake_due[NumBanks];
+  bit m_wake_due_prev[NumBanks];
+  int m_wake_wait[NumBanks];
+  bit m_exchange_test_prev;
+  bit m_fault_prev[NumBanks];
+  int m_retire_open;
+  int m_lowest;
+  bit m_measuring;
+  longint m_measure_from;
+  bit m_slot_measured;
+  longint m_slot_cycles;
+  longint m_pace;
+  longint m_pace_stage;
+  longint unsigned m_wake_fails_prev;
+  longint m_pace_prev;
+  longint m_arm_at;
+  bit m_expired_prev;
+  bit m_urgent_prev[NumBanks];
+  power_want_e m_want_prev[NumBanks];
+  bit m_retain_must[NumBanks];
+  bit m_retain_may[NumBanks];
+  bit m_retain_stable[NumBanks];
+  bit m_want_on[NumBanks];
+  bit m_want_off[NumBanks];
+  bit m_want_known;
+  bit force_retest;
+  bit m_choice_armed_prev;
 
   // the assignment of this run, from the boot rules: the passing banks in bank order give each
   // channel its accumulate and readout bank until fewer than two are left, the rest are spares
@@ -290,6 +383,28 @@ module tb_bank_map #(
   int unsigned cov_jobs;
   int unsigned cov_dead_boundary;
   int unsigned cov_dead_event_slot;
+  int unsigned cov_paced_arm;
+  int unsigned cov_urgent_arm;
+  int unsigned cov_retained;
+  int unsigned cov_woken;
+  int unsigned cov_wake_pass;
+  int unsigned cov_wake_fail;
+  int unsigned cov_wake_chosen;
+  int unsigned cov_gate_toggle_busy;
+  int unsigned cov_pg1;
+  int unsigned cov_pg4;
+  int unsigned cov_both_retained;
+  int unsigned cov_chosen_retained;
+  int unsigned cov_slot_measures;
+  int unsigned cov_pace_slot;
+  int unsigned cov_pace_register;
+  int unsigned cov_retired_off;
+  int unsigned cov_fault_role[6];
+  int unsigned cov_multi_retire;
+  int unsigned cov_fault_at_end;
+  longint arm_gap_min;
+  longint ready_wait_max;
+  longint m_ready_at[NumBanks];
 
   function automatic void fail(string message);
     errors++;
@@ -327,8 +442,8 @@ module tb_bank_map #(
       if (m_in_service(bank)) begin
         if (best < 0) begin
           best = bank;
-        end else if (m_suspect[bank] != m_suspect[best]) begin
-          if (m_suspect[bank]) best = bank;
+        end else if (m_urgent(bank) != m_urgent(best)) begin
+          if (m_urgent(bank)) best = bank;
         end else if (m_test_seq[bank] < m_test_seq[best]) begin
           best = bank;
         end
@@ -339,9 +454,49 @@ module tb_bank_map #(
 
   function automatic int m_first_ready();
     for (int bank = 0; bank < NumBanks; bank++) begin
-      if (m_role[bank] == RoleReady) return bank;
+      if (m_role[bank] == RoleReady && !pwr_fault[bank]) return bank;
     end
     return -1;
+  endfunction
+
+  function automatic bit m_urgent(int bank);
+    return m_suspect[bank] || m_power_suspect[bank];
+  endfunction
+
+  function automatic int m_age(int bank);
+    return (m_tests_done - m_test_seq[bank]) & 32'hffff;
+  endfunction
+
+  // the ready spare without a power error whose test passed first
+  function automatic int m_best_spare();
+    int best;
+    best = -1;
+    for (int bank = 0; bank < NumBanks; bank++) begin
+      if (m_role[bank] == RoleReady && !pwr_fault[bank]) begin
+        if (best < 0 || m_age(bank) > m_age(best)) best = bank;
+      end
+    end
+    return best;
+  endfunction
+
+  function automatic int m_open_retires();
+    int count;
+    count = 0;
+    foreach (m_reports[index]) begin
+      if (m_reports[index].cls == ErrRetire) count++;
+    end
+    return count;
+  endfunction
+
+  // a retirement: the bank leaves every queue and is reported within a few cycles, one a cycle
+  function automatic void m_retire(int bank, ref bank_role_e next_role[NumBanks],
+                                   ref bit next_cleared[NumBanks]);
+    next_role[bank] = RoleRetired;
+    next_cleared[bank] = 0;
+    m_waking[bank] = 0;
+    if (m_chosen == bank) m_chosen = -1;
+    expect_report(ErrRetire, bank, 0, now + 2 + 2 * m_open_retires());
+    cov_retire++;
   endfunction
 
   function automatic bit m_any_spare();
@@ -395,11 +550,54 @@ module tb_bank_map #(
     m_jobs.delete();
     m_taken.delete();
     m_test_queue.delete();
+    m_queue_wake.delete();
     for (int bank = 2 * NumChannels; bank < NumBanks; bank++) begin
       m_test_queue.push_back(bank);
+      m_queue_wake.push_back(0);
     end
+    for (int bank = 0; bank < NumBanks; bank++) begin
+      m_power_suspect[bank] = 0;
+      m_waking[bank] = 0;
+      m_rose[bank] = 0;
+      m_role_since[bank] = -1000;
+      m_choice_ok[bank] = 0;
+      m_wake_due[bank] = 0;
+      m_wake_due_prev[bank] = 0;
+      m_wake_wait[bank] = 0;
+      m_fault_prev[bank] = 0;
+      m_urgent_prev[bank] = 0;
+      m_want_prev[bank] = WantOn;
+      m_retain_must[bank] = 0;
+      m_retain_may[bank] = 0;
+      m_retain_stable[bank] = 0;
+      m_want_on[bank] = 1;
+      m_want_off[bank] = 0;
+      m_ready_at[bank] = -1;
+    end
+    m_wake_fails = 0;
+    m_chosen = -1;
+    m_best_history.delete();
+    m_choice_wait = 0;
+    m_exchange_test_prev = 0;
+    m_retire_open = 0;
+    m_lowest = -1;
+    m_measuring = 0;
+    m_measure_from = 0;
+    m_slot_measured = 0;
+    m_slot_cycles = 0;
+    m_pace = 0;
+    m_pace_stage = 0;
+    m_wake_fails_prev = 0;
+    m_pace_prev = 0;
+    m_arm_at = 0;
+    m_expired_prev = 1;
+    m_want_known = 1;
     for (int engine = 0; engine < NumSpares; engine++) begin
       m_engine_bank[engine] = -1;
+      m_engine_wake[engine] = 0;
+      m_expect_start[engine] = 0;
+      m_expect_bank[engine] = -1;
+      m_expect_wake[engine] = 0;
       m_engine_wait[engine] = 0;
       m_retest_pending[engine] = -1;
       m_free_seen[engine] = 0;
@@ -482,6 +680,7 @@ module tb_bank_map #(
     int spares;
     for (int bank = 0; bank < NumBanks; bank++) was_in_service[bank] = m_in_service(bank);
     m_test_queue.delete();
+    m_queue_wake.delete();
     spares = 0;
     for (int bank = 0; bank < NumBanks; bank++) begin
       m_role[bank] = plan_role[bank];
@@ -491,7 +690,14 @@ module tb_bank_map #(
       m_cleared[bank] = plan_role[bank] == RoleReady;
       m_suspect[bank] = 0;
       m_test_seq[bank] = 0;
-      if (plan_role[bank] == RoleTesting) m_test_queue.push_back(bank);
+      if (plan_role[bank] == RoleTesting) begin
+        m_test_queue.push_back(bank);
+        m_queue_wake.push_back(0);
+      end
+      m_power_suspect[bank] = 0;
+      m_waking[bank] = 0;
+      m_rose[bank] = 0;
+      m_role_since[bank] = -1000;
       if (plan_role[bank] == RoleTesting || plan_role[bank] == RoleReady) spares++;
       if (m_in_service(bank) && !was_in_service[bank]) m_entered[bank] = now;
     end
@@ -680,6 +886,214 @@ module tb_bank_map #(
     end
   endfunction
 
+  // slot length on the lowest channel whose current slot is enabled, by the channel state of this
+  // cycle, and the pace that comes into force a cycle after the next
+  function automatic longint pace_step();
+    int lowest;
+    bit start;
+    longint next;
+    longint register_cycles;
+    lowest = -1;
+    for (int channel = NumChannels - 1; channel >= 0; channel--) begin
+      if (m_enable[channel]) lowest = channel;
+    end
+    start = lowest >= 0 && boundary[lowest];
+    register_cycles = longint'(pace) * 1024;
+    if (pace == 0) begin
+      next = 0;
+    end else if (m_slot_measured && m_slot_cycles < register_cycles) begin
+      next = m_slot_cycles;
+      cov_pace_slot++;
+    end else begin
+      next = register_cycles;
+      if (m_slot_measured) cov_pace_register++;
+    end
+    if (lowest != m_lowest) begin
+      m_measuring = start;
+      m_measure_from = now;
+    end else if (start) begin
+      if (m_measuring) begin
+        m_slot_measured = 1;
+        m_slot_cycles = now - m_measure_from;
+        if (m_slot_cycles > PaceCycleMax) m_slot_cycles = PaceCycleMax;
+        cov_slot_measures++;
+      end
+      m_measuring = 1;
+      m_measure_from = now;
+    end
+    m_lowest = lowest;
+    return next;
+  endfunction
+
+  // what the power unit must decide in this cycle, from the state of the cycle: the wake checks
+  // that are due, the spares that may be chosen, and what each bank's power request may be next
+  function automatic void power_expect(int chosen_now, bit expired_now);
+    bit running;
+    bit choice_waits;
+    running = m_pace != 0 && !expired_now;
+    choice_waits = role_bus.armed_valid && chosen_now < 0;
+    m_want_known = !assign_load;
+    for (int bank = 0; bank < NumBanks; bank++) begin
+      bit settled;
+      bit may;
+      settled = now - m_role_since[bank] >= PowerSettle;
+      m_wake_due_prev[bank] = m_wake_due[bank];
+      m_wake_due[bank] = m_role[bank] == RoleReady && m_rose[bank] && pwr_on[bank]
+          && !pwr_fault[bank] && power_bus.want[bank] == WantOn;
+      if (m_wake_due[bank] && m_wake_due_prev[bank]) begin
+        m_wake_wait[bank]++;
+        if (m_wake_wait[bank] > WakeWaitLimit) begin
+          fail($sformatf("spare %0d on again after a gating, but no wake check", bank));
+          m_wake_wait[bank] = 0;
+        end
+      end else begin
+        m_wake_wait[bank] = 0;
+      end
+      m_choice_ok[bank] = m_role[bank] == RoleReady && !pwr_fault[bank] && rotation_enable
+          && chosen_now < 0;
+      may = gate_spares && m_init_seen && running && !choice_waits && m_role[bank] == RoleReady
+          && settled && !m_rose[bank] && !pwr_fault[bank] && chosen_now != bank
+          && power_bus.want[bank] == WantOn;
+      m_retain_stable[bank] = may && m_retain_may[bank];
+      m_retain_may[bank] = may;
+      m_retain_must[bank] = power_bus.want[bank] == WantRetain && gate_spares
+          && m_role[bank] == RoleReady && !pwr_fault[bank] && chosen_now != bank;
+      m_want_off[bank] = gate_retired && m_role[bank] == RoleRetired && settled
+          && !pwr_fault[bank];
+      m_want_on[bank] = !m_want_off[bank] && !m_retain_must[bank] && !may;
+      m_want_prev[bank] = power_bus.want[bank];
+
+      // the request rose since the last test: a wake check is due once the bank is on
+      if (m_role[bank] != RoleReady) begin
+        m_rose[bank] = 0;
+      end else if (pwr_req[bank] && !m_rose[bank]) begin
+        m_rose[bank] = 1;
+        cov_retained++;
+        if (bank == chosen_now) cov_chosen_retained++;
+      end
+    end
+    if (assign_load) begin
+      for (int bank = 0; bank < NumBanks; bank++) begin
+        m_want_off[bank] = gate_retired && plan_role[bank] == RoleRetired && !pwr_fault[bank];
+        m_want_on[bank] = !m_want_off[bank];
+        m_retain_must[bank] = 0;
+        m_retain_may[bank] = 0;
+        m_retain_stable[bank] = 0;
+      end
+    end
+  endfunction
+
+  // what the power unit did in the last cycle, seen in its registered outputs: a new choice of
+  // spare and new wake checks, both checked against the rules and then taken into the model
+  function automatic void observe_power();
+    if (role_bus.chosen_valid && m_chosen < 0) begin
+      int bank;
+      bit listed;
+      bank = int'(role_bus.chosen_bank);
+      listed = 0;
+      foreach (m_best_history[index]) begin
+        if (m_best_history[index] == bank) listed = 1;
+      end
+      if (bank >= NumBanks || !m_choice_ok[bank] || !role_bus.armed_valid) begin
+        fail($sformatf("spare %0d chosen while it could not be", bank));
+      end else if (!listed) begin
+        fail($sformatf("spare %0d chosen, not the first-finished ready spare of the last %0d cycles",
+                       bank, ArmHistory));
+      end else begin
+        m_chosen = bank;
+        if (pwr_req[bank] || pwr_ack[bank]) cov_chosen_retained++;
+      end
+    end else if (role_bus.chosen_valid && int'(role_bus.chosen_bank) != m_chosen) begin
+      fail($sformatf("chosen spare changed from %0d to %0d", m_chosen, role_bus.chosen_bank));
+    end else if (!role_bus.chosen_valid && m_chosen >= 0) begin
+      fail($sformatf("choice of spare %0d dropped", m_chosen));
+      m_chosen = -1;
+    end
+
+    // a spare is chosen within four cycles of the arming while a ready spare is there
+    if (role_bus.armed_valid && m_chosen < 0 && m_best_spare() >= 0) begin
+      m_choice_wait++;
+      if (m_choice_wait > ChoiceWaitLimit) begin
+        fail("armed bank without a chosen spare while a spare is ready");
+        m_choice_wait = 0;
+      end
+    end else begin
+      m_choice_wait = 0;
+    end
+
+    // wake checks: a ready spare goes to testing once it is on again after its request rose
+    for (int bank = 0; bank < NumBanks; bank++) begin
+      if (role_bus.waking[bank] && !m_waking[bank]) begin
+        if (m_role[bank] != RoleReady || !m_wake_due[bank] || !m_wake_due_prev[bank]
+            || m_exchange_test_prev) begin
+          fail($sformatf("spare %0d sent to its wake check while it was not due", bank));
+        end
+        m_role[bank] = RoleTesting;
+        m_role_since[bank] = now;
+        m_waking[bank] = 1;
+        m_rose[bank] = 0;
+        m_wake_due[bank] = 0;
+        m_test_queue.push_back(bank);
+        m_queue_wake.push_back(1);
+        cov_woken++;
+      end
+    end
+  endfunction
+
+  // the power view against the model
+  function automatic void check_power();
+    bit armed_rose;
+    armed_rose = role_bus.armed_valid && !m_choice_armed_prev;
+    for (int bank = 0; bank < NumBanks; bank++) begin
+      power_want_e want;
+      want = power_bus.want[bank];
+      if (role_bus.power_suspect[bank] != m_power_suspect[bank]) begin
+        fail($sformatf("bank %0d power suspect %0b, expected %0b", bank,
+                       role_bus.power_suspect[bank], m_power_suspect[bank]));
+      end
+      if (role_bus.waking[bank] != m_waking[bank]) begin
+        fail($sformatf("bank %0d waking %0b, expected %0b", bank, role_bus.waking[bank],
+                       m_waking[bank]));
+      end
+      if (!m_want_known) begin
+        // the wants of the load cycle follow from the assignment
+      end else if (m_want_off[bank]) begin
+        if (want != WantOff) fail($sformatf("bank %0d asks %s, expected off", bank, want.name()));
+      end else if (m_want_on[bank] || (role_bus.chosen_valid && int'(role_bus.chosen_bank) == bank))
+      begin
+        if (want != WantOn) fail($sformatf("bank %0d asks %s, expected on", bank, want.name()));
+      end else if (m_retain_must[bank]) begin
+        if (want != WantRetain) begin
+          fail($sformatf("retained spare %0d asks %s", bank, want.name()));
+        end
+      end else if (armed_rose || !m_retain_may[bank]) begin
+        if (want != WantOn) begin
+          fail($sformatf("spare %0d asks %s, expected on", bank, want.name()));
+        end
+      end else if (m_retain_stable[bank] && want != WantRetain) begin
+        fail($sformatf("spare %0d not gated while the pace runs", bank));
+      end else if (want == WantOff) begin
+        fail($sformatf("spare %0d asks off", bank));
+      end
+      if (want == WantOff && m_role[bank] == RoleRetired) cov_retired_off++;
+    end
+    // the count may show a failure a cycle after it
+    if (role_bus.wake_fails != 32'(m_wake_fails) && role_bus.wake_fails != 32'(m_wake_fails_prev))
+    begin
+      fail($sformatf("wake_fails %0d, expected %0d", role_bus.wake_fails, m_wake_fails));
+    end
+    m_wake_fails_prev = m_wake_fails;
+    if (role_bus.slot_measured != m_slot_measured
+        || longint'(role_bus.slot_cycles) != (m_slot_measured ? m_slot_cycles : 0)) begin
+      fail($sformatf("slot measure %0b/%0d, expected %0b/%0d", role_bus.slot_measured,
+                     role_bus.slot_cycles, m_slot_measured, m_slot_cycles));
+    end
+    if (longint'(role_bus.pace_cycles) != m_pace) begin
+      fail($sformatf("pace in force %0d, expected %0d", role_bus.pace_cycles, m_pace));
+    end
+    m_choice_armed_prev = role_bus.armed_valid;
+  endfunction
+
   // one cycle of the model: decisions on the table as it stood in this cycle
   function automatic void model_step();
     bank_role_e next_role[NumBanks];
@@ -696,6 +1110,13 @@ module tb_bank_map #(
     int oldest;
     bit exchanged_now;
     bit free_now[NumSpares];
+    bit expired_now;
+    int chosen_now;
+    bit urgent_now[NumBanks];
+    longint pace_next;
+    bit urgent_any;
+    bit spare_on;
+    int retired_now;
 
     next_role = m_role;
     next_owner = m_owner;
@@ -705,6 +1126,11 @@ module tb_bank_map #(
     next_suspect = m_suspect;
     any_ready = (m_first_ready() >= 0);
     seals = 0;
+    chosen_now = m_chosen;
+    for (int bank = 0; bank < NumBanks; bank++) urgent_now[bank] = m_urgent(bank);
+    pace_next = pace_step();
+    m_best_history.push_back(m_best_spare());
+    if (m_best_history.size() > ArmHistory + 1) void'(m_best_history.pop_front());
     boundaries = 0;
     exchanged_now = 0;
 
@@ -733,6 +1159,13 @@ module tb_bank_map #(
         end
         if (!m_arm_allowed || !m_arm_eligible[role_bus.armed_bank]) begin
           fail($sformatf("bank %0d armed while arming was not allowed", role_bus.armed_bank));
+        end else if (!m_expired_prev && !m_urgent_prev[role_bus.armed_bank]) begin
+          fail($sformatf(
+               "bank %0d armed %0d cycles after the last arming, pace %0d",
+               role_bus.armed_bank,
+               now - 1 - m_arm_at,
+               m_pace_prev
+               ));
         end else if (!listed) begin
           fail($sformatf(
                "bank %0d armed, not the oldest bank in service of the last %0d cycles",
@@ -741,6 +1174,12 @@ module tb_bank_map #(
                ));
         end
         if (m_suspect[role_bus.armed_bank]) cov_suspect_arm++;
+        if (m_urgent_prev[role_bus.armed_bank] && !m_expired_prev) cov_urgent_arm++;
+        if (m_pace_prev != 0 && m_expired_prev && !m_urgent_prev[role_bus.armed_bank]) begin
+          cov_paced_arm++;
+          if (now - 1 - m_arm_at < arm_gap_min) arm_gap_min = now - 1 - m_arm_at;
+        end
+        m_arm_at = now - 1;
         m_armed_accum = m_role[role_bus.armed_bank] == RoleAccum
             && m_enable[m_owner[role_bus.armed_bank]];
 
@@ -760,8 +1199,17 @@ module tb_bank_map #(
       fail($sformatf("arming of bank %0d dropped", m_expect_armed_bank));
     end
 
+    // the pace in force and the cycles since the last arming
+    expired_now = (m_init_seen ? now - m_arm_at : 0) >= m_pace;
+    urgent_any = 0;
+    for (int bank = 0; bank < NumBanks; bank++) begin
+      if (m_in_service(bank) && m_urgent(bank)) urgent_any = 1;
+    end
+    retired_now = 0;
+
     // arming liveness
-    if (!role_bus.armed_valid && rotation_enable && any_ready && oldest >= 0) begin
+    if (!role_bus.armed_valid && rotation_enable && any_ready && oldest >= 0
+        && (expired_now || urgent_any)) begin
       arm_wait++;
       if (arm_wait > arm_wait_max) arm_wait_max = arm_wait;
       if (arm_wait > ArmWaitLimit) begin
@@ -962,11 +1410,20 @@ module tb_bank_map #(
       owner = m_owner[armed];
       armed_exchangeable = exchangeable_now[armed];
       armed_idle = m_idle(armed);
-      if (rotation_enable && any_ready && armed_exchangeable && armed_idle && !boundary[owner]) begin
+      spare_on = m_chosen >= 0 && m_role[m_chosen] == RoleReady && pwr_on[m_chosen]
+          && !pwr_fault[m_chosen] && !m_rose[m_chosen];
+      if (rotation_enable && spare_on && armed_exchangeable && armed_idle && !boundary[owner]) begin
         int spare;
-        spare = m_first_ready();
+        spare = m_chosen;
         if (!m_live[owner]) begin
           fail($sformatf("bank %0d exchanged for channel %0d, which has no banks", armed, owner));
+        end
+        if (pwr_state[spare] != PowerOn || power_bus.want[spare] != WantOn) begin
+          fail($sformatf("spare %0d exchanged in power state %s, asked %s", spare,
+                         pwr_state[spare].name(), power_bus.want[spare].name()));
+        end
+        if (last_pass[spare] >= 0 && now - last_pass[spare] > ready_wait_max) begin
+          ready_wait_max = now - last_pass[spare];
         end
         if (first_exchange_at < 0) first_exchange_at = now;
         next_role[spare] = m_role[armed];
@@ -978,9 +1435,17 @@ module tb_bank_map #(
         for (int index = 0; index < m_readout[owner].size(); index++) begin
           if (m_readout[owner][index] == armed) m_readout[owner][index] = spare;
         end
-        m_test_queue.push_back(armed);
+        m_chosen = -1;
+        // a bank that had a power error in service is retired instead of tested
+        if (pwr_fault[armed]) begin
+          m_retire(armed, next_role, next_cleared);
+          retired_now++;
+        end else begin
+          m_test_queue.push_back(armed);
+          m_queue_wake.push_back(0);
+          exchanged_now = 1;
+        end
         m_entered[spare] = now;
-        exchanged_now = 1;
         cov_exchange++;
         if (m_armed_accum) cov_accum_exchanged++;
         if (now - m_pair_pass_at <= longint'(EntryWindow) + 2) begin
@@ -989,6 +1454,11 @@ module tb_bank_map #(
           m_pair_entered = spare;
         end
         if (!m_enable[owner]) cov_exchange_disabled++;
+        // PG-1: the exchange falls while the gating rule would apply to the chosen spare
+        if (gate_spares && m_pace != 0 && !expired_now && !m_rose[spare]
+            && now - m_role_since[spare] >= PowerSettle) begin
+          cov_pg1++;
+        end
         if (m_readout[owner].size() == 2) cov_exchange_second++;
       end else if (rotation_enable) begin
         if (boundary[owner]) cov_armed_boundary++;
@@ -998,6 +1468,7 @@ module tb_bank_map #(
     end else begin
       m_arm_allowed = rotation_enable && any_ready;
     end
+    if (m_chosen >= 0 && (!rotation_enable || !role_bus.armed_valid)) m_chosen = -1;
 
     // no test before init_done has been seen
     if (test_start != '0 && !m_init_seen) begin
@@ -1012,7 +1483,7 @@ module tb_bank_map #(
       queue_index = 0;
       for (int engine = 0; engine < NumSpares; engine++) begin
         bit expected;
-        expected = m_free_seen[engine] && m_run_seen && queue_index < m_queue_seen;
+        expected = m_expect_start[engine];
         if (test_start[engine] && m_retest_pending[engine] >= 0) begin
           if (int'(test_bank[engine]) != m_retest_pending[engine]) begin
             fail($sformatf(
@@ -1022,8 +1493,10 @@ module tb_bank_map #(
                  m_retest_pending[engine]
                  ));
           end
+          if (test_wake[engine]) fail($sformatf("retest on engine %0d marked as a wake check", engine));
           m_retest_pending[engine] = -1;
           m_retest_started[engine] = 1;
+          m_engine_wake[engine] = 0;
           cov_engine_retests[engine]++;
           any_start = 1;
         end else if (test_start[engine] != expected) begin
@@ -1031,7 +1504,8 @@ module tb_bank_map #(
                ));
         end else if (test_start[engine]) begin
           m_retest_started[engine] = 0;
-          if (m_test_queue.size() == 0 || int'(test_bank[engine]) != m_test_queue[0]) begin
+          if (m_test_queue.size() == 0 || int'(test_bank[engine]) != m_test_queue[0]
+              || int'(test_bank[engine]) != m_expect_bank[engine]) begin
             fail($sformatf(
                  "test of bank %0d started on engine %0d, expected the queue head",
                  test_bank[engine],
@@ -1039,6 +1513,11 @@ module tb_bank_map #(
                  ));
           end else begin
             m_engine_bank[engine] = m_test_queue.pop_front();
+            m_engine_wake[engine] = m_queue_wake.pop_front();
+            if (test_wake[engine] != m_engine_wake[engine]) begin
+              fail($sformatf("test of bank %0d started with wake %0b, expected %0b",
+                             test_bank[engine], test_wake[engine], m_engine_wake[engine]));
+            end
           end
           queue_index++;
           cov_engine_tests[engine]++;
@@ -1071,6 +1550,17 @@ module tb_bank_map #(
       end
     end
 
+    // a retest that would start on a bank with a power error retires it instead
+    for (int engine = 0; engine < NumSpares; engine++) begin
+      if (m_retest_pending[engine] >= 0 && !march_busy[engine] && rotation_enable && m_init_seen
+          && pwr_fault[m_retest_pending[engine]]) begin
+        m_retire(m_retest_pending[engine], next_role, next_cleared);
+        retired_now++;
+        m_engine_bank[engine] = -1;
+        m_retest_pending[engine] = -1;
+      end
+    end
+
     // ends: two passes in one cycle are counted lower bank first, failures join the order
     begin
       int passing[$];
@@ -1078,15 +1568,36 @@ module tb_bank_map #(
       ends = 0;
       for (int engine = 0; engine < NumSpares; engine++) begin
         if (march_done[engine] && m_engine_bank[engine] >= 0 && !m_engine_wait[engine]) begin
+          int bank;
+          bank = m_engine_bank[engine];
           ends++;
-          if (march_pass[engine]) begin
+          if (pwr_fault[bank]) begin
+            // a power error retires the bank at the end of its test or check, whatever the result
+            if (!m_fault_prev[bank]) cov_fault_at_end++;
+            m_retire(bank, next_role, next_cleared);
+            retired_now++;
+            m_engine_bank[engine] = -1;
+          end else if (march_pass[engine] && m_engine_wake[engine]) begin
+            // a passing wake check leaves test_seq and the test counter as they are
+            next_role[bank] = RoleReady;
+            m_waking[bank] = 0;
+            m_engine_bank[engine] = -1;
+            cov_wake_pass++;
+            if (m_chosen == bank) cov_wake_chosen++;
+          end else if (march_pass[engine]) begin
             passing.push_back(engine);
           end else begin
+            if (m_engine_wake[engine]) begin
+              m_wake_fails++;
+              m_waking[bank] = 0;
+              cov_wake_fail++;
+              if (m_chosen == bank) m_chosen = -1;
+            end
             m_engine_wait[engine] = 1;
             m_fail_order.push_back(engine);
             if (m_fail_order.size() + ((m_alloc_engine >= 0) ? 1 : 0) > 1) cov_two_failed++;
             verdict_plan[m_engine_bank[engine]] = RepairEnable && !m_retested[m_engine_bank[engine]]
-                && (cov_retest_fail == 0 || $urandom_range(1, 0) == 1);
+                && (cov_retest_fail == 0 || force_retest || $urandom_range(1, 0) == 1);
           end
         end else if (march_done[engine]) begin
           fail($sformatf("engine %0d done without a test", engine));
@@ -1138,7 +1649,8 @@ module tb_bank_map #(
         engine = m_fail_order.pop_front();
         if (int'(repair_bus.take_engine) != engine
             || int'(repair_bus.take_bank) != m_engine_bank[engine]
-            || repair_bus.take_retest != m_retested[m_engine_bank[engine]]) begin
+            || repair_bus.take_retest != (m_retested[m_engine_bank[engine]]
+                                          || m_fault_prev[m_engine_bank[engine]])) begin
           fail($sformatf(
                "allocator given engine %0d bank %0d retest %0b, expected engine %0d bank %0d retest %0b",
                repair_bus.take_engine,
@@ -1170,10 +1682,8 @@ module tb_bank_map #(
         m_engine_wait[m_alloc_engine] = 0;
         cov_retest++;
       end else begin
-        next_role[bank] = RoleRetired;
-        next_cleared[bank] = 0;
-        expect_report(ErrRetire, bank, 0, now + RetireLatency);
-        cov_retire++;
+        m_retire(bank, next_role, next_cleared);
+        retired_now++;
         if (m_retested[bank]) cov_retest_fail++;
         m_engine_bank[m_alloc_engine] = -1;
         m_engine_wait[m_alloc_engine] = 0;
@@ -1181,10 +1691,49 @@ module tb_bank_map #(
       m_alloc_engine = -1;
     end
 
-    // what the next cycle's starts are decided on
+    // decisions of this cycle on the test queue: free engines take the head in engine order, and
+    // a bank with a power error is retired instead of starting
+    begin
+      int index;
+      int limit;
+      index = 0;
+      limit = m_test_queue.size() - (exchanged_now ? 1 : 0);
+      for (int engine = 0; engine < NumSpares; engine++) begin
+        m_expect_start[engine] = 0;
+        if (free_now[engine] && rotation_enable && m_init_seen && index < limit) begin
+          int bank;
+          bank = m_test_queue[index];
+          if (pwr_fault[bank]) begin
+            m_retire(bank, next_role, next_cleared);
+            retired_now++;
+            m_test_queue.delete(index);
+            m_queue_wake.delete(index);
+            limit--;
+          end else begin
+            m_expect_start[engine] = 1;
+            m_expect_bank[engine]  = bank;
+            index++;
+          end
+        end
+      end
+    end
     m_free_seen  = free_now;
     m_queue_seen = m_test_queue.size() - (exchanged_now ? 1 : 0);
     m_run_seen   = rotation_enable && m_init_seen;
+
+    // power errors: a ready spare is retired at once, a bank in service becomes suspect
+    for (int bank = 0; bank < NumBanks; bank++) begin
+      if (pwr_fault[bank] && m_role[bank] == RoleReady) begin
+        m_retire(bank, next_role, next_cleared);
+        retired_now++;
+      end
+      if (pwr_fault[bank] && m_in_service(bank) && m_init_seen) m_power_suspect[bank] = 1;
+    end
+    if (m_chosen >= 0 && pwr_fault[m_chosen]) m_chosen = -1;
+    if (retired_now > 1) cov_multi_retire++;
+
+    // what the power unit decides on in this cycle: wake checks due, the choice and the wants
+    power_expect(chosen_now, expired_now);
     begin
       int holding;
       holding = 0;
@@ -1202,13 +1751,24 @@ module tb_bank_map #(
         if (m_role[bank] == RoleAccum || m_role[bank] == RoleReadout) next_cleared[bank] = 1;
       end
       m_init_seen = 1;
+      m_arm_at = now;
     end
+    m_expired_prev = expired_now;
+    m_urgent_prev = urgent_now;
+    m_pace_prev = m_pace;
+    m_pace = m_pace_stage;
+    m_pace_stage = pace_next;
     if (!m_no_spare && !m_any_spare()) begin
       m_no_spare = 1;
       cov_no_spare++;
       expect_report(ErrNoSpare, 0, 0, now + NoSpareLatency);
     end
 
+    for (int bank = 0; bank < NumBanks; bank++) begin
+      if (next_role[bank] != m_role[bank]) m_role_since[bank] = now + 1;
+    end
+    m_exchange_test_prev = exchanged_now;
+    for (int bank = 0; bank < NumBanks; bank++) m_fault_prev[bank] = pwr_fault[bank];
     m_role = next_role;
     m_owner = next_owner;
     m_draining = next_draining;
@@ -1228,7 +1788,9 @@ module tb_bank_map #(
   // checks and model, in the middle of each cycle
   always @(negedge clk) begin
     if (rst_n) begin
+      observe_power();
       compare_view();
+      check_power();
       check_roles();
       check_reports();
       model_step();
@@ -1254,6 +1816,7 @@ module tb_bank_map #(
   bit march_plan_pass[NumSpares];
   longint verdict_due;
   bank_id_t verdict_take_bank;
+  bit verdict_take_retest;
   int unsigned fail_next_tests;
   bit fail_all_tests;
   bit pair_ends;
@@ -1262,8 +1825,32 @@ module tb_bank_map #(
   int unsigned init_delay;
   int unsigned load_at;
 
+  // power gating stimulus
+  int unsigned slot_period;
+  int unsigned march_low;
+  int unsigned march_high;
+  int unsigned fail_next_wakes;
+  bit readout_stalls;
+  bit gate_toggling;
+  longint gate_toggle_at;
+  bit pg1_stall;
+  bit pg4_due;
+  string fault_roles;
+  int fault_index;
+  longint fault_deadline;
+  int fault_hold;
+  longint fault_next_at;
+  longint fault_release_at;
+  bit pace_test;
+  bit gate_test;
+
+  // the rotation and power phases run fixed slots and no random commits
+  function automatic bit fixed_phase();
+    return phase == PhaseRotation || phase == PhasePower;
+  endfunction
+
   function automatic int unsigned pick_period();
-    if (phase == PhaseRotation) return RotationSlot;
+    if (fixed_phase()) return slot_period;
     return $urandom_range(period_high, period_low);
   endfunction
 
@@ -1278,17 +1865,172 @@ module tb_bank_map #(
   endfunction
 
   function automatic longint readout_time();
-    if (phase == PhaseRotation) return $urandom_range(30, 10);
+    if (phase == PhasePower && pg1_stall && role_bus.armed_valid
+        && int'(role_bus.armed_bank) == readout_bank) begin
+      return $urandom_range(400, 100);
+    end
+    if (phase == PhasePower && readout_stalls && $urandom_range(4, 0) == 0) begin
+      return $urandom_range(slot_period - 100, 100);
+    end
+    if (fixed_phase()) return $urandom_range(30, 10);
     if ($urandom_range(99, 0) < 4) return $urandom_range(2000, 300);
     return $urandom_range(30, 4);
   endfunction
 
   // two tests in flight: a test takes 158,000 of 85,000 cycles in the budget
   function automatic longint march_time();
+    if (phase == PhasePower) return $urandom_range(march_high, march_low);
     if (phase == PhaseRotation)
       return $urandom_range(RotationSlot * 188 / 100, RotationSlot * 184 / 100);
     return $urandom_range(400, 60);
   endfunction
+
+  // a bank in the role that a fault letter names, or -1: R ready spare, C chosen spare, H bank
+  // under test, Q bank queued for a test, T bank waiting for its retest, A accumulate bank,
+  // O readout bank, X retired bank, E bank whose test or check ends in the cycle of the error
+  function automatic int fault_target(byte role, longint upcoming);
+    int found;
+    found = -1;
+    case (role)
+      "R": begin
+        for (int bank = 0; bank < NumBanks; bank++) begin
+          if (m_role[bank] == RoleReady && bank != m_chosen && !pwr_fault[bank]) found = bank;
+        end
+      end
+      "C": if (m_chosen >= 0 && (m_waking[m_chosen] || pwr_req[m_chosen])) found = m_chosen;
+      "H": begin
+        for (int engine = 0; engine < NumSpares; engine++) begin
+          if (m_engine_bank[engine] >= 0 && march_busy[engine]
+              && march_done_at[engine] > upcoming + 10) begin
+            found = m_engine_bank[engine];
+          end
+        end
+      end
+      "Q": if (!rotation_enable && m_test_queue.size() > 0) found = m_test_queue[0];
+      "T": begin
+        for (int engine = 0; engine < NumSpares; engine++) begin
+          if (!rotation_enable && m_retest_pending[engine] >= 0) found = m_retest_pending[engine];
+        end
+      end
+      "A", "O": begin
+        for (int bank = 0; bank < NumBanks; bank++) begin
+          if (m_role[bank] == ((role == "A") ? RoleAccum : RoleReadout) && m_live[m_owner[bank]]
+              && m_enable[m_owner[bank]] && !pwr_fault[bank]) begin
+            found = bank;
+          end
+        end
+      end
+      "X": begin
+        for (int bank = 0; bank < NumBanks; bank++) begin
+          if (m_role[bank] == RoleRetired && !pwr_fault[bank]) found = bank;
+        end
+      end
+      "E": begin
+        for (int engine = 0; engine < NumSpares; engine++) begin
+          if (m_engine_bank[engine] >= 0 && march_busy[engine]
+              && march_done_at[engine] == upcoming + 1) begin
+            found = m_engine_bank[engine];
+          end
+        end
+      end
+      default: fail($sformatf("unknown fault role %c", role));
+    endcase
+    return found;
+  endfunction
+
+  // power gating stimulus of the cycle: live gating changes, the suspect bank of PG-4, the steering
+  // of PG-1 and the power errors of the fault list
+  task automatic power_stimulus(longint upcoming);
+    fault_set <= '0;
+
+    if (phase == PhasePower && gate_toggling && upcoming >= gate_toggle_at) begin
+      bit busy;
+      busy = 0;
+      for (int bank = 0; bank < NumBanks; bank++) begin
+        if (m_role[bank] == RoleReady && pwr_req[bank] != pwr_ack[bank]) busy = 1;
+      end
+      // most changes land while a spare is entering or leaving
+      if (busy || upcoming >= gate_toggle_at + 3000) begin
+        gate_spares <= !gate_spares;
+        if (busy) cov_gate_toggle_busy++;
+        gate_toggle_at = upcoming + (gate_spares ? $urandom_range(1500, 200)
+            : $urandom_range(4000, 800));
+      end
+    end
+
+    // PG-4: an uncorrectable error in service while both spares are retained
+    if (phase == PhasePower && pg4_due && !role_bus.armed_valid) begin
+      int retained;
+      retained = 0;
+      for (int bank = 0; bank < NumBanks; bank++) begin
+        if (m_role[bank] == RoleReady && pwr_req[bank] && pwr_ack[bank]) retained++;
+      end
+      if (retained == NumSpares && m_best_spare() >= 0) begin
+        int victim;
+        victim = -1;
+        for (int bank = 0; bank < NumBanks; bank++) begin
+          if (m_in_service(bank) && now - m_entered[bank] > EntryWindow + 2) victim = bank;
+        end
+        if (victim >= 0) begin
+          suspect[victim] <= 1'b1;
+          pg4_due = 0;
+          cov_pg4++;
+        end
+      end
+    end
+
+    // power errors by role, one letter after the other, some slots apart
+    if (phase == PhaseFaults && fault_index < fault_roles.len() && upcoming >= fault_next_at) begin
+      byte role;
+      role = fault_roles[fault_index];
+      if (role == "T" && fault_hold == 0 && fail_next_tests == 0 && m_retest_pending[0] < 0
+          && m_retest_pending[1] < 0 && m_fail_order.size() == 0 && m_alloc_engine < 0) begin
+        fail_next_tests = 1;
+        force_retest = 1;
+      end
+      if ((role == "Q" || role == "T") && fault_hold == 0) begin
+        // the bank is held back from its start by turning rotation off
+        if ((role == "Q" && m_test_queue.size() > 0) || (role == "T" && (m_retest_pending[0] >= 0
+            || m_retest_pending[1] >= 0))) begin
+          rotation_enable <= 1'b0;
+          fault_hold = 1;
+        end
+      end else begin
+        int target;
+        target = fault_target(role, upcoming);
+        if (target < 0 && fault_hold != 0) begin
+          // the bank started in the cycle in which rotation was turned off: try again
+          fault_hold = 0;
+          fault_release_at = upcoming;
+        end else if (target >= 0) begin
+          fault_set[target] <= 1'b1;
+          case (role)
+            "R": cov_fault_role[0]++;
+            "C": cov_fault_role[1]++;
+            "H", "E": cov_fault_role[2]++;
+            "Q", "T": cov_fault_role[3]++;
+            "A", "O": cov_fault_role[4]++;
+            default: cov_fault_role[5]++;
+          endcase
+          $display("cycle %0d: power error on bank %0d, role %c", upcoming, target, role);
+          fault_index++;
+          fault_hold = 0;
+          fault_release_at = upcoming + 20;
+          fault_next_at = upcoming + $urandom_range(6000, 2000);
+          fault_deadline = fault_next_at + 60000;
+        end else if (upcoming > fault_deadline) begin
+          fail($sformatf("no bank for the power error of role %c", role));
+          fault_index++;
+          fault_hold = 0;
+          fault_deadline = upcoming + 60000;
+        end
+      end
+    end
+    if (phase == PhaseFaults && !rotation_enable && fault_hold == 0 && upcoming >= fault_release_at)
+    begin
+      rotation_enable <= 1'b1;
+    end
+  endtask
 
   // drive the next cycle from what the last cycle showed
   always @(posedge clk) begin
@@ -1338,7 +2080,7 @@ module tb_bank_map #(
       end
 
       // configuration commits
-      if (phase != PhaseRotation && $urandom_range(149, 0) == 0) begin
+      if (!fixed_phase() && $urandom_range(149, 0) == 0) begin
         int channel;
         channel = $urandom_range(NumChannels - 1, 0);
         if ($urandom_range(2, 0) == 0) begin
@@ -1346,7 +2088,7 @@ module tb_bank_map #(
         end
         if ($urandom_range(1, 0) == 0) next_length[channel] <= pick_length();
       end
-      if (phase != PhaseRotation) begin
+      if (!fixed_phase() && phase != PhaseFaults) begin
         if (upcoming == rotation_off_until) rotation_enable <= 1'b1;
         if ($urandom_range(9999, 0) == 0 && rotation_enable) begin
           rotation_enable <= 1'b0;
@@ -1356,9 +2098,10 @@ module tb_bank_map #(
 
       // suspect banks
       suspect <= '0;
-      if (phase != PhaseRotation && $urandom_range(2999, 0) == 0) begin
+      if (!fixed_phase() && $urandom_range(2999, 0) == 0) begin
         suspect[$urandom_range(NumBanks-1, 0)] <= 1'b1;
       end
+      power_stimulus(upcoming);
     end
 
     // readout engine
@@ -1366,7 +2109,7 @@ module tb_bank_map #(
     if (rst_n) begin
       if (readout_busy) begin
         job_ready <= 1'b0;
-        if (!readout_timed && upcoming + 1 >= readout_done_at && phase != PhaseRotation
+        if (!readout_timed && upcoming + 1 >= readout_done_at && !fixed_phase()
             && role_bus.armed_valid && int'(role_bus.armed_bank) == readout_bank
             && next_boundary[readout_channel] > upcoming
             && next_boundary[readout_channel] <= upcoming + 200
@@ -1398,10 +2141,11 @@ module tb_bank_map #(
     if (rst_n && repair_bus.take) begin
       verdict_due = upcoming + $urandom_range(VerdictDelayMax, 1);
       verdict_take_bank = repair_bus.take_bank;
+      verdict_take_retest = repair_bus.take_retest;
     end
     if (rst_n && verdict_due == upcoming) begin
       verdict <= 1'b1;
-      verdict_retest <= verdict_plan[verdict_take_bank];
+      verdict_retest <= verdict_plan[verdict_take_bank] && !verdict_take_retest;
       verdict_bank <= verdict_take_bank;
       verdict_due = -1;
     end
@@ -1420,13 +2164,19 @@ module tb_bank_map #(
           other = (engine + 1) % NumSpares;
           march_busy[engine] <= 1'b1;
           march_done_at[engine] = upcoming + march_time();
-          if (m_retest_started[engine]) begin
+          if (test_wake[engine]) begin
+            // a wake check reads 1,024 words; here it is shortened
+            march_done_at[engine] = upcoming + $urandom_range(80, 20);
+            march_plan_pass[engine] = !(fail_next_wakes > 0 || fail_all_tests);
+            if (fail_next_wakes > 0) fail_next_wakes--;
+          end else if (m_retest_started[engine]) begin
             march_plan_pass[engine] = !fail_all_tests;
           end else begin
             march_plan_pass[engine] = !(fail_next_tests > 0 || fail_all_tests);
             if (fail_next_tests > 0) fail_next_tests--;
           end
-          if (phase != PhaseRotation && march_busy[other] && march_done_at[other] > upcoming + 20
+          if (!fixed_phase() && !test_wake[engine] && march_busy[other]
+              && march_done_at[other] > upcoming + 20
               && (!march_plan_pass[engine] && !march_plan_pass[other] || pair_ends
                   || $urandom_range(
                   2, 0
@@ -1468,6 +2218,86 @@ module tb_bank_map #(
     end
   end
 
+  // pace: a program much shorter than a slot without pace, the register below the slot length,
+  // a shorter slot, and a change of the lowest enabled channel
+  task automatic run_pace_cases();
+    phase = PhasePower;
+    pace <= '0;
+    gate_spares <= 1'b0;
+    march_low  = 60;
+    march_high = 120;
+    repeat (slot_period * 3) @(posedge clk);
+    ready_wait_max = 0;
+    repeat (slot_period * 20) @(posedge clk);
+    $display("pace: without pace and with short tests, a passed spare waited at most %0d cycles",
+             ready_wait_max);
+    if (ready_wait_max > 3 * slot_period) begin
+      fail($sformatf("a passed spare waited %0d cycles for service", ready_wait_max));
+    end
+
+    slot_period = 2000;
+    march_low = 1500;
+    march_high = 2500;
+    pace <= PaceWidth'(1);
+    gate_spares <= 1'b1;
+    repeat (slot_period * 12) @(posedge clk);
+    slot_period = 600;
+    march_low = 900;
+    march_high = 1100;
+    repeat (slot_period * 20) @(posedge clk);
+    next_enable[0] <= 1'b0;
+    repeat (slot_period * 8) @(posedge clk);
+    next_enable[0] <= 1'b1;
+    repeat (slot_period * 8) @(posedge clk);
+    $display("pace: %0d slot measures, pace from the slot %0d cycles and from the register %0d, %0d paced armings at least %0d cycles apart",
+             cov_slot_measures, cov_pace_slot, cov_pace_register, cov_paced_arm, arm_gap_min);
+    slot_period = RotationSlot;
+    march_low = 60;
+    march_high = 400;
+  endtask
+
+  // gating: PG-4 with both spares retained, PG-1 with the armed bank's readout stalled, gating
+  // turned on and off live with slow handshakes, and wake checks that fail in the repair bench
+  task automatic run_gate_cases();
+    phase = PhasePower;
+    pace <= PaceWidth'(1);
+    gate_spares <= 1'b1;
+    march_low = 1200;
+    march_high = 1500;
+    pwr_latency_min = 2;
+    pwr_latency_max = 40;
+    march_low = 100;
+    march_high = 300;
+    pg4_due = 1;
+    repeat (slot_period * 30) @(posedge clk);
+    if (pg4_due) fail("both spares never retained together");
+    pg4_due = 0;
+    slot_period = 1600;
+    march_low = 2400;
+    march_high = 3000;
+    readout_stalls = 1;
+    pg1_stall = 1;
+    repeat (slot_period * 30) @(posedge clk);
+    readout_stalls = 0;
+    pg1_stall = 0;
+    slot_period = RotationSlot;
+    march_low = 1200;
+    march_high = 1500;
+    gate_toggling = 1;
+    gate_toggle_at = now + 500;
+    repeat (slot_period * 40) @(posedge clk);
+    gate_toggling = 0;
+    gate_spares <= 1'b1;
+    if (RepairEnable) begin
+      fail_next_wakes = 2;
+      repeat (slot_period * 20) @(posedge clk);
+    end
+    pwr_latency_min = 1;
+    pwr_latency_max = 6;
+    march_low = 60;
+    march_high = 400;
+  endtask
+
   task automatic start_boundaries(longint from, bit random_phase);
     for (int channel = 0; channel < NumChannels; channel++) begin
       if (random_phase) begin
@@ -1483,8 +2313,13 @@ module tb_bank_map #(
 
   // watchdog
   initial begin
-    repeat (CycleLimit) @(posedge clk);
-    $display("FAIL %s: watchdog after %0d cycles", test_name, CycleLimit);
+    longint unsigned limit;
+    limit = CycleLimit;
+    if ($test$plusargs("pace_test") || $test$plusargs("gate_test") || $test$plusargs("faults=")) begin
+      limit += PowerCycleLimit;
+    end
+    repeat (limit) @(posedge clk);
+    $display("FAIL %s: watchdog after %0d cycles", test_name, limit);
     $fatal(1, "watchdog");
   end
 
@@ -1538,6 +2373,32 @@ module tb_bank_map #(
     cov_dead_boundary = 0;
     cov_dead_event_slot = 0;
     load_cycle = -1;
+    gate_spares = 1'b0;
+    gate_retired = 1'b1;
+    pace = '0;
+    fault_set = '0;
+    pwr_latency_min = 1;
+    pwr_latency_max = 6;
+    slot_period = RotationSlot;
+    march_low = 60;
+    march_high = 400;
+    fail_next_wakes = 0;
+    readout_stalls = 0;
+    gate_toggling = 0;
+    gate_toggle_at = 0;
+    pg1_stall = 0;
+    pg4_due = 0;
+    fault_index = 0;
+    force_retest = 0;
+    fault_hold = 0;
+    fault_next_at = 0;
+    fault_release_at = 0;
+    fault_deadline = 0;
+    arm_gap_min = 64'h7fff_ffff_ffff_ffff;
+    ready_wait_max = 0;
+    pace_test = $test$plusargs("pace_test");
+    gate_test = $test$plusargs("gate_test");
+    if (!$value$plusargs("faults=%s", fault_roles)) fault_roles = "";
 
     // the banks retired at boot, and the spares' role: ready after a boot test, else testing.
     // Retired banks with testing spares do not come from the boot controller, but they load a
@@ -1564,7 +2425,12 @@ module tb_bank_map #(
     init_done <= 1'b1;
     repeat (2) @(posedge clk);
 
-    // rotation at a fixed slot length, every bank tested within the bound
+    // rotation at a fixed slot length, every bank tested within the bound; with the pace above
+    // the slot length and spares gated, the pace follows the slot
+    if (pace_test || gate_test) begin
+      pace <= PaceWidth'(1);
+      gate_spares <= 1'b1;
+    end
     phase = PhaseRotation;
     rotation_start = now;
     start_boundaries(now, 1);
@@ -1594,6 +2460,11 @@ module tb_bank_map #(
            ));
     end
 
+    if (pace_test) run_pace_cases();
+    if (gate_test) run_gate_cases();
+    pace <= '0;
+    gate_spares <= 1'b0;
+
     // random phases, aligned boundaries, stalls, commits, one failing test
     phase = PhaseStress;
     period_low = MinSpacing;
@@ -1607,8 +2478,30 @@ module tb_bank_map #(
     repeat (StressCycles / 4) @(posedge clk);
     pair_ends = 0;
     repeat (StressCycles / 4) @(posedge clk);
-    fail_next_tests = RepairEnable ? 2 : 1;
+    fail_next_tests = (RepairEnable || fault_roles.len() == 0) ? (RepairEnable ? 2 : 1) : 0;
     repeat (StressCycles / 2) @(posedge clk);
+
+    // power errors in the roles of the list, and failing wake checks, with spares gated while the
+    // pace runs
+    if (fault_roles.len() > 0 || gate_test) begin
+      phase = PhaseFaults;
+      period_low = 300;
+      period_high = 500;
+      pace <= PaceWidth'(1);
+      gate_spares <= 1'b1;
+      fault_deadline = now + 60000;
+      if (gate_test) fail_next_wakes = RepairEnable ? 2 : 1;
+      if (gate_test && RepairEnable) begin
+        fail_next_tests = 2;
+        pair_ends = 1;
+      end
+      while (fault_index < fault_roles.len()) @(posedge clk);
+      repeat (20000) @(posedge clk);
+      pair_ends = 0;
+      rotation_enable <= 1'b1;
+      pace <= '0;
+      gate_spares <= 1'b0;
+    end
 
     // the last spare fails, rotation stops, histogramming goes on
     phase = PhaseExhaust;
@@ -1660,7 +2553,7 @@ module tb_bank_map #(
         || !m_no_spare)) begin
       fail("rotation or a no-spare report without a spare");
     end
-    if (RepairEnable) begin
+    if (RepairEnable && fault_roles.len() == 0) begin
       $display("coverage: retests %0d (engine 0 %0d, engine 1 %0d), passed %0d, failed %0d",
                cov_retest, cov_engine_retests[0], cov_engine_retests[1], cov_retest_pass,
                cov_retest_fail);
@@ -1682,7 +2575,38 @@ module tb_bank_map #(
         || cov_pair_exchange == 0 || cov_pair_rearm == 0 || cov_disabled_stalled == 0)) begin
       fail("a required case of two spares was not reached");
     end
-    if (m_reports.size() != 0) fail($sformatf("%0d reports never seen", m_reports.size()));
+    $display(
+        "coverage: paced armings %0d, suspect armings within the pace %0d, gatings %0d (chosen retained %0d), wake checks %0d (passed %0d, failed %0d, of the chosen %0d)",
+        cov_paced_arm, cov_urgent_arm, cov_retained, cov_chosen_retained, cov_woken, cov_wake_pass,
+        cov_wake_fail, cov_wake_chosen);
+    $display(
+        "coverage: gating toggled during a handshake %0d, PG-1 exchanges %0d, PG-4 cases %0d, retired banks off %0d cycles, several retirements in a cycle %0d",
+        cov_gate_toggle_busy, cov_pg1, cov_pg4, cov_retired_off, cov_multi_retire);
+    $display(
+        "coverage: power errors on ready %0d, chosen %0d, under test %0d, waiting %0d, in service %0d, retired %0d, at a test end %0d",
+        cov_fault_role[0], cov_fault_role[1], cov_fault_role[2], cov_fault_role[3],
+        cov_fault_role[4], cov_fault_role[5], cov_fault_at_end);
+    foreach (fault_roles[index]) begin
+      if (fault_roles[index] == "E" && cov_fault_at_end == 0) begin
+        fail("no power error in the cycle of a test end");
+      end
+    end
+    if (pace_test && (cov_pace_register == 0 || cov_pace_slot == 0 || cov_slot_measures < 3
+        || cov_paced_arm == 0 || cov_retained == 0 || cov_woken == 0 || cov_wake_pass == 0)) begin
+      fail("a required case of the pace was not reached");
+    end
+    if (gate_test && (cov_retained == 0 || cov_woken == 0 || cov_wake_pass == 0
+        || cov_wake_fail == 0 || cov_wake_chosen == 0 || cov_gate_toggle_busy == 0 || cov_pg1 == 0
+        || cov_pg4 == 0 || cov_urgent_arm == 0 || cov_chosen_retained == 0)) begin
+      fail("a required case of gating was not reached");
+    end
+    if (plan_retired != '0 && gate_retired && cov_retired_off == 0) begin
+      fail("no retired bank switched off");
+    end
+    foreach (m_reports[index]) begin
+      fail($sformatf("report %s mem %0d addr %0d never seen", m_reports[index].cls.name(),
+                     m_reports[index].mem, m_reports[index].addr));
+    end
     if (u_dut.u_checker.failures != 0) begin
       fail($sformatf("%0d checker assertions failed", u_dut.u_checker.failures));
     end
