@@ -4,23 +4,29 @@ module pcs_bank_map_formal
     localparam int unsigned NumChannels = 2,
     localparam int unsigned NumBanks = 2 * NumChannels + NumSpares
 ) (
-    input logic                        clk_i,
-    input logic                        rst_ni,
-    input logic                        init_done_i,
-    input logic                        load_i,
-    input logic      [   NumBanks-1:0] suspect_i,
-    input logic      [NumChannels-1:0] slot_start_i,
-    input logic      [NumChannels-1:0] drained_i,
-    input logic      [NumChannels-1:0] next_enable_i,
-    input hist_len_e [NumChannels-1:0] next_length_i,
-    input logic                        rotation_enable_i,
-    input logic                        job_ready_i,
-    input logic                        done_i,
-    input bank_id_t                    done_bank_i,
-    input logic      [  NumSpares-1:0] test_done_i,
-    input logic      [  NumSpares-1:0] test_pass_i,
-    input logic                        verdict_i,
-    input logic                        retest_i
+    input logic                           clk_i,
+    input logic                           rst_ni,
+    input logic                           init_done_i,
+    input logic                           load_i,
+    input logic         [   NumBanks-1:0] suspect_i,
+    input logic         [NumChannels-1:0] slot_start_i,
+    input logic         [NumChannels-1:0] drained_i,
+    input logic         [NumChannels-1:0] next_enable_i,
+    input hist_len_e    [NumChannels-1:0] next_length_i,
+    input logic                           rotation_enable_i,
+    input logic                           job_ready_i,
+    input logic                           done_i,
+    input bank_id_t                       done_bank_i,
+    input logic         [  NumSpares-1:0] test_done_i,
+    input logic         [  NumSpares-1:0] test_pass_i,
+    input logic                           verdict_i,
+    input logic                           retest_i,
+    input logic                           gate_spares_i,
+    input logic                           gate_retired_i,
+    input logic         [  PaceWidth-1:0] pace_i,
+    input power_state_e [   NumBanks-1:0] power_state_i,
+    input logic         [   NumBanks-1:0] power_on_i,
+    input logic         [   NumBanks-1:0] power_fault_i
 );
 
   localparam int unsigned SpareBanks = NumBanks - 2 * NumChannels;
@@ -46,6 +52,7 @@ module pcs_bank_map_formal
   pcs_job_if job ();
   pcs_test_if test[NumEngines] ();
   pcs_err_if err ();
+  pcs_power_if #(.NumBanks(NumBanks)) power ();
 
   logic [NumChannels-1:0] boundary;
 
@@ -74,6 +81,13 @@ module pcs_bank_map_formal
   assign cfg.next_enable = next_enable_i;
   assign cfg.next_length = next_length_i;
   assign cfg.rotation_enable = rotation_enable_i;
+  assign cfg.gate_spares = gate_spares_i;
+  assign cfg.gate_retired = gate_retired_i;
+  assign cfg.pace = pace_i;
+  assign power.state = power_state_i;
+  assign power.ret = '0;
+  assign power.on = power_on_i;
+  assign power.fault = power_fault_i;
 
   // the boot controller's load, of the reset assignment
   assign assignment.load = load_i;
@@ -119,6 +133,7 @@ module pcs_bank_map_formal
       .assignment (assignment),
       .job        (job),
       .test       (test),
+      .power      (power),
       .err        (err)
   );
 
@@ -135,6 +150,7 @@ module pcs_bank_map_formal
   logic [            2:0] since_start_q [NumChannels];
   logic [NumChannels-1:0] drain_due_q;
   logic                   verdict_due_q;
+  logic [   NumBanks-1:0] fault_q;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -144,6 +160,7 @@ module pcs_bank_map_formal
       march_busy_q <= 1'b0;
       verdict_due_q <= 1'b0;
       verdict_bank_q <= '0;
+      fault_q <= '0;
       for (int unsigned channel = 0; channel < NumChannels; channel++) begin
         since_start_q[channel] <= '1;
       end
@@ -166,6 +183,7 @@ module pcs_bank_map_formal
         end
       end
       verdict_due_q <= repair.take || (verdict_due_q && !verdict_i);
+      fault_q <= power_fault_i;
       if (repair.take) begin
         verdict_bank_q <= repair.take_bank;
       end
@@ -205,6 +223,14 @@ module pcs_bank_map_formal
     if (verdict_i) begin
       assume (verdict_due_q);
     end
+    for (int unsigned bank = 0; bank < NumBanks; bank++) begin
+      if (fault_q[bank]) begin
+        assume (power_fault_i[bank]);
+      end
+      if (power_on_i[bank]) begin
+        assume (power_state_i[bank] == PowerOn && !power_fault_i[bank]);
+      end
+    end
   end
 
   // banks in service, how long each has been in service (saturating, and long at reset), and
@@ -218,9 +244,10 @@ module pcs_bank_map_formal
   logic [NumBanks-1:0] bank_boundary;
   logic [NumBanks-1:0][RunWidth-1:0] service_run_q;
   logic armed_prev_q;
+  bank_role_e [NumBanks-1:0] role_prev_q;
   logic rotation_prev_q;
-  logic retire_prev_q;
-  bank_id_t retire_bank_prev_q;
+  logic [NumBanks-1:0] retire_set_prev_q;
+  logic [NumBanks-1:0] retire_pending_prev_q;
   logic search_in_service;
   logic search_settled;
 
@@ -235,7 +262,7 @@ module pcs_bank_map_formal
     search_in_service = 1'b0;
     search_settled = 1'b0;
     for (int unsigned bank = 0; bank < NumBanks; bank++) begin
-      if (u_map.search_bank == bank_id_t'(bank)) begin
+      if (u_map.u_power.search_bank == bank_id_t'(bank)) begin
         search_in_service = in_service[bank];
         search_settled = service_run_q[bank] >= RunWidth'(EntryWindow);
       end
@@ -246,9 +273,10 @@ module pcs_bank_map_formal
     if (!rst_ni) begin
       service_run_q <= '1;
       armed_prev_q <= 1'b0;
+      role_prev_q <= '0;
       rotation_prev_q <= 1'b0;
-      retire_prev_q <= 1'b0;
-      retire_bank_prev_q <= '0;
+      retire_set_prev_q <= '0;
+      retire_pending_prev_q <= '0;
     end else begin
       for (int unsigned bank = 0; bank < NumBanks; bank++) begin
         if (!in_service[bank]) begin
@@ -258,9 +286,10 @@ module pcs_bank_map_formal
         end
       end
       armed_prev_q <= u_map.armed_valid_q;
+      role_prev_q <= u_map.role_q;
       rotation_prev_q <= rotation_enable_i;
-      retire_prev_q <= u_map.retire;
-      retire_bank_prev_q <= u_map.retire_bank;
+      retire_set_prev_q <= u_map.fail_set;
+      retire_pending_prev_q <= u_map.retire_pending;
     end
   end
 
@@ -459,18 +488,55 @@ module pcs_bank_map_formal
       end
       assert (32'(u_map.test_count) <= 32'(SpareBanks));
 
-      // exchange of the armed bank with a ready one, exactly in the first cycle in which it is
-      // exchangeable, idle and its channel has no boundary
+      // exchange of the armed bank with the chosen spare, ready and on, exactly in the first cycle
+      // in which the armed bank is exchangeable, idle and its channel has no boundary
       if (u_map.exchange) begin
         assert (u_map.armed_valid_q && rotation_enable_i);
         assert ((u_map.armed_set_q & exchangeable) != '0);
         assert ((u_map.armed_set_q & bank_idle) != '0);
         assert ((u_map.armed_set_q & bank_boundary) == '0);
-        assert (u_map.is_ready != '0);
+        assert ((u_map.spare_set & u_map.is_ready & power_on_i & ~power_fault_i) != '0);
       end
-      if (u_map.armed_valid_q && rotation_enable_i && u_map.is_ready != '0 &&
+      if (u_map.armed_valid_q && rotation_enable_i && u_map.spare_ok &&
           (u_map.armed_set_q & exchangeable & bank_idle & ~bank_boundary) != '0) begin
         assert (u_map.exchange);
+      end
+
+      // the chosen spare of an arming is ready or under its wake check, and asked to be on
+      if (u_map.chosen_valid) begin
+        assert (u_map.armed_valid_q);
+        assert (u_map.spare_set == u_map.bank_bit(u_map.spare_bank));
+        assert ((u_map.spare_set & (u_map.is_ready | u_map.waking)) != '0);
+        assert (u_map.power.want[u_map.spare_bank] == WantOn);
+      end else begin
+        assert (u_map.spare_set == '0);
+      end
+      assert (u_map.spare_bank < bank_id_t'(NumBanks));
+      // a waking bank waits for its wake check in the queue or is under it on an engine
+      for (int unsigned bank = 0; bank < NumBanks; bank++) begin
+        logic wake_listed;
+        wake_listed = 1'b0;
+        for (int unsigned index = 0; index < SpareBanks; index++) begin
+          if (32'(index) < 32'(u_map.test_count) && u_map.test_queue[index] == bank_id_t'(bank)
+              && u_map.u_tests.queue_wake_q[index]) begin
+            wake_listed = 1'b1;
+          end
+        end
+        for (int unsigned engine = 0; engine < NumEngines; engine++) begin
+          if (u_map.held[engine] && u_map.held_bank[engine] == bank_id_t'(bank)
+              && u_map.test_wake[engine] && !u_map.verdict_wait[engine]
+              && !u_map.retest_wait[engine]) begin
+            wake_listed = 1'b1;
+          end
+        end
+        assert (u_map.waking[bank] == wake_listed);
+        if (u_map.waking[bank]) begin
+          assert (u_map.role_q[bank] == RoleTesting);
+        end
+        // a bank with a power error never returns to ready
+        if (fault_q[bank] && role_prev_q[bank] != RoleReady) begin
+          assert (u_map.role_q[bank] != RoleReady);
+        end
       end
       assert ((u_map.armed_set_q & (u_map.armed_set_q - 1'b1)) == '0);
 
@@ -492,14 +558,16 @@ module pcs_bank_map_formal
       end
       for (int unsigned bank = 0; bank < NumBanks; bank++) begin
         if (in_service[bank] && service_run_q[bank] < RunWidth'(EntryWindow)) begin
-          assert (u_map.entered_q[service_run_q[bank]][bank]);
+          assert (u_map.u_power.entered_q[service_run_q[bank]][bank]);
         end
       end
 
-      // a retirement is reported in the next cycle
-      if (retire_prev_q) begin
-        assert (err.valid && err.err_class == ErrRetire && err.mem == mem_id_t'(retire_bank_prev_q));
+      // a retirement waits as a pending bit, and one pending retirement is reported every cycle
+      if (retire_pending_prev_q != '0) begin
+        assert (err.valid && err.err_class == ErrRetire);
+        assert (err.mem < mem_id_t'(NumBanks) && retire_pending_prev_q[err.mem]);
       end
+      assert ((retire_set_prev_q & ~u_map.retire_pending) == '0);
 
       // rotation off: nothing armed and no test started
       if (!rotation_prev_q) begin
@@ -526,6 +594,10 @@ module pcs_bank_map_formal
       cover ((u_map.seal & u_map.take) != '0);
       cover (u_map.no_spare_q);
       cover (loaded_q && u_map.exchange);
+      cover (u_map.wake);
+      cover (u_map.exchange && u_map.armed_fault);
+      cover (u_map.ready_retire_set != '0);
+      cover (u_map.test_retire_set != '0 && !u_map.retire);
     end
   end
 
