@@ -16,15 +16,14 @@ module pcs_bank_map
           pcs_assign_if.map                assignment,
           pcs_job_if.map                   job,
           pcs_test_if.map                  test       [ NumEngines],
+          pcs_power_if.map                 power,
           pcs_err_if.source                err
 );
 
   localparam int unsigned ChannelBanks = 2 * NumChannels;
   localparam int unsigned QueueCountWidth = $clog2(NumEngines + 1);
   localparam int unsigned EngineIdWidth = (NumEngines > 1) ? $clog2(NumEngines) : 1;
-  localparam int unsigned PassCountWidth = $clog2(NumEngines + 1);
   localparam int unsigned OverrunWidth = 32;
-  localparam int unsigned EntryWindow = 4;
 
   typedef logic [NumBanks-1:0] bank_set_t;
   typedef logic [OverrunWidth-1:0] overrun_count_t;
@@ -67,54 +66,30 @@ module pcs_bank_map
   test_seq_t [NumBanks-1:0] test_seq_q;
   test_seq_t [NumBanks-1:0] test_seq_d;
 
-  // current slot of each channel
-  logic [NumChannels-1:0] in_slot_q;
-  logic [NumChannels-1:0] in_slot_d;
-  logic [NumChannels-1:0] enable_q;
-  logic [NumChannels-1:0] enable_d;
-  hist_len_e [NumChannels-1:0] length_q;
-  hist_len_e [NumChannels-1:0] length_d;
-  slot_seq_t [NumChannels-1:0] seq_q;
-  slot_seq_t [NumChannels-1:0] seq_d;
-  overrun_count_t [NumChannels-1:0] overruns_q;
-  overrun_count_t [NumChannels-1:0] overruns_d;
-
-  // channels given banks at boot, the others never hold one
+  // channel state, kept by the slots unit
   logic [NumChannels-1:0] live_q;
-  logic [NumChannels-1:0] live_d;
-
-  // banks of each channel: the accumulate bank or none, and one or two readout banks, oldest first
+  logic [NumChannels-1:0] in_slot_q;
+  logic [NumChannels-1:0] enable_q;
+  hist_len_e [NumChannels-1:0] length_q;
+  slot_seq_t [NumChannels-1:0] seq_q;
+  overrun_count_t [NumChannels-1:0] overruns_q;
   logic [NumChannels-1:0] accum_valid_q;
-  logic [NumChannels-1:0] accum_valid_d;
   bank_id_t [NumChannels-1:0] accum_bank_q;
-  bank_id_t [NumChannels-1:0] accum_bank_d;
   bank_id_t [NumChannels-1:0] oldest_q;
-  bank_id_t [NumChannels-1:0] oldest_d;
   logic [NumChannels-1:0] second_valid_q;
-  logic [NumChannels-1:0] second_valid_d;
   bank_id_t [NumChannels-1:0] second_q;
-  bank_id_t [NumChannels-1:0] second_d;
-
-  // accumulate bank of the next slot, from the state that the next cycle will see
+  logic [NumChannels-1:0] oldest_idle_q;
+  logic [NumChannels-1:0] second_idle_q;
   logic [NumChannels-1:0] next_valid_q;
-  logic [NumChannels-1:0] next_valid_d;
   bank_id_t [NumChannels-1:0] next_bank_q;
-  bank_id_t [NumChannels-1:0] next_bank_d;
-
-  // drain handshake
   logic [NumChannels-1:0] drain_wait_q;
-  logic [NumChannels-1:0] drain_wait_d;
   logic [NumChannels-1:0] drain_pending_q;
-  logic [NumChannels-1:0] drain_pending_d;
   bank_id_t [NumChannels-1:0] drain_bank_q;
-  bank_id_t [NumChannels-1:0] drain_bank_d;
 
   // rotation
   logic armed_valid_q;
   bank_id_t armed_bank_q;
   bank_set_t armed_set_q;
-  bank_set_t [EntryWindow-1:0] entered_q;
-  bank_set_t entered_recently;
   test_seq_t tests_done_q;
   logic no_spare_q;
   logic init_seen_q;
@@ -127,6 +102,10 @@ module pcs_bank_map
   logic [NumEngines-1:0] held;
   bank_id_t [NumEngines-1:0] held_bank;
   logic [NumEngines-1:0] engine_pass;
+  logic [NumEngines-1:0] test_wake;
+  bank_set_t wake_fail_set;
+  logic [QueueCountWidth-1:0] wake_fail_count;
+  bank_set_t wake_end_set;
   bank_id_t [NumEngines-1:0] test_queue;
   logic [QueueCountWidth-1:0] test_count;
   logic [NumEngines-1:0] verdict_wait;
@@ -136,20 +115,16 @@ module pcs_bank_map
   logic alloc_busy;
   engine_id_t alloc_engine;
   bank_id_t retire_bank;
-  test_seq_t [NumEngines-1:0] pass_seq;
-  logic [PassCountWidth-1:0] pass_count;
+  test_seq_t [NumBanks-1:0] pass_seq;
   bank_set_t under_test;
   engine_id_t [NumBanks-1:0] test_engine;
 
   // boundary decisions
   logic [NumChannels-1:0] boundary;
   logic [NumChannels-1:0] drained;
-  logic [NumChannels-1:0] keep;
   logic [NumChannels-1:0] seal;
   logic [NumChannels-1:0] take;
   logic [NumChannels-1:0] overrun;
-  logic [NumChannels-1:0] drained_old;
-  logic [NumChannels-1:0] drained_now;
 
   // per-bank views of the registered table
   bank_set_t is_accum;
@@ -159,9 +134,7 @@ module pcs_bank_map
   bank_set_t idle;
   bank_set_t in_service;
   bank_set_t exchangeable;
-  bank_set_t owner_boundary;
   bank_set_t owner_enable;
-  bank_set_t idle_d;
 
   // events of this cycle, one bit per bank
   bank_set_t seal_set;
@@ -172,23 +145,28 @@ module pcs_bank_map
   bank_set_t pass_set;
   bank_set_t fail_set;
   bank_set_t init_set;
+  logic init_rise;
   bank_set_t exchange_out_set;
   bank_set_t exchange_in_set;
+  bank_set_t exchange_retire_set;
+  bank_set_t wake_pass_set;
+  bank_set_t wake_set;
 
-  logic spare_any;
   bank_set_t spare_set;
   bank_id_t spare_bank;
+  logic spare_ok;
+  logic armed_idle;
+  logic armed_fault;
   logic exchange;
+  logic exchange_test;
   bank_role_e exchange_role;
   channel_id_t exchange_owner;
-  logic disarm;
   logic arm;
-  logic search_found;
-  bank_id_t search_bank;
-  bank_set_t search_set;
-  test_seq_t [NumBanks-1:0] test_age;
 
   logic retire;
+  bank_set_t test_retire_set;
+  bank_set_t ready_retire_set;
+  bank_set_t retire_pending;
   logic any_spare;
   logic no_spare_rise;
 
@@ -199,21 +177,36 @@ module pcs_bank_map
   bank_set_t load_service;
   bank_set_t load_entered;
 
+  // power gating
+  logic [PaceCycleWidth-1:0] pace_cycles;
+  logic slot_measured;
+  logic [PaceCycleWidth-1:0] slot_cycles;
+  logic chosen_valid;
+  logic wake;
+  bank_id_t wake_bank;
+  bank_set_t waking;
+  bank_set_t power_suspect_q;
+  logic [31:0] wake_fails;
+
   logic job_order_overflow;
   logic [NumChannels-1:0] job_channel_overflow;
   logic report_overrun_lost;
 
   // slot interface
+  logic [NumChannels-1:0] ctx_in_slot;
+  logic [NumChannels-1:0] ctx_enable;
+  hist_len_e [NumChannels-1:0] ctx_length;
+  logic [NumChannels-1:0] ctx_bank_valid;
+  bank_id_t [NumChannels-1:0] ctx_bank;
+
   for (genvar channel = 0; channel < NumChannels; channel++) begin : g_slot
     assign boundary[channel] = slot[channel].boundary;
     assign drained[channel] = slot[channel].drained;
-
-    assign slot[channel].in_slot = boundary[channel] || in_slot_q[channel];
-    assign slot[channel].enable = boundary[channel] ? cfg.next_enable[channel] : enable_q[channel];
-    assign slot[channel].length = boundary[channel] ? cfg.next_length[channel] : length_q[channel];
-    assign slot[channel].bank_valid = boundary[channel] ? next_valid_q[channel]
-        : accum_valid_q[channel];
-    assign slot[channel].bank = boundary[channel] ? next_bank_q[channel] : accum_bank_q[channel];
+    assign slot[channel].in_slot = ctx_in_slot[channel];
+    assign slot[channel].enable = ctx_enable[channel];
+    assign slot[channel].length = ctx_length[channel];
+    assign slot[channel].bank_valid = ctx_bank_valid[channel];
+    assign slot[channel].bank = ctx_bank[channel];
   end
 
   assign cfg.boundary = boundary;
@@ -227,63 +220,20 @@ module pcs_bank_map
       is_ready[bank] = (role_q[bank] == RoleReady);
       idle[bank] = !draining_q[bank] && cleared_q[bank] && !queued_q[bank];
       owner_enable[bank] = channel_bit(enable_q, owner_q[bank]);
-      owner_boundary[bank] = channel_bit(boundary, owner_q[bank]);
       in_service[bank] = is_accum[bank] || is_readout[bank];
       exchangeable[bank] = is_readout[bank] || (is_accum[bank] && !owner_enable[bank]);
     end
   end
 
-  // boundaries: a drained in the boundary cycle itself belongs to that boundary, because the
-  // previous one has had its drained within 16 cycles
-  always_comb begin
-    for (int unsigned channel = 0; channel < NumChannels; channel++) begin
-      keep[channel] = accum_valid_q[channel] && !enable_q[channel];
-      seal[channel] = boundary[channel] && enable_q[channel] && accum_valid_q[channel];
-      take[channel] = boundary[channel] && !keep[channel] && next_valid_q[channel];
-      overrun[channel] = boundary[channel] && cfg.next_enable[channel] && !next_valid_q[channel]
-          && live_q[channel];
-      drained_old[channel] = drained[channel] && drain_wait_q[channel];
-      drained_now[channel] = drained[channel] && !drain_wait_q[channel] && boundary[channel];
-    end
-  end
-
-  always_comb begin
-    seal_set = '0;
-    seal_drain_set = '0;
-    take_set = '0;
-    drained_set = '0;
-    for (int unsigned channel = 0; channel < NumChannels; channel++) begin
-      if (seal[channel]) begin
-        seal_set |= bank_bit(accum_bank_q[channel]);
-      end
-      if (seal[channel] && !drained_now[channel]) begin
-        seal_drain_set |= bank_bit(accum_bank_q[channel]);
-      end
-      if (take[channel]) begin
-        take_set |= bank_bit(oldest_q[channel]);
-      end
-      if (drained_old[channel] && drain_pending_q[channel]) begin
-        drained_set |= bank_bit(drain_bank_q[channel]);
-      end
-    end
-  end
-
-  // exchange of the armed bank with the lowest ready bank
-  always_comb begin
-    spare_set  = '0;
-    spare_bank = '0;
-    for (int unsigned bank = NumBanks; bank > 0; bank--) begin
-      if (is_ready[bank-1]) begin
-        spare_set = '0;
-        spare_set[bank-1] = 1'b1;
-        spare_bank = bank_id_t'(bank - 1);
-      end
-    end
-  end
-
-  assign spare_any = |is_ready;
-  assign exchange = armed_valid_q && cfg.rotation_enable && spare_any
-      && (|(armed_set_q & exchangeable & idle & ~owner_boundary));
+  // exchange of the armed bank with the chosen spare; the boundary comes late in the cycle, so it
+  // is looked up once, through the armed bank's owner. A bank that had a power error in service
+  // is retired instead of going to testing.
+  assign armed_idle = |(armed_set_q & exchangeable & idle);
+  assign armed_fault = |(armed_set_q & power.fault);
+  assign exchange = armed_valid_q && cfg.rotation_enable && spare_ok && armed_idle && !channel_bit(
+      boundary, exchange_owner
+  );
+  assign exchange_test = exchange && !armed_fault;
 
   always_comb begin
     logic [$bits(bank_role_e)-1:0] role_bits;
@@ -297,63 +247,8 @@ module pcs_bank_map
   end
 
   assign exchange_out_set = exchange ? armed_set_q : '0;
-  assign exchange_in_set  = exchange ? spare_set : '0;
-
-  // arming: the age counts modulo the test counter, so the oldest test still wins after
-  // tests_done wraps. The search sees roles and ages four cycles late, so its bank is checked
-  // against the current roles, and a bank exchanged in during the last four cycles is skipped.
-  always_comb begin
-    for (int unsigned bank = 0; bank < NumBanks; bank++) begin
-      test_age[bank] = tests_done_q - test_seq_q[bank];
-    end
-  end
-
-  pcs_bank_map_search #(
-      .NumBanks(NumBanks)
-  ) u_search (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .valid_i (in_service),
-      .urgent_i(suspect_q),
-      .age_i   (test_age),
-      .found_o (search_found),
-      .bank_o  (search_bank)
-  );
-
-  assign search_set = bank_bit(search_bank);
-  always_comb begin
-    entered_recently = '0;
-    for (int unsigned stage = 0; stage < EntryWindow; stage++) begin
-      entered_recently |= entered_q[stage];
-    end
-  end
-
-  assign disarm = armed_valid_q && (exchange || !cfg.rotation_enable);
-  assign arm = !armed_valid_q && cfg.rotation_enable && spare_any && search_found
-      && (|(search_set & in_service & ~entered_recently));
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      entered_q <= '0;
-    end else begin
-      entered_q <= {entered_q[EntryWindow-2:0], exchange_in_set | load_entered};
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      armed_valid_q <= 1'b0;
-      armed_bank_q  <= '0;
-      armed_set_q   <= '0;
-    end else if (arm) begin
-      armed_valid_q <= 1'b1;
-      armed_bank_q  <= search_bank;
-      armed_set_q   <= search_set;
-    end else if (disarm) begin
-      armed_valid_q <= 1'b0;
-      armed_set_q   <= '0;
-    end
-  end
+  assign exchange_in_set = exchange ? spare_set : '0;
+  assign exchange_retire_set = (exchange && armed_fault) ? armed_set_q : '0;
 
   // bank tests: one queue, one test in flight per engine, failed tests to the allocator in order
   for (genvar engine = 0; engine < NumEngines; engine++) begin : g_test
@@ -365,6 +260,7 @@ module pcs_bank_map
     assign test[engine].boot = 1'b0;
     assign test[engine].spare_rows = 1'b0;
     assign test[engine].skip_rows = '0;
+    assign test[engine].wake = test_wake[engine];
   end
 
   pcs_bank_map_tests #(
@@ -372,77 +268,53 @@ module pcs_bank_map
       .NumEngines(NumEngines),
       .FirstSpare(ChannelBanks)
   ) u_tests (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .run_i           (cfg.rotation_enable && init_seen_q),
-      .load_i          (load),
-      .load_testing_i  (load_testing),
-      .enter_i         (exchange),
-      .enter_bank_i    (armed_bank_q),
-      .busy_i          (test_busy),
-      .done_i          (test_done),
-      .pass_i          (test_pass),
-      .start_o         (test_start),
-      .held_o          (held),
-      .bank_o          (held_bank),
-      .pass_o          (engine_pass),
-      .retire_o        (retire),
-      .retire_bank_o   (retire_bank),
-      .take_o          (repair.take),
-      .take_engine_o   (repair.take_engine),
-      .take_bank_o     (repair.take_bank),
-      .take_retest_o   (repair.take_retest),
-      .verdict_i       (repair.verdict),
-      .verdict_retest_i(repair.retest),
-      .queue_o         (test_queue),
-      .queue_count_o   (test_count),
-      .wait_o          (verdict_wait),
-      .again_o         (retest_wait),
-      .order_o         (fail_order),
-      .order_count_o   (fail_count),
-      .alloc_o         (alloc_busy),
-      .alloc_engine_o  (alloc_engine)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .run_i            (cfg.rotation_enable && init_seen_q),
+      .load_i           (load),
+      .load_testing_i   (load_testing),
+      .enter_i          (exchange_test || wake),
+      .enter_bank_i     (exchange_test ? armed_bank_q : wake_bank),
+      .enter_wake_i     (!exchange_test),
+      .fault_i          (power.fault),
+      .busy_i           (test_busy),
+      .done_i           (test_done),
+      .pass_i           (test_pass),
+      .start_o          (test_start),
+      .held_o           (held),
+      .bank_o           (held_bank),
+      .wake_o           (test_wake),
+      .pass_o           (engine_pass),
+      .pass_set_o       (pass_set),
+      .pass_seq_o       (pass_seq),
+      .wake_pass_set_o  (wake_pass_set),
+      .wake_fail_set_o  (wake_fail_set),
+      .wake_fail_count_o(wake_fail_count),
+      .wake_end_set_o   (wake_end_set),
+      .under_test_o     (under_test),
+      .test_engine_o    (test_engine),
+      .tests_done_o     (tests_done_q),
+      .retire_o         (retire),
+      .retire_bank_o    (retire_bank),
+      .retire_set_o     (test_retire_set),
+      .take_o           (repair.take),
+      .take_engine_o    (repair.take_engine),
+      .take_bank_o      (repair.take_bank),
+      .take_retest_o    (repair.take_retest),
+      .verdict_i        (repair.verdict),
+      .verdict_retest_i (repair.retest),
+      .queue_o          (test_queue),
+      .queue_count_o    (test_count),
+      .wait_o           (verdict_wait),
+      .again_o          (retest_wait),
+      .order_o          (fail_order),
+      .order_count_o    (fail_count),
+      .alloc_o          (alloc_busy),
+      .alloc_engine_o   (alloc_engine)
   );
 
-  // two passes in one cycle are counted lower bank first
-  always_comb begin
-    pass_count = '0;
-    for (int unsigned engine = 0; engine < NumEngines; engine++) begin
-      pass_seq[engine] = tests_done_q + 1'b1;
-      for (int unsigned other = 0; other < NumEngines; other++) begin
-        if (other != engine && engine_pass[other] && held_bank[other] < held_bank[engine]) begin
-          pass_seq[engine] = pass_seq[engine] + 1'b1;
-        end
-      end
-      pass_count = pass_count + PassCountWidth'(engine_pass[engine]);
-    end
-  end
-
-  always_comb begin
-    pass_set = '0;
-    fail_set = retire ? bank_bit(retire_bank) : '0;
-    under_test = '0;
-    test_engine = '0;
-    for (int unsigned engine = 0; engine < NumEngines; engine++) begin
-      if (engine_pass[engine]) begin
-        pass_set |= bank_bit(held_bank[engine]);
-      end
-      for (int unsigned bank = 0; bank < NumBanks; bank++) begin
-        if (held[engine] && held_bank[engine] == bank_id_t'(bank)) begin
-          under_test[bank]  = 1'b1;
-          test_engine[bank] = engine_id_t'(engine);
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      tests_done_q <= '0;
-    end else begin
-      tests_done_q <= tests_done_q + test_seq_t'(pass_count);
-    end
-  end
+  // every retirement of the cycle, reported one a cycle
+  assign fail_set = test_retire_set | ready_retire_set | exchange_retire_set;
 
   // no bank left to rotate
   assign any_spare = |(is_ready | is_testing);
@@ -486,7 +358,8 @@ module pcs_bank_map
 
   // role table update
   assign done_set = job.done ? bank_bit(job.done_bank) : '0;
-  assign init_set = (init_done_i && !init_seen_q) ? (is_accum | is_readout) : '0;
+  assign init_rise = init_done_i && !init_seen_q;
+  assign init_set = init_rise ? (is_accum | is_readout) : '0;
 
   always_comb begin
     for (int unsigned bank = 0; bank < NumBanks; bank++) begin
@@ -505,22 +378,20 @@ module pcs_bank_map
         role_d[bank]  = exchange_role;
         owner_d[bank] = exchange_owner;
       end
-      if (pass_set[bank]) begin
+      if (wake_set[bank]) begin
+        role_d[bank] = RoleTesting;
+      end
+      if (pass_set[bank] || wake_pass_set[bank]) begin
         role_d[bank] = RoleReady;
       end
       if (fail_set[bank]) begin
         role_d[bank] = RoleRetired;
       end
-      test_seq_d[bank] = test_seq_q[bank];
-      for (int unsigned engine = 0; engine < NumEngines; engine++) begin
-        if (engine_pass[engine] && held_bank[engine] == bank_id_t'(bank)) begin
-          test_seq_d[bank] = pass_seq[engine];
-        end
-      end
+      test_seq_d[bank] = pass_set[bank] ? pass_seq[bank] : test_seq_q[bank];
     end
     draining_d = seal_drain_set | (draining_q & ~drained_set);
     queued_d = seal_set | (queued_q & ~done_set);
-    cleared_d = init_set | done_set | exchange_in_set | pass_set
+    cleared_d = init_set | done_set | exchange_in_set | pass_set | wake_pass_set
         | (cleared_q & ~(seal_set | exchange_out_set | fail_set));
     suspect_d = suspect_i | (suspect_q & ~pass_set);
     if (load) begin
@@ -531,90 +402,6 @@ module pcs_bank_map
       queued_d = '0;
       cleared_d = load_ready;
       suspect_d = '0;
-    end
-    idle_d = ~draining_d & cleared_d & ~queued_d;
-  end
-
-  // channel update
-  always_comb begin
-    for (int unsigned channel = 0; channel < NumChannels; channel++) begin
-      in_slot_d[channel] = in_slot_q[channel];
-      enable_d[channel] = enable_q[channel];
-      length_d[channel] = length_q[channel];
-      seq_d[channel] = seq_q[channel];
-      overruns_d[channel] = overruns_q[channel];
-      accum_valid_d[channel] = accum_valid_q[channel];
-      accum_bank_d[channel] = accum_bank_q[channel];
-      oldest_d[channel] = oldest_q[channel];
-      second_valid_d[channel] = second_valid_q[channel];
-      second_d[channel] = second_q[channel];
-      drain_wait_d[channel] = drain_wait_q[channel] && !drained[channel];
-      drain_pending_d[channel] = drain_pending_q[channel] && !drained_old[channel];
-      drain_bank_d[channel] = drain_bank_q[channel];
-      live_d[channel] = live_q[channel];
-
-      if (boundary[channel]) begin
-        in_slot_d[channel] = 1'b1;
-        enable_d[channel] = cfg.next_enable[channel];
-        length_d[channel] = cfg.next_length[channel];
-        seq_d[channel] = in_slot_q[channel] ? seq_q[channel] + 1'b1 : '0;
-        drain_wait_d[channel] = !drained_now[channel];
-        drain_pending_d[channel] = seal[channel] && !drained_now[channel];
-        drain_bank_d[channel] = accum_bank_q[channel];
-        if (seal[channel] && take[channel]) begin
-          accum_bank_d[channel] = oldest_q[channel];
-          oldest_d[channel] = accum_bank_q[channel];
-        end else if (seal[channel]) begin
-          accum_valid_d[channel] = 1'b0;
-          second_valid_d[channel] = 1'b1;
-          second_d[channel] = accum_bank_q[channel];
-        end else if (take[channel]) begin
-          accum_valid_d[channel] = 1'b1;
-          accum_bank_d[channel] = oldest_q[channel];
-          oldest_d[channel] = second_q[channel];
-          second_valid_d[channel] = 1'b0;
-        end
-      end else if (exchange && exchange_owner == channel_id_t'(channel)) begin
-        if (accum_valid_q[channel] && accum_bank_q[channel] == armed_bank_q) begin
-          accum_bank_d[channel] = spare_bank;
-        end
-        if (oldest_q[channel] == armed_bank_q) begin
-          oldest_d[channel] = spare_bank;
-        end
-        if (second_valid_q[channel] && second_q[channel] == armed_bank_q) begin
-          second_d[channel] = spare_bank;
-        end
-      end
-
-      if (overrun[channel] && overruns_q[channel] != '1) begin
-        overruns_d[channel] = overruns_q[channel] + 1'b1;
-      end
-
-      if (load) begin
-        live_d[channel] = assignment.live[channel];
-        accum_valid_d[channel] = assignment.live[channel];
-        accum_bank_d[channel] = assignment.accum_bank[channel];
-        oldest_d[channel] = assignment.readout_bank[channel];
-        second_valid_d[channel] = 1'b0;
-        second_d[channel] = '0;
-      end
-    end
-  end
-
-  // next-slot bank: keep a disabled slot's bank, else take the oldest readout bank if idle
-  always_comb begin
-    for (int unsigned channel = 0; channel < NumChannels; channel++) begin
-      logic keep_next;
-      logic oldest_idle;
-      keep_next   = accum_valid_d[channel] && !enable_d[channel];
-      oldest_idle = 1'b0;
-      for (int unsigned bank = 0; bank < NumBanks; bank++) begin
-        if (oldest_d[channel] == bank_id_t'(bank)) begin
-          oldest_idle = idle_d[bank];
-        end
-      end
-      next_valid_d[channel] = live_d[channel] && (keep_next || oldest_idle);
-      next_bank_d[channel]  = keep_next ? accum_bank_d[channel] : oldest_d[channel];
     end
   end
 
@@ -645,45 +432,59 @@ module pcs_bank_map
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      for (int unsigned channel = 0; channel < NumChannels; channel++) begin
-        accum_bank_q[channel] <= bank_id_t'(2 * channel);
-        oldest_q[channel] <= bank_id_t'(2 * channel + 1);
-        next_bank_q[channel] <= bank_id_t'(2 * channel);
-        length_q[channel] <= Len1024;
-      end
-      live_q <= '1;
-      in_slot_q <= '0;
-      enable_q <= '0;
-      seq_q <= '0;
-      overruns_q <= '0;
-      accum_valid_q <= '1;
-      second_valid_q <= '0;
-      second_q <= '0;
-      next_valid_q <= '1;
-      drain_wait_q <= '0;
-      drain_pending_q <= '0;
-      drain_bank_q <= '0;
-    end else begin
-      live_q <= live_d;
-      in_slot_q <= in_slot_d;
-      enable_q <= enable_d;
-      length_q <= length_d;
-      seq_q <= seq_d;
-      overruns_q <= overruns_d;
-      accum_valid_q <= accum_valid_d;
-      accum_bank_q <= accum_bank_d;
-      oldest_q <= oldest_d;
-      second_valid_q <= second_valid_d;
-      second_q <= second_d;
-      next_valid_q <= next_valid_d;
-      next_bank_q <= next_bank_d;
-      drain_wait_q <= drain_wait_d;
-      drain_pending_q <= drain_pending_d;
-      drain_bank_q <= drain_bank_d;
-    end
-  end
+  // slot and bank state of each channel
+  pcs_bank_map_slots #(
+      .NumChannels(NumChannels),
+      .NumBanks   (NumBanks)
+  ) u_slots (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .boundary_i         (boundary),
+      .drained_i          (drained),
+      .next_enable_i      (cfg.next_enable),
+      .next_length_i      (cfg.next_length),
+      .done_i             (job.done),
+      .done_bank_i        (job.done_bank),
+      .init_i             (init_rise),
+      .exchange_i         (exchange),
+      .exchange_owner_i   (exchange_owner),
+      .exchange_bank_i    (armed_bank_q),
+      .spare_bank_i       (spare_bank),
+      .load_i             (load),
+      .load_live_i        (assignment.live),
+      .load_accum_bank_i  (assignment.accum_bank),
+      .load_readout_bank_i(assignment.readout_bank),
+      .ctx_in_slot_o      (ctx_in_slot),
+      .ctx_enable_o       (ctx_enable),
+      .ctx_length_o       (ctx_length),
+      .ctx_bank_valid_o   (ctx_bank_valid),
+      .ctx_bank_o         (ctx_bank),
+      .seal_o             (seal),
+      .take_o             (take),
+      .overrun_o          (overrun),
+      .seal_set_o         (seal_set),
+      .seal_drain_set_o   (seal_drain_set),
+      .take_set_o         (take_set),
+      .drained_set_o      (drained_set),
+      .live_o             (live_q),
+      .in_slot_o          (in_slot_q),
+      .enable_o           (enable_q),
+      .length_o           (length_q),
+      .seq_o              (seq_q),
+      .overruns_o         (overruns_q),
+      .accum_valid_o      (accum_valid_q),
+      .accum_bank_o       (accum_bank_q),
+      .oldest_o           (oldest_q),
+      .second_valid_o     (second_valid_q),
+      .second_o           (second_q),
+      .oldest_idle_o      (oldest_idle_q),
+      .second_idle_o      (second_idle_q),
+      .next_valid_o       (next_valid_q),
+      .next_bank_o        (next_bank_q),
+      .drain_wait_o       (drain_wait_q),
+      .drain_pending_o    (drain_pending_q),
+      .drain_bank_o       (drain_bank_q)
+  );
 
   // readout jobs
   pcs_bank_map_jobs #(
@@ -709,21 +510,74 @@ module pcs_bank_map
 
   // error reports
   pcs_bank_map_report #(
-      .NumChannels(NumChannels)
+      .NumChannels(NumChannels),
+      .NumBanks   (NumBanks)
   ) u_report (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .retire_i      (retire),
-      .retire_bank_i (retire_bank),
-      .no_spare_i    (no_spare_rise),
-      .overrun_i     (overrun),
-      .overrun_bank_i(oldest_q),
-      .valid_o       (err.valid),
-      .class_o       (err.err_class),
-      .mem_o         (err.mem),
-      .addr_o        (err.addr),
-      .syndrome_o    (err.syndrome),
-      .overrun_lost_o(report_overrun_lost)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .retire_i        (fail_set),
+      .no_spare_i      (no_spare_rise),
+      .overrun_i       (overrun),
+      .overrun_bank_i  (oldest_q),
+      .valid_o         (err.valid),
+      .class_o         (err.err_class),
+      .mem_o           (err.mem),
+      .addr_o          (err.addr),
+      .syndrome_o      (err.syndrome),
+      .retire_pending_o(retire_pending),
+      .overrun_lost_o  (report_overrun_lost)
+  );
+
+  // power gating: pace, spare choice, power wants, wake checks and power errors
+  pcs_bank_map_power #(
+      .NumChannels(NumChannels),
+      .NumBanks   (NumBanks)
+  ) u_power (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .init_rise_i      (init_rise),
+      .init_seen_i      (init_seen_q),
+      .rotation_i       (cfg.rotation_enable),
+      .gate_spares_i    (cfg.gate_spares),
+      .gate_retired_i   (cfg.gate_retired),
+      .pace_i           (cfg.pace),
+      .boundary_i       (boundary),
+      .enable_i         (enable_q),
+      .role_i           (role_q),
+      .suspect_i        (suspect_q),
+      .test_seq_i       (test_seq_q),
+      .tests_done_i     (tests_done_q),
+      .entered_i        (exchange_in_set | load_entered),
+      .load_i           (load),
+      .load_role_i      (assignment.role),
+      .exchange_i       (exchange),
+      .enter_busy_i     (exchange_test),
+      .retire_i         (fail_set),
+      .wake_fail_i      (wake_fail_set),
+      .wake_fail_count_i(wake_fail_count),
+      .wake_end_i       (wake_end_set),
+      .want_o           (power.want),
+      .state_i          (power.state),
+      .on_i             (power.on),
+      .fault_i          (power.fault),
+      .arm_o            (arm),
+      .armed_valid_o    (armed_valid_q),
+      .armed_bank_o     (armed_bank_q),
+      .armed_set_o      (armed_set_q),
+      .pace_cycles_o    (pace_cycles),
+      .slot_measured_o  (slot_measured),
+      .slot_cycles_o    (slot_cycles),
+      .chosen_valid_o   (chosen_valid),
+      .chosen_bank_o    (spare_bank),
+      .chosen_set_o     (spare_set),
+      .spare_ok_o       (spare_ok),
+      .wake_o           (wake),
+      .wake_bank_o      (wake_bank),
+      .wake_set_o       (wake_set),
+      .waking_o         (waking),
+      .power_suspect_o  (power_suspect_q),
+      .ready_retire_o   (ready_retire_set),
+      .wake_fails_o     (wake_fails)
   );
 
   // role view
@@ -747,6 +601,14 @@ module pcs_bank_map
   assign role.accum_bank = accum_bank_q;
   assign role.slot_seq = seq_q;
   assign role.overruns = overruns_q;
+  assign role.power_suspect = power_suspect_q;
+  assign role.waking = waking;
+  assign role.chosen_valid = chosen_valid;
+  assign role.chosen_bank = spare_bank;
+  assign role.pace_cycles = pace_cycles;
+  assign role.slot_measured = slot_measured;
+  assign role.slot_cycles = slot_cycles;
+  assign role.wake_fails = wake_fails;
 
   // the fail details belong to the repair allocator and the boot controller, the overflow flags
   // and the allocator's bank to the bound checker
@@ -766,7 +628,7 @@ module pcs_bank_map
   assign unused_signals = ^{
     unused_fail, job_order_overflow, job_channel_overflow, report_overrun_lost, repair.bank,
     test_queue, test_count, verdict_wait, retest_wait, fail_order, fail_count, alloc_busy,
-    alloc_engine
+    alloc_engine, retire, retire_bank, retire_pending, power.ret
   };
   /* verilator lint_on UNUSEDSIGNAL */
 
