@@ -5,16 +5,19 @@ module pcs_bank_router
     parameter  int unsigned NumBanks    = 2 * NumChannels + pcs_pkg::NumSpares,
     localparam int unsigned NumEngines  = NumBanks - 2 * NumChannels
 ) (
-    input  logic                clk_i,
-    input  logic                rst_ni,
-           pcs_role_if.view     role,
-           pcs_bank_if.router   accum      [NumChannels],
-           pcs_bank_if.router   readout,
-           pcs_bank_if.router   march      [ NumEngines],
-           pcs_inject_if.bank   inject,
-    output logic                init_done_o,
-           pcs_cam_if.router    cam,
-           pcs_rowmap_if.router rowmap
+    input  logic                               clk_i,
+    input  logic                               rst_ni,
+           pcs_role_if.view                    role,
+           pcs_bank_if.router                  accum        [NumChannels],
+           pcs_bank_if.router                  readout,
+           pcs_bank_if.router                  march        [ NumEngines],
+           pcs_inject_if.bank                  inject,
+           pcs_power_if.view                   power,
+    input  logic                               clear_start_i,
+    input  logic                [NumBanks-1:0] clear_skip_i,
+    output logic                               init_done_o,
+           pcs_cam_if.router                   cam,
+           pcs_rowmap_if.router                rowmap
 );
 
   // sources: the accumulate engines by channel, then the readout engine and the march engines
@@ -106,7 +109,8 @@ module pcs_bank_router
   source_set_t [NumBanks-1:0] rd_hit;
   source_set_t [NumBanks-1:0] wr_hit;
   logic [NumBanks-1:0] testing_now;
-  logic clear_write;
+  logic [NumBanks-1:0] powered;
+  logic [NumBanks-1:0] clear_write;
   phys_addr_t [NumBanks-1:0] bank_rd_addr;
   logic [NumBanks-1:0] bank_wr_en;
   phys_addr_t [NumBanks-1:0] bank_wr_addr;
@@ -117,6 +121,8 @@ module pcs_bank_router
   logic [NumBanks-1:0] port_rd_inject;
   logic [NumBanks-1:0] wr_inject_arm;
   logic [NumBanks-1:0] rd_inject_arm;
+  logic [NumBanks-1:0] port_rd_taken;
+  logic [NumBanks-1:0] port_wr_taken;
 
   // repair entries
   logic [NumBanks-1:0][CamEntries-1:0] cam_match;
@@ -128,8 +134,10 @@ module pcs_bank_router
   row_entry_t [NumBanks-1:0][SpareRows-1:0] row_table_q;
 
   // initialization clear
+  logic clearing_q;
   logic init_done_q;
   phys_addr_t clear_addr_q;
+  logic [NumBanks-1:0] clear_skip_q;
 
   // injection
   logic wr_spent_q;
@@ -172,20 +180,27 @@ module pcs_bank_router
     assign march[engine].rd_data = return_data_q[SourceMarch+engine];
   end
 
-  // clear every physical word of every bank, one word per cycle in all banks at once
+  // clear every physical word of every bank that came up, one word per cycle in all of them at
+  // once, from the start that the boot controller gives after its power phase
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
+      clearing_q   <= 1'b0;
       init_done_q  <= 1'b0;
       clear_addr_q <= '0;
-    end else if (!init_done_q) begin
+      clear_skip_q <= '0;
+    end else if (clearing_q) begin
       clear_addr_q <= clear_addr_q + 1'b1;
       if (clear_addr_q == phys_addr_t'(PhysWords - 1)) begin
+        clearing_q  <= 1'b0;
         init_done_q <= 1'b1;
       end
+    end else if (clear_start_i && !init_done_q) begin
+      clearing_q   <= 1'b1;
+      clear_skip_q <= clear_skip_i;
     end
   end
 
-  assign clear_write = !init_done_q;
+  assign clear_write = {NumBanks{clearing_q}} & ~clear_skip_q;
 
   assign init_done_o = init_done_q;
 
@@ -235,13 +250,23 @@ module pcs_bank_router
     end
   end
 
+  // a bank is reached only while its power is confirmed good, or while it is in service: the
+  // request of a bank in service stays low, so one whose power was lost keeps its accesses; the
+  // same term gates the request stage next to the bank, a cycle later
+  always_comb begin
+    for (int unsigned bank = 0; bank < NumBanks; bank++) begin
+      powered[bank] = power.on[bank] || (role.role[bank] == RoleAccum)
+          || (role.role[bank] == RoleReadout);
+    end
+  end
+
   // a bank in testing is reached by the engine that holds it alone, checked on the live table
   // because the registered select lags the exchange and the retirement by one cycle; the boot
   // connections are checked live in the same way, and the clear keeps every engine out
   always_comb begin
     for (int unsigned bank = 0; bank < NumBanks; bank++) begin
       testing_now[bank] = (role.role[bank] == RoleTesting);
-      if (!init_done_q) begin
+      if (!init_done_q || !powered[bank]) begin
         allowed[bank] = '0;
       end else if (rowmap.active) begin
         allowed[bank] = owner_q[bank] & boot_set[bank];
@@ -268,8 +293,8 @@ module pcs_bank_router
         bank_wr_addr[bank] |= {PhysAddrWidth{wr_hit[bank][source]}} & src_wr_addr[source];
         bank_wr_data[bank] |= {WordWidth{wr_hit[bank][source]}} & src_wr_data[source];
       end
-      bank_wr_en[bank] = clear_write || (|wr_hit[bank]);
-      if (clear_write) begin
+      bank_wr_en[bank] = (clear_write[bank] && powered[bank]) || (|wr_hit[bank]);
+      if (clear_write[bank]) begin
         bank_wr_addr[bank] = clear_addr_q;
         bank_wr_data[bank] = '0;
       end
@@ -320,11 +345,12 @@ module pcs_bank_router
         .rd_addr_i       (bank_rd_addr[bank]),
         .wr_en_i         (bank_wr_en[bank]),
         .wr_engine_i     (|wr_hit[bank]),
-        .wr_clear_i      (clear_write),
+        .wr_clear_i      (clear_write[bank]),
         .wr_addr_i       (bank_wr_addr[bank]),
         .wr_data_i       (bank_wr_data[bank]),
         .wr_inject_arm_i (wr_inject_arm[bank]),
         .rd_inject_arm_i (rd_inject_arm[bank]),
+        .power_ok_i      (powered[bank]),
         .rows_i          (row_table_q[bank]),
         .inject_addr_i   (inject.bank_addr),
         .wr_inject_mask_i(inject.bank_mask),
@@ -336,6 +362,8 @@ module pcs_bank_router
         .cam_wr_data_o   (cam_wr_data[bank]),
         .wr_inject_o     (port_wr_inject[bank]),
         .rd_inject_o     (port_rd_inject[bank]),
+        .rd_taken_o      (port_rd_taken[bank]),
+        .wr_taken_o      (port_wr_taken[bank]),
         .rd_source_o     (port_rd_source[bank]),
         .rd_data_o       (port_rd_data[bank])
     );
@@ -378,13 +406,17 @@ module pcs_bank_router
     return_data_q <= return_data_d;
   end
 
-  // the role view carries more than the router needs
+  // the role and power views carry more than the router needs, and the taken flags serve the
+  // checker alone
   /* verilator lint_off UNUSEDSIGNAL */
-  logic unused_role;
-  assign unused_role = ^{
+  logic unused_view;
+  assign unused_view = ^{
     role.cleared, role.suspect, role.test_seq, role.armed_valid, role.armed_bank, role.no_spare,
     role.tests_done, role.in_slot, role.enable, role.length, role.accum_valid, role.accum_bank,
-    role.slot_seq, role.overruns
+    role.slot_seq, role.overruns, role.power_suspect, role.waking, role.chosen_valid,
+    role.chosen_bank, role.pace_cycles, role.slot_measured, role.slot_cycles, role.wake_fails,
+    power.want, power.state, power.ret, power.fault, power.boot_done, power.boot_dead,
+    power.gatings, power.wakes, power.errors, port_rd_taken, port_wr_taken
   };
   /* verilator lint_on UNUSEDSIGNAL */
 

@@ -16,6 +16,7 @@ module pcs_bank_router_port
     input  row_entry_t [ SpareRows-1:0] rows_i,
     input  logic                        wr_inject_arm_i,
     input  logic                        rd_inject_arm_i,
+    input  logic                        power_ok_i,
     input  bank_addr_t                  inject_addr_i,
     input  word_t                       wr_inject_mask_i,
     input  word_t                       rd_inject_mask_i,
@@ -26,6 +27,8 @@ module pcs_bank_router_port
     output word_t                       cam_wr_data_o,
     output logic                        wr_inject_o,
     output logic                        rd_inject_o,
+    output logic                        rd_taken_o,
+    output logic                        wr_taken_o,
     output logic       [NumSources-1:0] rd_source_o,
     output word_t                       rd_data_o
 );
@@ -60,6 +63,12 @@ module pcs_bank_router_port
   phys_addr_t wr_addr_q;
   word_t wr_data_q;
 
+  // requests taken by the bank: a request whose bank lost its power since the select is dropped
+  // here, so that neither the memory nor a repair entry sees it and no read data returns
+  logic rd_taken;
+  logic wr_taken;
+  logic wr_engine_taken;
+
   // memory stage
   logic [NumSources-1:0] rd_source_mem_q;
   logic rd_inject_q;
@@ -89,7 +98,7 @@ module pcs_bank_router_port
       rd_source_q <= rd_source_i;
       wr_en_q <= wr_en_i;
       wr_engine_q <= wr_engine_i;
-      rd_source_mem_q <= rd_source_q;
+      rd_source_mem_q <= rd_taken ? rd_source_q : '0;
       rd_inject_q <= rd_inject_o;
       cam_rd_hit_q <= |cam_rd_hit;
     end
@@ -109,21 +118,24 @@ module pcs_bank_router_port
     wr_data_q <= wr_data_i;
   end
 
+  assign rd_taken = (|rd_source_q) && power_ok_i;
+  assign wr_taken = wr_en_q && power_ok_i;
+  assign wr_engine_taken = wr_engine_q && power_ok_i;
+
   // fault injection on the logical address, ahead of the repair substitution so that a repaired
   // word carries it too; a test-row address never matches the ten-bit word
-  assign wr_inject_o = wr_inject_arm_i && wr_en_q && wr_engine_q
+  assign wr_inject_o = wr_inject_arm_i && wr_engine_taken
       && (wr_addr_q == phys_addr_t'(inject_addr_i));
-  assign rd_inject_o = rd_inject_arm_i && (|rd_source_q)
-      && (rd_addr_q == phys_addr_t'(inject_addr_i));
+  assign rd_inject_o = rd_inject_arm_i && rd_taken && (rd_addr_q == phys_addr_t'(inject_addr_i));
 
   // repair lookup: a repaired word is read from and written to its entry, never the memory;
   // the clear writes the memory alone
   always_comb begin
     cam_rd_data = '0;
     for (int unsigned entry = 0; entry < CamEntries; entry++) begin
-      cam_rd_hit[entry] = cam_match_i[entry] && (|rd_source_q)
+      cam_rd_hit[entry] = cam_match_i[entry] && rd_taken
           && (phys_addr_t'(cam_word_i[entry]) == rd_addr_q);
-      cam_wr_hit_o[entry] = cam_match_i[entry] && wr_engine_q
+      cam_wr_hit_o[entry] = cam_match_i[entry] && wr_engine_taken
           && (phys_addr_t'(cam_word_i[entry]) == wr_addr_q);
       cam_rd_data |= {WordWidth{cam_rd_hit[entry]}} & cam_data_i[entry];
     end
@@ -134,9 +146,9 @@ module pcs_bank_router_port
   end
 
   assign cam_wr_data_o = store_wr_data;
-  assign store_rd_en   = (|rd_source_q) && !(|cam_rd_hit);
+  assign store_rd_en   = rd_taken && !(|cam_rd_hit);
   assign store_rd_addr = macro_rd_addr_q;
-  assign store_wr_en   = wr_en_q && !(|cam_wr_hit_o);
+  assign store_wr_en   = wr_taken && !(|cam_wr_hit_o);
   assign store_wr_addr = macro_wr_addr_q;
   assign store_wr_data = wr_data_q ^ (wr_inject_o ? wr_inject_mask_i : '0);
 
@@ -154,6 +166,8 @@ module pcs_bank_router_port
       .wr_data_i(store_wr_data)
   );
 
+  assign rd_taken_o = rd_taken;
+  assign wr_taken_o = wr_taken;
   assign rd_source_o = rd_source_mem_q;
   assign rd_data_o   = (cam_rd_hit_q ? cam_rd_data_q : store_rd_data)
       ^ (rd_inject_q ? rd_inject_mask_i : '0);

@@ -30,7 +30,12 @@ module pcs_bank_router_checker
     input phys_addr_t  [NumSources-1:0]                    src_wr_addr,
     input logic        [  NumBanks-1:0][   NumSources-1:0] rd_hit,
     input logic        [  NumBanks-1:0][   NumSources-1:0] wr_hit,
-    input logic        [NumSources-1:0]                    return_valid_q
+    input logic        [NumSources-1:0]                    return_valid_q,
+    input logic        [  NumBanks-1:0]                    power_on,
+    input logic        [  NumBanks-1:0]                    rd_taken,
+    input logic        [  NumBanks-1:0]                    wr_taken,
+    input logic                                            clearing_q,
+    input logic        [  NumBanks-1:0]                    clear_skip_q
 );
 
   localparam int unsigned SourceReadout = NumChannels;
@@ -47,7 +52,9 @@ module pcs_bank_router_checker
   source_set_t [NumBanks-1:0] boot_owner;
   logic [NumSources-1:0] rd_legal;
   logic [NumSources-1:0] wr_legal;
-  logic [NumSources-1:0] rd_reached;
+  logic [NumSources-1:0] rd_kept;
+  logic [NumBanks-1:0] in_service;
+  logic [NumBanks-1:0][NumSources-1:0] rd_hit_q;
   logic drops_expected;
 
   initial drops_expected = $test$plusargs("pcs_router_drops");
@@ -97,9 +104,8 @@ module pcs_bank_router_checker
       end
     end
     for (int unsigned source = 0; source < NumSources; source++) begin
-      rd_legal[source]   = 1'b0;
-      wr_legal[source]   = 1'b0;
-      rd_reached[source] = 1'b0;
+      rd_legal[source] = 1'b0;
+      wr_legal[source] = 1'b0;
       for (int unsigned bank = 0; bank < NumBanks; bank++) begin
         if (src_rd_bank[source] == bank_id_t'(bank)) begin
           rd_legal[source] = table_owner[bank][source];
@@ -107,7 +113,6 @@ module pcs_bank_router_checker
         if (src_wr_bank[source] == bank_id_t'(bank)) begin
           wr_legal[source] = table_owner[bank][source];
         end
-        rd_reached[source] |= rd_hit[bank][source];
       end
     end
   end
@@ -149,13 +154,13 @@ module pcs_bank_router_checker
            src_wr_bank[source]
            ));
 
-    // read latency
+    // read latency, for a read that its bank took in the cycle after the select
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        rd_reached[source] |-> ##3 return_valid_q[source])
+        rd_kept[source] |-> ##2 return_valid_q[source])
     else flag($sformatf("source %0d read data not returned after three cycles", source));
 
     assert property (@(posedge clk_i) disable iff (!rst_ni) return_valid_q[source] |-> $past(
-        rd_reached[source], 3
+        rd_kept[source], 2
     ))
     else flag($sformatf("source %0d read data without a read", source));
   end
@@ -219,6 +224,63 @@ module pcs_bank_router_checker
 
     assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(wr_hit[bank]))
     else flag($sformatf("bank %0d written by two sources", bank));
+  end
+
+  // power: a bank is in service while its role is accumulate or readout
+  always_comb begin
+    for (int unsigned bank = 0; bank < NumBanks; bank++) begin
+      in_service[bank] = role[bank] == RoleAccum || role[bank] == RoleReadout;
+    end
+  end
+
+  // a read selected in one cycle reaches its bank in the next, unless the bank has lost its
+  // power meanwhile and is not in service
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      rd_hit_q <= '0;
+    end else begin
+      rd_hit_q <= rd_hit;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned source = 0; source < NumSources; source++) begin
+      rd_kept[source] = 1'b0;
+      for (int unsigned bank = 0; bank < NumBanks; bank++) begin
+        rd_kept[source] |= rd_hit_q[bank][source] && (power_on[bank] || in_service[bank]);
+      end
+    end
+  end
+
+  for (genvar bank = 0; bank < NumBanks; bank++) begin : g_power
+    // no read or write reaches a bank, its memory or a repair entry of it, unless the bank is
+    // on or in service
+    a_taken_powered :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        rd_taken[bank] || wr_taken[bank] |-> power_on[bank] || in_service[bank])
+    else
+      flag($sformatf(
+           "bank %0d reached while it is neither on nor in service (role %0d)", bank, role[bank]));
+
+    // nor is a request selected for it
+    a_select_powered :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        rd_hit[bank] != '0 || wr_hit[bank] != '0 |-> power_on[bank] || in_service[bank])
+    else
+      flag($sformatf("request selected for bank %0d while it is neither on nor in service", bank));
+
+    // a bank in service is reached whatever its power state: an engine's read selected in one
+    // cycle is taken in the next while the bank stays in service
+    a_service_kept :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        rst_ni && rd_hit[bank] != '0 ##1 in_service[bank] |-> rd_taken[bank])
+    else flag($sformatf("read of bank %0d in service not taken", bank));
+
+    // the clear leaves out the banks that boot names
+    a_clear_skip :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        rst_ni && clearing_q && clear_skip_q[bank] |=> !wr_taken[bank])
+    else flag($sformatf("bank %0d written by the clear that leaves it out", bank));
   end
 
   // owner-derived views of the channels
@@ -317,5 +379,10 @@ bind pcs_bank_router pcs_bank_router_checker #(
     .src_wr_addr   (src_wr_addr),
     .rd_hit        (rd_hit),
     .wr_hit        (wr_hit),
-    .return_valid_q(return_valid_q)
+    .return_valid_q(return_valid_q),
+    .power_on      (power.on),
+    .rd_taken      (port_rd_taken),
+    .wr_taken      (port_wr_taken),
+    .clearing_q    (clearing_q),
+    .clear_skip_q  (clear_skip_q)
 );

@@ -22,6 +22,12 @@ module tb_router;
   localparam int TimingRow = 9;
   localparam int TimingBank = NumBanks - 1;
   localparam int UnusedColumn = 20;
+  localparam int PowerPhaseCycles = 150;
+  localparam int PowerCycles = 12_000;
+  // the clear leaves out a readout bank, as for a bank that did not come up, and cannot reach a
+  // spare whose power is not on
+  localparam int SkippedBank = 1;
+  localparam int DarkBank = NumBanks - 1;
 
   typedef struct {
     int     source;
@@ -31,7 +37,16 @@ module tb_router;
     word_t  expected;
     bit     defined;
     longint due;
+    longint issued;
   } read_t;
+
+  // a write selected in one cycle, stored if its bank still takes it in the next
+  typedef struct {
+    int     bank;
+    int     where;
+    word_t  data;
+    longint issued;
+  } write_t;
 
   // one cycle of a directed sequence: an engine request and a table write
   typedef struct {
@@ -45,6 +60,9 @@ module tb_router;
     int         table_bank;
     int         table_spare;
     row_entry_t table_entry;
+    bit         power_change;
+    int         power_bank;
+    bit         power_value;
   } shot_t;
 
   logic clk;
@@ -64,7 +82,26 @@ module tb_router;
   pcs_bank_if #(.AddrWidth(PhysAddrWidth)) march_bus[NumSpares] ();
   pcs_inject_if inject_bus ();
   pcs_rowmap_if #(.NumBanks(NumBanks)) rowmap_bus ();
+  pcs_power_if #(.NumBanks(NumBanks)) power_bus ();
   logic init_done;
+
+  // power view, as the power controller drives it: only the on flags matter to the router
+  logic [NumBanks-1:0] power_on;
+  logic clear_start;
+  logic [NumBanks-1:0] clear_skip;
+
+  assign power_bus.want = '0;
+  assign power_bus.ret = '0;
+  assign power_bus.fault = ~power_on;
+  assign power_bus.boot_done = clear_start;
+  assign power_bus.boot_dead = clear_skip;
+  assign power_bus.gatings = '0;
+  assign power_bus.wakes = '0;
+  assign power_bus.errors = '0;
+  assign power_bus.on = power_on;
+  for (genvar bank = 0; bank < NumBanks; bank++) begin : g_power_view
+    assign power_bus.state[bank] = power_on[bank] ? PowerOn : PowerOff;
+  end
 
   // repair entries, set during the clear
   logic [CamEntries-1:0] cam_valid;
@@ -80,16 +117,19 @@ module tb_router;
       .NumChannels(NumChannels),
       .NumBanks   (NumBanks)
   ) u_dut (
-      .clk_i      (clk),
-      .rst_ni     (rst_n),
-      .role       (role_bus),
-      .accum      (accum_bus),
-      .readout    (readout_bus),
-      .march      (march_bus),
-      .inject     (inject_bus),
-      .init_done_o(init_done),
-      .cam        (cam_bus),
-      .rowmap     (rowmap_bus)
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .role         (role_bus),
+      .accum        (accum_bus),
+      .readout      (readout_bus),
+      .march        (march_bus),
+      .inject       (inject_bus),
+      .power        (power_bus),
+      .clear_start_i(clear_start),
+      .clear_skip_i (clear_skip),
+      .init_done_o  (init_done),
+      .cam          (cam_bus),
+      .rowmap       (rowmap_bus)
   );
 
   // role table driven by the testbench
@@ -122,6 +162,14 @@ module tb_router;
   assign role_bus.accum_bank = '0;
   assign role_bus.slot_seq = '0;
   assign role_bus.overruns = '0;
+  assign role_bus.power_suspect = '0;
+  assign role_bus.waking = '0;
+  assign role_bus.chosen_valid = 1'b0;
+  assign role_bus.chosen_bank = '0;
+  assign role_bus.pace_cycles = '0;
+  assign role_bus.slot_measured = 1'b0;
+  assign role_bus.slot_cycles = '0;
+  assign role_bus.wake_fails = '0;
 
   // boot side of the row map, as the boot controller drives it
   logic view_active;
@@ -235,6 +283,24 @@ module tb_router;
   bit expect_wr_inject;
   bit expect_rd_inject;
   longint init_cycles;
+
+  // power: requests to a bank that is neither on nor in service, dropped at the select or at the
+  // bank in the next cycle, and accesses served to a bank in service whose power is not on
+  write_t writes[$];
+  int unsigned power_drops;
+  int unsigned late_drops;
+  int unsigned late_read_drops;
+  int unsigned service_dark_accesses;
+  bit power_random;
+  logic [NumBanks-1:0] power_set;
+  longint clear_start_cycle;
+  word_t clear_snapshot[2][PhysWords];
+
+  // the access rule of the specification: a bank may be reached while it is on, or while it is
+  // in service (accumulate or readout)
+  function automatic bit reachable(int bank);
+    return power_on[bank] || view_role[bank] == RoleAccum || view_role[bank] == RoleReadout;
+  endfunction
 
   function automatic void fail(string message);
     errors++;
@@ -532,6 +598,7 @@ module tb_router;
     phys_addr_t [NumSources-1:0] next_rd_addr;
     phys_addr_t [NumSources-1:0] next_wr_addr;
     word_t [NumSources-1:0] next_wr_data;
+    logic [NumBanks-1:0] next_power;
     upcoming = now + 1;
     now <= upcoming;
     next_role = view_role;
@@ -629,6 +696,7 @@ module tb_router;
           next_wr_data[shot.source] = shot.data;
         end
         if (shot.table_wr) table_writes.push_front(shot);
+        if (shot.power_change) power_set[shot.power_bank] = shot.power_value;
       end
     end
     rd_en <= next_rd_en;
@@ -640,6 +708,17 @@ module tb_router;
     rd_addr <= next_rd_addr;
     wr_addr <= next_wr_addr;
     wr_data <= next_wr_data;
+
+    // power: a random walk of every bank's on flag, or the value set
+    if (power_random) begin
+      next_power = power_on;
+      for (int bank = 0; bank < NumBanks; bank++) begin
+        if ($urandom_range(31, 0) == 0) next_power[bank] = !next_power[bank];
+      end
+    end else begin
+      next_power = power_set;
+    end
+    power_on <= next_power;
 
     // table writes, one per cycle
     table_wr_en <= 1'b0;
@@ -656,11 +735,46 @@ module tb_router;
   // reference model: a read sees every write issued before it
   function automatic void check_cycle();
     // the clear has written zero to every physical word of every bank
+    if (clear_start && clear_start_cycle < 0) begin
+      clear_start_cycle = now;
+      init_start = now + 1;
+      for (int addr = 0; addr < PhysWords; addr++) begin
+        clear_snapshot[0][addr] = word_t'(sram_peek(mem_id_t'(SkippedBank), 32'(addr)));
+        clear_snapshot[1][addr] = word_t'(sram_peek(mem_id_t'(DarkBank), 32'(addr)));
+      end
+    end
     if (init_done && !init_seen) begin
       init_seen   = 1;
       init_cycles = now - init_start;
       for (int bank = 0; bank < NumBanks; bank++) begin
-        for (int addr = 0; addr < PhysWords; addr++) ref_mem[bank][addr] = '0;
+        for (int addr = 0; addr < PhysWords; addr++) begin
+          if (bank == SkippedBank) ref_mem[bank][addr] = clear_snapshot[0][addr];
+          else if (bank == DarkBank) ref_mem[bank][addr] = clear_snapshot[1][addr];
+          else ref_mem[bank][addr] = '0;
+        end
+      end
+    end
+
+    // requests selected in the previous cycle reach their bank now, unless it went dark
+    while (writes.size() != 0 && writes[0].issued < now) begin
+      write_t write;
+      write = writes.pop_front();
+      if (!reachable(write.bank)) begin
+        late_drops++;
+      end else begin
+        if (!power_on[write.bank]) service_dark_accesses++;
+        ref_store(write.bank, write.where, write.data);
+      end
+    end
+    for (int index = reads.size() - 1; index >= 0; index--) begin
+      if (reads[index].issued == now - 1) begin
+        if (!reachable(reads[index].bank)) begin
+          late_drops++;
+          late_read_drops++;
+          reads.delete(index);
+        end else if (!power_on[reads[index].bank]) begin
+          service_dark_accesses++;
+        end
       end
     end
 
@@ -705,7 +819,9 @@ module tb_router;
           && owned_since[int'(wr_bank[source])] == now)) begin
         lag_accesses++;
       end
-      if (rd_en[source] && rd_legal[source]) begin
+      if (rd_en[source] && rd_legal[source] && !reachable(int'(rd_bank[source]))) begin
+        power_drops++;
+      end else if (rd_en[source] && rd_legal[source]) begin
         read_t read;
         int bank;
         bank = int'(rd_bank[source]);
@@ -716,6 +832,7 @@ module tb_router;
         read.expected = ref_word(bank, read.location);
         read.defined = 1;
         read.due = now + BankReadLatency;
+        read.issued = now;
         for (int other = 0; other < NumSources; other++) begin
           if (wr_en[other] && wr_legal[other] && wr_bank[other] == rd_bank[source] && location(
                   bank, int'(wr_addr[other])
@@ -734,22 +851,23 @@ module tb_router;
       end else if (rd_en[source]) begin
         dropped++;
       end
-      if (wr_en[source] && wr_legal[source]) begin
-        word_t stored;
-        int bank;
-        int where;
-        bank   = int'(wr_bank[source]);
-        where  = location(bank, int'(wr_addr[source]));
-        stored = wr_data[source];
+      if (wr_en[source] && wr_legal[source] && !reachable(int'(wr_bank[source]))) begin
+        power_drops++;
+      end else if (wr_en[source] && wr_legal[source]) begin
+        write_t write;
+        write.bank   = int'(wr_bank[source]);
+        write.where  = location(write.bank, int'(wr_addr[source]));
+        write.data   = wr_data[source];
+        write.issued = now;
         if (expect_wr_inject && wr_bank[source] == inject_bank
             && int'(wr_addr[source]) == int'(inject_addr)) begin
-          stored ^= inject_mask;
+          write.data ^= inject_mask;
           expect_wr_inject = 0;
         end
-        ref_store(bank, where, stored);
+        writes.push_back(write);
         served_writes++;
-        count_access(bank, int'(wr_addr[source]), where);
-        if (where < 0) repaired_writes++;
+        count_access(write.bank, int'(wr_addr[source]), write.where);
+        if (write.where < 0) repaired_writes++;
       end else if (wr_en[source]) begin
         dropped++;
       end
@@ -847,6 +965,9 @@ module tb_router;
     shot.table_bank = 0;
     shot.table_spare = 0;
     shot.table_entry = '0;
+    shot.power_change = 0;
+    shot.power_bank = 0;
+    shot.power_value = 0;
     return shot;
   endfunction
 
@@ -1264,6 +1385,126 @@ module tb_router;
     manual = 0;
   endtask
 
+  // the access rule by hand: a bank outside service is not reached while it is not on, also when
+  // it goes dark between the select and the bank, and a bank in service is reached without power
+  task automatic read_blocked(int source, int bank, int addr, string what);
+    shot_t shot;
+    int unsigned count_before;
+    count_before = returned[source];
+    shot = no_shot();
+    shot.rd = 1;
+    shot.source = source;
+    shot.bank = bank;
+    shot.addr = addr;
+    shots.push_back(shot);
+    run_shots();
+    if (returned[source] != count_before) fail($sformatf("%s: read data returned", what));
+  endtask
+
+  function automatic shot_t power_shot(int bank, bit value);
+    shot_t shot;
+    shot = no_shot();
+    shot.power_change = 1;
+    shot.power_bank = bank;
+    shot.power_value = value;
+    return shot;
+  endfunction
+
+  task automatic power_test();
+    int bank;
+    int source;
+    int addr;
+    int accum;
+    word_t first;
+    word_t second;
+    word_t data;
+    shot_t shot;
+
+    quiet();
+    manual = 1;
+
+    // a bank outside service, reached by march engine 0 through a boot connection
+    bank = -1;
+    for (int index = 0; index < NumBanks; index++) begin
+      if (!(view_role[index] inside {RoleAccum, RoleReadout})) bank = index;
+    end
+    source = SourceMarch;
+    addr = $urandom_range(BankWords - 1, HotWords);
+    set_active = 1;
+    connect(0, 1, bank);
+    first = random_word();
+    issue_write(source, bank, addr, first);
+    expect_cell(bank, location(bank, addr), first, "write to a bank that is on");
+
+    // off: neither the write nor the read reaches it
+    shots.push_back(power_shot(bank, 0));
+    run_shots();
+    second = random_word();
+    issue_write(source, bank, addr, second);
+    expect_cell(bank, location(bank, addr), first, "write to a bank that is off");
+    read_blocked(source, bank, addr, "read of a bank that is off");
+
+    // on again: the word is as it was
+    shots.push_back(power_shot(bank, 1));
+    run_shots();
+    read_word(source, bank, addr, data);
+    if (data !== first) fail($sformatf("bank %0d read %h after power came back, expected %h", bank,
+                                       data, first));
+
+    // the bank goes dark in the cycle after the select: the write is dropped at the bank, and so
+    // is a read, which returns nothing
+    shot = no_shot();
+    shot.wr = 1;
+    shot.source = source;
+    shot.bank = bank;
+    shot.addr = addr;
+    shot.data = second;
+    shots.push_back(shot);
+    shots.push_back(power_shot(bank, 0));
+    run_shots();
+    expect_cell(bank, location(bank, addr), first, "write to a bank that went dark after its select");
+    shots.push_back(power_shot(bank, 1));
+    run_shots();
+    begin
+      int unsigned count_before;
+      count_before = returned[source];
+      shot = no_shot();
+      shot.rd = 1;
+      shot.source = source;
+      shot.bank = bank;
+      shot.addr = addr;
+      shots.push_back(shot);
+      shots.push_back(power_shot(bank, 0));
+      run_shots();
+      if (returned[source] != count_before) fail("read of a bank that went dark returned data");
+    end
+    shots.push_back(power_shot(bank, 1));
+    run_shots();
+    connect(0, 0, 0);
+    set_active = 0;
+    wait_cycles(4);
+
+    // a bank in service without power is still reached by its own engine
+    accum = -1;
+    for (int index = 0; index < NumBanks; index++) begin
+      if (view_role[index] == RoleAccum) accum = index;
+    end
+    source = int'(view_owner[accum]);
+    shots.push_back(power_shot(accum, 0));
+    run_shots();
+    data = random_word();
+    issue_write(source, accum, addr, data);
+    expect_cell(accum, location(accum, addr), data, "write to a dark bank in service");
+    read_word(source, accum, addr, first);
+    if (first !== data) fail($sformatf("dark bank %0d in service read %h, expected %h", accum, first,
+                                       data));
+    shots.push_back(power_shot(accum, 1));
+    run_shots();
+    check_image(bank, "power");
+    check_image(accum, "power");
+    manual = 0;
+  endtask
+
   // requests outside the table are dropped and counted by the checker
   int unsigned flagged_mark;
   int unsigned dropped_mark;
@@ -1361,9 +1602,20 @@ module tb_router;
       owned_since[bank] = -10;
     end
 
+    power_drops = 0;
+    late_drops = 0;
+    late_read_drops = 0;
+    service_dark_accesses = 0;
+    power_random = 0;
+    clear_start_cycle = -1;
+    init_start = 0;
+    clear_start = 1'b0;
+    clear_skip = NumBanks'(1) << SkippedBank;
+    power_set = ~(NumBanks'(1) << DarkBank);
+    power_on = power_set;
+
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
-    init_start = now + 1;
 
     // the table and the repair entries are set at the start of the clear, and the clear ignores
     // both: mapped and spare rows in every bank, a bad entry holding a row, a bad entry with its
@@ -1419,6 +1671,12 @@ module tb_router;
     set_boot_valid[1] = 1;
     set_boot_bank[1] = 2 * NumChannels;
     traffic = 1;
+
+    // the clear starts when the boot controller says so, after its power phase, and leaves out
+    // the banks it names; a spare that is not on is not reached either
+    wait_cycles(PowerPhaseCycles);
+    if (init_done) fail("initialization done before the clear started");
+    clear_start <= 1'b1;
     wait_cycles(PhysWords / 2);
     set_active = 0;
     set_boot_valid[0] = 0;
@@ -1431,9 +1689,26 @@ module tb_router;
     while (!init_seen) @(posedge clk);
     wait_cycles(SettleCycles);
     drops_end("during the clear");
-    $display("initialization clear: %0d cycles", init_cycles);
+    $display("initialization clear: %0d cycles after its start in cycle %0d", init_cycles,
+             clear_start_cycle);
     if (init_cycles != PhysWords) fail($sformatf("clear took %0d cycles", init_cycles));
     for (int bank = 0; bank < NumBanks; bank++) check_image(bank, "clear");
+    begin
+      int kept[2];
+      kept[0] = 0;
+      kept[1] = 0;
+      for (int addr = 0; addr < PhysWords; addr++) begin
+        if (clear_snapshot[0][addr] != '0) kept[0]++;
+        if (clear_snapshot[1][addr] != '0) kept[1]++;
+      end
+      $display("clear: bank %0d left out with %0d nonzero words, bank %0d dark with %0d",
+               SkippedBank, kept[0], DarkBank, kept[1]);
+      if (kept[0] < PhysWords / 2 || kept[1] < PhysWords / 2) begin
+        fail("left-out banks held too few nonzero words to show the clear missed them");
+      end
+    end
+    clear_start <= 1'b0;
+    power_set[DarkBank] = 1'b1;
 
     // boot: each march engine reaches its boot bank alone, whatever the roles say
     hold = 0;
@@ -1475,6 +1750,18 @@ module tb_router;
     // ownership and latency under random traffic and role changes
     wait_cycles(TrafficCycles);
 
+    // the same while banks go dark and come back, in service or not
+    power_random = 1;
+    wait_cycles(PowerCycles);
+    power_random = 0;
+    wait_cycles(2);
+    $display(
+        "power: %0d requests dropped at the select, %0d at the bank (%0d reads), %0d accesses to dark banks in service",
+        power_drops, late_drops, late_read_drops, service_dark_accesses);
+    if (power_drops < 100 || late_drops < 5 || late_read_drops < 2 || service_dark_accesses < 100) begin
+      fail("too few requests to dark banks under random power");
+    end
+
     // requests outside the table are dropped and counted by the checker
     drops_begin();
     drop_phase = 1;
@@ -1484,6 +1771,7 @@ module tb_router;
     drops_end("after boot");
 
     accum_map_test();
+    power_test();
     injection_test(0);
     injection_test(1);
     quiet();
