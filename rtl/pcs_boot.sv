@@ -13,6 +13,9 @@ module pcs_boot
     input  fuse_word_t                            fuse_data_i,
     input  logic                                  boot_test_i,
     output logic                                  boot_done_o,
+           pcs_power_if.view                      power,
+    output logic                                  clear_start_o,
+    output logic                   [NumBanks-1:0] clear_skip_o,
     input  logic                                  bank_clear_done_i,
     input  logic                                  ref_clear_done_i,
            pcs_test_if.march                      map_test         [NumEngines],
@@ -28,6 +31,18 @@ module pcs_boot
 
   localparam int unsigned EngineIdWidth = (NumEngines > 1) ? $clog2(NumEngines) : 1;
 
+  // lowest bank of a set
+  function automatic bank_id_t lowest_bank(logic [NumBanks-1:0] banks);
+    bank_id_t index;
+    index = '0;
+    for (int unsigned bank = NumBanks; bank > 0; bank--) begin
+      if (banks[bank-1]) begin
+        index = bank_id_t'(bank - 1);
+      end
+    end
+    return index;
+  endfunction
+
   // phase
   boot_phase_e phase_q;
   logic test_run_q;
@@ -42,10 +57,15 @@ module pcs_boot
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      phase_q <= BootClear;
+      phase_q <= BootPower;
       test_run_q <= 1'b0;
     end else begin
       case (phase_q)
+        BootPower: begin
+          if (power.boot_done) begin
+            phase_q <= BootClear;
+          end
+        end
         BootClear: begin
           if (bank_clear_done_i) begin
             phase_q <= BootFuse;
@@ -74,6 +94,55 @@ module pcs_boot
     end
   end
 
+  // banks that did not come up in the power phase: left out of the clear and the boot test, and
+  // retired at the role assignment, one retire report per cycle in bank order
+  logic clear_start_q;
+  logic [NumBanks-1:0] dead_q;
+  bank_id_t dead_count_q;
+  logic [NumBanks-1:0] dead_left_q;
+  logic [NumBanks-1:0] dead_retired_q;
+  logic dead_err_valid_q;
+  bank_id_t dead_err_bank_q;
+  bank_id_t dead_next;
+  logic dead_pending;
+
+  assign dead_next = lowest_bank(dead_left_q);
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      clear_start_q <= 1'b0;
+      dead_q <= '0;
+      dead_count_q <= '0;
+      dead_left_q <= '0;
+      dead_retired_q <= '0;
+      dead_err_valid_q <= 1'b0;
+      dead_err_bank_q <= '0;
+    end else begin
+      dead_count_q <= bank_id_t'($countones(dead_q));
+      dead_err_valid_q <= 1'b0;
+      if (phase_q == BootPower && power.boot_done) begin
+        clear_start_q <= 1'b1;
+        dead_q <= power.boot_dead;
+        dead_left_q <= power.boot_dead;
+      end
+      if (phase_q == BootAssign && dead_left_q != '0) begin
+        dead_err_valid_q <= 1'b1;
+        dead_err_bank_q  <= dead_next;
+        for (int unsigned bank = 0; bank < NumBanks; bank++) begin
+          if (dead_next == bank_id_t'(bank)) begin
+            dead_left_q[bank] <= 1'b0;
+            dead_retired_q[bank] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  assign dead_pending  = (dead_left_q != '0) || dead_err_valid_q;
+
+  assign clear_start_o = clear_start_q;
+  assign clear_skip_o  = dead_q;
+
   // done once the roles are loaded and the reference store is clear
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -98,7 +167,8 @@ module pcs_boot
     end
   end
 
-  assign active = (phase_q == BootClear) || (phase_q == BootFuse) || (phase_q == BootTest);
+  assign active = (phase_q == BootPower) || (phase_q == BootClear) || (phase_q == BootFuse)
+      || (phase_q == BootTest);
 
   // fuse load
   logic fuse_wr_en;
@@ -161,7 +231,10 @@ module pcs_boot
   err_class_e test_err_class;
   mem_id_t test_err_mem;
   ref_addr_t test_err_addr;
-  bank_id_t retired_count;
+  logic [NumBanks-1:0] test_retired;
+  bank_id_t test_retired_count;
+  logic [NumBanks-1:0] assign_retired;
+  bank_id_t assign_retired_count;
   logic [BootCountWidth-1:0] soft_rows;
   logic [BootCountWidth-1:0] cam_banks;
 
@@ -173,6 +246,7 @@ module pcs_boot
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .run_i           (phase_q == BootTest),
+      .skip_i          (dead_q),
       .done_o          (test_done),
       .start_o         (boot_start),
       .bank_o          (boot_bank),
@@ -198,14 +272,17 @@ module pcs_boot
       .err_class_o     (test_err_class),
       .err_mem_o       (test_err_mem),
       .err_addr_o      (test_err_addr),
-      .retired_o       (retired_o),
-      .retired_count_o (retired_count),
+      .retired_o       (test_retired),
+      .retired_count_o (test_retired_count),
       .soft_rows_o     (soft_rows),
       .cam_banks_o     (cam_banks)
   );
 
-  // role assignment
+  // role assignment, with the banks that did not come up among the failing banks
   logic no_spare;
+
+  assign assign_retired = test_retired | dead_q;
+  assign assign_retired_count = test_retired_count + dead_count_q;
 
   pcs_boot_assign #(
       .NumChannels(NumChannels),
@@ -215,8 +292,9 @@ module pcs_boot
       .rst_ni         (rst_ni),
       .start_i        (phase_q == BootAssign),
       .test_run_i     (test_run_q),
-      .retired_i      (retired_o),
-      .retired_count_i(retired_count),
+      .retired_i      (assign_retired),
+      .retired_count_i(assign_retired_count),
+      .hold_i         (dead_pending),
       .load_o         (assign_load),
       .role_o         (assignment.role),
       .owner_o        (assignment.owner),
@@ -227,6 +305,8 @@ module pcs_boot
   );
 
   assign assignment.load = assign_load;
+
+  assign retired_o = test_retired | dead_retired_q;
 
   // engines: the boot test while active, the bank map after it
   for (genvar engine = 0; engine < NumEngines; engine++) begin : g_engine
@@ -244,6 +324,7 @@ module pcs_boot
         : map_test[engine].spare_rows;
     assign engine_test[engine].skip_rows = active ? boot_skip_rows[engine]
         : map_test[engine].skip_rows;
+    assign engine_test[engine].wake = !active && map_test[engine].wake;
 
     assign map_test[engine].busy = !active && engine_test[engine].busy;
     assign map_test[engine].done = !active && engine_test[engine].done;
@@ -274,7 +355,7 @@ module pcs_boot
 
   // reports: each phase has one source, and each source sends one report per cycle at most
   always_comb begin
-    err.valid = fuse_err_valid || test_err_valid || no_spare;
+    err.valid = fuse_err_valid || test_err_valid || dead_err_valid_q || no_spare;
     err.err_class = ErrNoSpare;
     err.mem = '0;
     err.addr = '0;
@@ -288,6 +369,9 @@ module pcs_boot
       err.err_class = test_err_class;
       err.mem = test_err_mem;
       err.addr = test_err_addr;
+    end else if (dead_err_valid_q) begin
+      err.err_class = ErrRetire;
+      err.mem = mem_id_t'(dead_err_bank_q);
     end
   end
 
@@ -302,5 +386,14 @@ module pcs_boot
   assign status_o.cycles = cycles_q;
 
   assign boot_done_o = boot_done_q;
+
+  // boot reads only the power phase's results from the power view
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_power;
+  assign unused_power = ^{
+    power.want, power.state, power.ret, power.on, power.fault, power.gatings, power.wakes,
+    power.errors
+  };
+  /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

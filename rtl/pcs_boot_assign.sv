@@ -10,6 +10,8 @@ module pcs_boot_assign
     input  logic                          test_run_i,
     input  logic        [   NumBanks-1:0] retired_i,
     input  bank_id_t                      retired_count_i,
+    // the load waits while boot still sends retire reports
+    input  logic                          hold_i,
     output logic                          load_o,
     output bank_role_e  [   NumBanks-1:0] role_o,
     output channel_id_t [   NumBanks-1:0] owner_o,
@@ -92,8 +94,8 @@ module pcs_boot_assign
       case (state_q)
         AsIdle: begin
           if (start_i) begin
-            state_q <= AsLimit;
-            passing_q <= test_run_i ? bank_id_t'(NumBanks) - retired_count_i : bank_id_t'(NumBanks);
+            state_q   <= AsLimit;
+            passing_q <= bank_id_t'(NumBanks) - retired_count_i;
           end
         end
         AsLimit: begin
@@ -102,7 +104,7 @@ module pcs_boot_assign
           channel_banks_q <= bank_id_t'({live_count, 1'b0});
           walk_q <= '0;
           rank_q <= '0;
-          retired_left_q <= test_run_i ? retired_i : '0;
+          retired_left_q <= retired_i;
           for (int unsigned channel = 0; channel < NumChannels; channel++) begin
             live_q[channel] <= live_count_t'(channel) < live_count;
           end
@@ -116,7 +118,9 @@ module pcs_boot_assign
           retired_left_q <= retired_left_q >> StepBanks;
         end
         AsLoad: begin
-          state_q <= AsDone;
+          if (!hold_i) begin
+            state_q <= AsDone;
+          end
         end
         default: begin
           state_q <= AsDone;
@@ -155,13 +159,13 @@ module pcs_boot_assign
     end
   end
 
-  assign load_o = (state_q == AsLoad);
+  assign load_o = (state_q == AsLoad) && !hold_i;
   assign role_o = role_q;
   assign owner_o = owner_q;
   assign live_o = live_q;
   assign accum_bank_o = accum_bank_q;
   assign readout_bank_o = readout_bank_q;
-  assign no_spare_o = (state_q == AsLoad)
+  assign no_spare_o = (state_q == AsLoad) && !hold_i
       && ((live_count_q != live_count_t'(NumChannels)) || (passing_q == channel_banks_q));
 
 endmodule

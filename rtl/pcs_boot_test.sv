@@ -8,6 +8,8 @@ module pcs_boot_test
     input  logic                                           clk_i,
     input  logic                                           rst_ni,
     input  logic                                           run_i,
+    // banks left out of the test
+    input  logic       [      NumBanks-1:0]                skip_i,
     output logic                                           done_o,
     // march engines
     output logic       [    NumEngines-1:0]                start_o,
@@ -126,7 +128,9 @@ module pcs_boot_test
   logic [BootCountWidth-1:0] soft_rows_q;
   logic [BootCountWidth-1:0] cam_banks_q;
 
-  // the lowest idle engine takes the next bank
+  // the lowest idle engine takes the next bank, and a bank left out is passed over in one cycle
+  logic next_skip;
+  logic pass_over;
   logic [NumEngines-1:0] take_bank;
   logic [NumEngines-1:0] pick;
   logic [NumEngines-1:0] test_end;
@@ -137,11 +141,23 @@ module pcs_boot_test
   engine_id_t pick_engine;
 
   always_comb begin
+    next_skip = 1'b0;
+    for (int unsigned bank = 0; bank < NumBanks; bank++) begin
+      if (next_bank_q == bank_id_t'(bank)) begin
+        next_skip = skip_i[bank];
+      end
+    end
+  end
+
+  assign pass_over = run_i && !all_taken_q && next_skip;
+
+  always_comb begin
     logic taken;
     taken = 1'b0;
     for (int unsigned engine = 0; engine < NumEngines; engine++) begin
       take_bank[engine] = 1'b0;
-      if (run_i && !all_taken_q && !taken && (state_q[engine] == EngIdle) && !busy_i[engine]) begin
+      if (run_i && !all_taken_q && !next_skip && !taken && (state_q[engine] == EngIdle)
+          && !busy_i[engine]) begin
         take_bank[engine] = 1'b1;
         taken = 1'b1;
       end
@@ -206,7 +222,7 @@ module pcs_boot_test
       all_taken_q <= 1'b0;
     end else begin
       start_q <= '0;
-      if (take_bank != '0) begin
+      if ((take_bank != '0) || pass_over) begin
         next_bank_q <= next_bank_q + 1'b1;
         all_taken_q <= (next_bank_q == LastBank);
       end

@@ -16,6 +16,8 @@ module pcs_boot_checker
     input logic                              fuse_err_valid,
     input check_t                            fuse_err_reason,
     input logic                              test_err_valid,
+    input logic                              dead_err_valid,
+    input bank_id_t                          dead_err_bank,
     input logic                              no_spare,
     input logic                              assign_load,
     input logic        [     NumEngines-1:0] test_valid,
@@ -29,7 +31,12 @@ module pcs_boot_checker
     input logic                              wr_en,
     input bank_id_t                          wr_bank,
     input logic                              wr_spare,
-    input row_entry_t                        wr_entry
+    input row_entry_t                        wr_entry,
+    input logic                              power_done,
+    input logic        [       NumBanks-1:0] power_dead,
+    input logic                              clear_start,
+    input logic        [       NumBanks-1:0] clear_skip,
+    input logic        [       NumBanks-1:0] retired
 );
 
   localparam int unsigned ReqCountWidth = $clog2(FuseTimeout + 1);
@@ -46,6 +53,7 @@ module pcs_boot_checker
 
   function automatic logic phase_step(boot_phase_e from, boot_phase_e to);
     case (from)
+      BootPower: return to == BootClear;
       BootClear: return to == BootFuse;
       BootFuse: return (to == BootTest) || (to == BootAssign);
       BootTest: return to == BootAssign;
@@ -84,7 +92,7 @@ module pcs_boot_checker
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       running_q <= 1'b0;
-      phase_prev_q <= BootClear;
+      phase_prev_q <= BootPower;
       done_prev_q <= 1'b0;
       done_prev2_q <= 1'b0;
       cycles_prev_q <= '0;
@@ -141,12 +149,60 @@ module pcs_boot_checker
 
   a_active :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      active == (phase_q == BootClear || phase_q == BootFuse || phase_q == BootTest))
-  else flag("row map active outside the clear, fuse and test phases");
+      active == (phase_q == BootPower || phase_q == BootClear || phase_q == BootFuse
+      || phase_q == BootTest))
+  else flag("row map active outside the power, clear, fuse and test phases");
 
   a_reset_phase :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !running_q |-> phase_q == BootClear)
-  else flag("boot does not restart from the clear");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !running_q |-> phase_q == BootPower)
+  else flag("boot does not restart from the power phase");
+
+  // power phase: the clear starts once every acknowledge has settled, and leaves out the banks
+  // that did not come up
+  a_power_end :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      running_q && phase_prev_q == BootPower && phase_q != BootPower |-> $past(
+      power_done
+  ))
+  else flag("power phase ended before every acknowledge settled");
+
+  a_clear_start :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) clear_start == (phase_q != BootPower))
+  else flag("clear start outside the phases after the power phase");
+
+  a_clear_skip :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      running_q && phase_prev_q == BootPower && phase_q != BootPower |->
+      clear_skip == $past(
+      power_dead
+  ))
+  else flag("clear leaves out other banks than those that did not come up");
+
+  a_skip_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      running_q && phase_prev_q != BootPower |-> $stable(
+      clear_skip
+  ))
+  else flag("banks left out of the clear changed after the power phase");
+
+  // a bank that did not come up is never tested, and is retired by the role assignment
+  for (genvar engine = 0; engine < NumEngines; engine++) begin : g_dead
+    a_dead_untested :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        active && test_valid[engine] |-> !clear_skip[test_bank[engine]])
+    else
+      flag($sformatf("engine %0d tests bank %0d that did not come up", engine, test_bank[engine]));
+  end
+
+  a_dead_report :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      dead_err_valid |-> phase_q == BootAssign && clear_skip[dead_err_bank])
+  else flag($sformatf("retire report of bank %0d outside the assignment", dead_err_bank));
+
+  a_dead_retired :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      assign_load |-> (clear_skip & ~retired) == '0)
+  else flag("role assignment before every bank that did not come up is retired");
 
   // boot done
   a_done_stays :
@@ -209,7 +265,7 @@ module pcs_boot_checker
   // reports, one per cycle
   a_report_sources :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
-      {fuse_err_valid, test_err_valid, no_spare}
+      {fuse_err_valid, test_err_valid, dead_err_valid, no_spare}
   ))
   else flag("two boot reports in one cycle");
 
@@ -295,6 +351,8 @@ bind pcs_boot pcs_boot_checker #(
     .fuse_err_valid (fuse_err_valid),
     .fuse_err_reason(fuse_err_reason),
     .test_err_valid (test_err_valid),
+    .dead_err_valid (dead_err_valid_q),
+    .dead_err_bank  (dead_err_bank_q),
     .no_spare       (no_spare),
     .assign_load    (assign_load),
     .test_valid     (test_valid),
@@ -308,5 +366,10 @@ bind pcs_boot pcs_boot_checker #(
     .wr_en          (rowmap.wr_en),
     .wr_bank        (rowmap.wr_bank),
     .wr_spare       (rowmap.wr_spare),
-    .wr_entry       (rowmap.wr_entry)
+    .wr_entry       (rowmap.wr_entry),
+    .power_done     (power.boot_done),
+    .power_dead     (power.boot_dead),
+    .clear_start    (clear_start_o),
+    .clear_skip     (clear_skip_o),
+    .retired        (retired_o)
 );

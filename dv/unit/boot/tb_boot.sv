@@ -65,6 +65,7 @@ module tb_boot;
       .NumChannels(NumChannels)
   ) assign_bus ();
   pcs_err_if err_bus ();
+  pcs_power_if #(.NumBanks(NumBanks)) power_bus ();
 
   logic fuse_req;
   fuse_addr_t fuse_addr;
@@ -76,6 +77,8 @@ module tb_boot;
   logic ref_clear_done;
   boot_status_t status;
   logic [NumBanks-1:0] retired;
+  logic clear_start;
+  logic [NumBanks-1:0] clear_skip;
 
   pcs_boot #(
       .NumChannels(NumChannels),
@@ -89,6 +92,9 @@ module tb_boot;
       .fuse_data_i      (fuse_data),
       .boot_test_i      (boot_test),
       .boot_done_o      (boot_done),
+      .power            (power_bus),
+      .clear_start_o    (clear_start),
+      .clear_skip_o     (clear_skip),
       .bank_clear_done_i(bank_clear_done),
       .ref_clear_done_i (ref_clear_done),
       .map_test         (map_test_bus),
@@ -115,6 +121,8 @@ module tb_boot;
   bit cfg_test;
   int clear_cycles;
   int ref_cycles;
+  int power_cycles;
+  bit dead[NumBanks];
 
   function automatic void clear_settings();
     for (int word = 0; word < 128; word++) begin
@@ -134,6 +142,8 @@ module tb_boot;
     cfg_test = 1'b0;
     clear_cycles = 20;
     ref_cycles = 30;
+    power_cycles = $urandom_range(5, 40);
+    for (int bank = 0; bank < NumBanks; bank++) dead[bank] = 1'b0;
   endfunction
 
   function automatic void fuse_map(int bank, int spare, fuse_kind_e kind, int row);
@@ -419,6 +429,7 @@ module tb_boot;
   logic [NumEngines-1:0] engine_spare_rows;
   logic [NumEngines-1:0][SpareRows-1:0] engine_skip_rows;
   logic [NumEngines-1:0][SpareRows-1:0] map_skip_rows;
+  logic [NumEngines-1:0] engine_wake;
 
   for (genvar engine = 0; engine < NumEngines; engine++) begin : g_engine
     assign engine_start[engine] = engine_test_bus[engine].start;
@@ -522,6 +533,7 @@ module tb_boot;
   bank_id_t [NumEngines-1:0] map_bank;
   logic [NumEngines-1:0] map_boot;
   logic [NumEngines-1:0] map_spare_rows;
+  logic [NumEngines-1:0] map_wake;
   logic map_take;
   logic map_take_engine;
   bank_id_t map_take_bank;
@@ -545,6 +557,8 @@ module tb_boot;
     assign map_test_bus[engine].boot = map_boot[engine];
     assign map_test_bus[engine].spare_rows = map_spare_rows[engine];
     assign map_test_bus[engine].skip_rows = map_skip_rows[engine];
+    assign map_test_bus[engine].wake = map_wake[engine];
+    assign engine_wake[engine] = engine_test_bus[engine].wake;
   end
   assign map_repair_bus.take = map_take;
   assign map_repair_bus.take_engine = map_take_engine;
@@ -560,6 +574,7 @@ module tb_boot;
           map_boot[engine] <= 1'($urandom);
           map_spare_rows[engine] <= 1'($urandom);
           map_skip_rows[engine] <= 2'($urandom);
+          map_wake[engine] <= 1'($urandom);
         end
         map_take <= ($urandom_range(0, 7) == 0);
         map_take_engine <= 1'($urandom);
@@ -594,10 +609,44 @@ module tb_boot;
     end
   end
 
-  assign bank_clear_done = rst_n && (since_reset >= clear_cycles);
+  // power phase as the power controller reports it: done after power_cycles, with the banks
+  // that did not come up, which may show one by one before the end
+  logic power_done;
+  logic [NumBanks-1:0] power_dead;
+  int since_clear;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      power_done <= 1'b0;
+      power_dead <= '0;
+      since_clear <= 0;
+    end else begin
+      if (since_reset + 1 >= power_cycles) power_done <= 1'b1;
+      for (int bank = 0; bank < NumBanks; bank++) begin
+        if (dead[bank] && (since_reset + 1 >= power_cycles || $urandom_range(0, 15) == 0)) begin
+          power_dead[bank] <= 1'b1;
+        end
+      end
+      if (clear_start) since_clear <= since_clear + 1;
+    end
+  end
+
+  assign power_bus.boot_done = power_done;
+  assign power_bus.boot_dead = power_dead;
+  assign power_bus.want = '0;
+  assign power_bus.state = '0;
+  assign power_bus.ret = '0;
+  assign power_bus.on = ~power_dead;
+  assign power_bus.fault = power_dead;
+  assign power_bus.gatings = '0;
+  assign power_bus.wakes = '0;
+  assign power_bus.errors = '0;
+
+  // the bank clear ends clear_cycles after its start
+  assign bank_clear_done = rst_n && clear_start && (since_clear >= clear_cycles);
   assign ref_clear_done = rst_n && (since_reset >= ref_cycles);
   // the strap is sampled at the end of the fuse load, so it shows the opposite value before it
-  assign boot_test = (status.phase == BootClear) ? !cfg_test : cfg_test;
+  assign boot_test = (status.phase inside {BootPower, BootClear}) ? !cfg_test : cfg_test;
 
   // monitors
   report_t reports[$];
@@ -616,6 +665,10 @@ module tb_boot;
   bit done_prev;
   longint clear_high_cycle;
   longint fuse_phase_cycle;
+  longint assign_phase_cycle;
+  longint power_done_cycle;
+  longint clear_start_cycle;
+  logic [NumBanks-1:0] skip_seen;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -627,7 +680,17 @@ module tb_boot;
       if (phases.size() == 0 || phases[$] != status.phase) begin
         phases.push_back(status.phase);
         if (status.phase == BootFuse) fuse_phase_cycle = now;
+        if (status.phase == BootAssign) assign_phase_cycle = now;
       end
+      if (power_done && power_done_cycle < 0) power_done_cycle = now;
+      if (clear_start && clear_start_cycle < 0) begin
+        clear_start_cycle = now;
+        skip_seen = clear_skip;
+      end
+      if (clear_start_cycle >= 0 && clear_skip != skip_seen) fail("clear skip changed");
+      if (!clear_start && clear_skip != '0) fail("clear skip shown before the clear starts");
+      if (rowmap_bus.active && engine_wake != '0) fail("wake check passed to an engine at boot");
+      if (!rowmap_bus.active && engine_wake != map_wake) fail("wake check not passed after boot");
       if (bank_clear_done && clear_high_cycle < 0) clear_high_cycle = now;
       if (ref_clear_done && ref_high_cycle < 0) ref_high_cycle = now;
       if (first_cycle < 0) first_cycle = now;
@@ -646,7 +709,7 @@ module tb_boot;
       end
       if (boot_done && !done_prev) done_cycle = now;
       if (done_prev && !boot_done) fail("boot done fell");
-      if (rowmap_bus.active != (status.phase inside {BootClear, BootFuse, BootTest})) begin
+      if (rowmap_bus.active != (status.phase inside {BootPower, BootClear, BootFuse, BootTest})) begin
         fail($sformatf("row map active %0d in phase %0d", rowmap_bus.active, status.phase));
       end
       if (!rowmap_bus.active && rowmap_bus.test_valid != '0)
@@ -753,10 +816,9 @@ module tb_boot;
     exp_takes.delete();
     for (int bank = 0; bank < NumBanks; bank++) begin
       exp_retired[bank] = 1'b0;
-      exp_first_tests[bank] = cfg_test ? 1 : 0;
+      exp_first_tests[bank] = (cfg_test && !dead[bank]) ? 1 : 0;
       exp_retests[bank] = 0;
     end
-    if (!cfg_test) return;
     for (int bank = 0; bank < NumBanks; bank++) begin
       result_t first;
       result_t second;
@@ -765,6 +827,13 @@ module tb_boot;
       int free[$];
       bit retest;
       bit used_cam;
+      // a bank that did not come up is not tested and is retired at the role assignment
+      if (dead[bank]) begin
+        exp_retired[bank] = 1'b1;
+        exp_test_reports.push_back(report(ErrRetire, bank, 0, 0));
+        continue;
+      end
+      if (!cfg_test) continue;
       first = march_model(bank, 1'b1, in_use(exp_table[bank]), exp_table[bank], model_cam);
       if (first.pass) continue;
       // a spare in use fails with the row it holds, which stays failing; the test row of a
@@ -872,6 +941,10 @@ module tb_boot;
     ref_high_cycle = -1;
     clear_high_cycle = -1;
     fuse_phase_cycle = -1;
+    assign_phase_cycle = -1;
+    power_done_cycle = -1;
+    clear_start_cycle = -1;
+    skip_seen = '0;
     table_writes = 0;
     rst_n <= 1'b1;
     @(negedge clk);
@@ -880,7 +953,8 @@ module tb_boot;
 
   // every output at its reset value in the first cycle after reset, whatever came before
   task automatic check_reset_state();
-    if (status.phase != BootClear) fail("phase not clear after reset");
+    if (status.phase != BootPower) fail("phase not power after reset");
+    if (clear_start || clear_skip != '0) fail("clear started in the first cycle after reset");
     if (fuse_req || boot_done || retired != '0 || err_bus.valid || assign_bus.load) begin
       fail("boot outputs not reset");
     end
@@ -931,6 +1005,7 @@ module tb_boot;
     predict_roles();
 
     // phases in order
+    order.push_back(BootPower);
     order.push_back(BootClear);
     order.push_back(BootFuse);
     if (cfg_test) order.push_back(BootTest);
@@ -946,6 +1021,37 @@ module tb_boot;
     end
     if (status.test_run != cfg_test) fail("test run flag wrong");
     if (fuse_phase_cycle <= clear_high_cycle) fail("fuse load before the bank clear ended");
+
+    // the clear starts in the cycle after the power phase ends, leaving out the banks that did
+    // not come up
+    if (power_done_cycle < 0 || clear_start_cycle != power_done_cycle + 1) begin
+      fail($sformatf("clear started in cycle %0d, power phase done in %0d", clear_start_cycle,
+                     power_done_cycle));
+    end
+    for (int bank = 0; bank < NumBanks; bank++) begin
+      if (skip_seen[bank] != dead[bank]) begin
+        fail($sformatf("bank %0d left out of the clear %0d, did not come up %0d", bank,
+                       skip_seen[bank], dead[bank]));
+      end
+    end
+
+    // the retire reports of those banks come at the role assignment, in bank order
+    begin
+      int last;
+      last = -1;
+      foreach (reports[index]) begin
+        if (reports[index].err_class == ErrRetire && reports[index].mem < NumBanks
+            && dead[reports[index].mem]) begin
+          if (report_cycles[index] < assign_phase_cycle || report_cycles[index] > load_cycle) begin
+            fail($sformatf("retire report of bank %0d in cycle %0d, assignment %0d to %0d",
+                           reports[index].mem, report_cycles[index], assign_phase_cycle,
+                           load_cycle));
+          end
+          if (reports[index].mem <= last) fail("retire reports out of bank order");
+          last = reports[index].mem;
+        end
+      end
+    end
 
     // fuse words read in order, up to the timeout
     if (req_words.size() != exp_words_read) begin
@@ -1061,12 +1167,15 @@ module tb_boot;
       if (!starts[index].boot)
         fail($sformatf("boot test of bank %0d without the boot program", starts[index].bank));
       if (starts[index].spare_rows) begin
+        int next;
         first[starts[index].bank]++;
-        if (starts[index].bank != last_first + 1) begin
+        next = last_first + 1;
+        while (next < NumBanks && dead[next]) next++;
+        if (starts[index].bank != next) begin
           fail($sformatf("bank %0d tested after bank %0d", starts[index].bank, last_first));
         end
+        if (last_first < 0 && starts[index].engine != 0) fail("first bank not on engine 0");
         last_first = starts[index].bank;
-        if (starts[index].bank == 0 && starts[index].engine != 0) fail("bank 0 not on engine 0");
       end else begin
         second[starts[index].bank]++;
         if (first[starts[index].bank] != 1)
@@ -1313,6 +1422,8 @@ module tb_boot;
     clear_settings();
     cfg_test   = ($urandom_range(0, 4) != 0);
     word_banks = 0;
+    if ($urandom_range(0, 1) == 0) power_cycles = $urandom_range(1, 2000);
+    repeat ($urandom_range(0, 2)) dead[$urandom_range(0, NumBanks - 1)] = 1'b1;
     for (int word = 0; word < FuseWords; word++) begin
       int pick;
       pick = $urandom_range(0, 19);
@@ -1510,6 +1621,38 @@ module tb_boot;
     cfg_test = 1'b1;
     run_case("boot test clean");
 
+    // banks that did not come up: left out of the clear and the boot test, retired at the role
+    // assignment, so the roles move up and no spare is left
+    clear_settings();
+    dead[1] = 1'b1;
+    dead[NumBanks-1] = 1'b1;
+    run_case("dead banks");
+    if (load_role[1] != RoleRetired || load_role[2] != RoleReadout || load_owner[2] != 0
+        || load_accum[1] != 3 || retired != (NumBanks'(1) << 1 | NumBanks'(1) << (NumBanks - 1))
+        || int'(status.phase) != 4) begin
+      fail("dead banks by hand");
+    end
+
+    // the same with the boot test, a failing bank besides, and a power phase that ends late
+    clear_settings();
+    cfg_test = 1'b1;
+    power_cycles = 3000;
+    dead[0] = 1'b1;
+    dead[20] = 1'b1;
+    row_fault[4][10] = 1'b1;
+    run_case("dead banks with the boot test and a late power phase");
+    if (starts.size() == 0 || starts[0].bank != 1 || starts[0].engine != 0) begin
+      fail("first boot test not of bank 1 on engine 0");
+    end
+    if (clear_start_cycle != first_cycle + power_cycles + 1) fail("late power phase by hand");
+
+    // more banks that did not come up than the assignment walk has cycles, so that the load
+    // waits for their reports
+    clear_settings();
+    for (int bank = 0; bank < 22; bank++) dead[bank] = 1'b1;
+    run_case("many dead banks");
+    if (load_live != NumChannels'(16'h003f) || load_accum[0] != 22) fail("many dead banks by hand");
+
     // two retired banks: every channel live, no spare left
     clear_settings();
     cfg_test = 1'b1;
@@ -1538,6 +1681,7 @@ module tb_boot;
     // a reset in every phase
     repair_settings();
     clear_cycles = 60;
+    reset_in("reset in power", BootPower, 10);
     reset_in("reset in clear", BootClear, 20);
     reset_in("reset in fuse", BootFuse, 90);
     reset_in("reset in test", BootTest, 40);
