@@ -5,6 +5,7 @@ rtl/common/pcs_secded_syndrome.sv
 rtl/common/pcs_secded_correct.sv
 rtl/common/pcs_ram_1r1w.sv
 rtl/common/pcs_fifo.sv
+rtl/common/pcs_sync.sv
 rtl/if/pcs_bank_if.sv
 rtl/if/pcs_cfg_if.sv
 rtl/if/pcs_err_if.sv
@@ -27,10 +28,13 @@ rtl/pcs_regs_commit.sv
 rtl/pcs_regs_view.sv
 rtl/pcs_regs.sv
 rtl/pcs_accum.sv
+rtl/pcs_power.sv
 rtl/pcs_bank_map_search.sv
 rtl/pcs_bank_map_jobs.sv
 rtl/pcs_bank_map_report.sv
 rtl/pcs_bank_map_tests.sv
+rtl/pcs_bank_map_power.sv
+rtl/pcs_bank_map_slots.sv
 rtl/pcs_bank_map.sv
 rtl/pcs_bank_router_cam.sv
 rtl/pcs_bank_router_port.sv

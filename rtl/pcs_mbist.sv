@@ -35,12 +35,17 @@ module pcs_mbist #(
     output logic       irq_o,
 
     // fuse macro and boot
-    output logic                       fuse_req_o,
+    output logic                              fuse_req_o,
     output logic [pcs_pkg::FuseAddrWidth-1:0] fuse_addr_o,
-    input  logic                       fuse_ack_i,
+    input  logic                              fuse_ack_i,
     input  logic [pcs_pkg::FuseDataWidth-1:0] fuse_data_i,
-    input  logic                       boot_test_i,
-    output logic                       boot_done_o
+    input  logic                              boot_test_i,
+    output logic                              boot_done_o,
+
+    // bank power handshakes, one bit per bank
+    output logic [2*NumChannels+NumSpares-1:0] bank_pwr_req_o,
+    output logic [2*NumChannels+NumSpares-1:0] bank_pwr_ret_o,
+    input  logic [2*NumChannels+NumSpares-1:0] bank_pwr_ack_i
 );
 
   import pcs_pkg::ErrBankUe;
@@ -58,7 +63,8 @@ module pcs_mbist #(
   localparam int unsigned SourceRepair = NumChannels + 5;
   localparam int unsigned SourceMarch = NumChannels + 6;
   localparam int unsigned SourceBoot = NumChannels + 6 + NumSpares;
-  localparam int unsigned NumSources = NumChannels + 7 + NumSpares;
+  localparam int unsigned SourcePower = NumChannels + 7 + NumSpares;
+  localparam int unsigned NumSources = NumChannels + 8 + NumSpares;
 
   logic bank_init_done;
   logic ref_init_done;
@@ -67,6 +73,10 @@ module pcs_mbist #(
   logic [NumBanks-1:0] suspect;
   pcs_pkg::boot_status_t boot_status;
   logic [NumBanks-1:0] boot_retired;
+
+  logic clear_start;
+  logic [NumBanks-1:0] clear_skip;
+  logic power_alarm;
 
   pcs_slot_if slot_bus[NumChannels] ();
   pcs_bank_if accum_bank_bus[NumChannels] ();
@@ -80,6 +90,7 @@ module pcs_mbist #(
       .NumEngines(NumSpares)
   ) role_bus ();
   pcs_cfg_if #(.NumChannels(NumChannels)) cfg_bus ();
+  pcs_power_if #(.NumBanks(NumBanks)) power_bus ();
   pcs_job_if job_bus ();
   pcs_test_if map_test_bus[NumSpares] ();
   pcs_test_if test_bus[NumSpares] ();
@@ -189,7 +200,23 @@ module pcs_mbist #(
       .assignment (assign_bus),
       .job        (job_bus),
       .test       (map_test_bus),
+      .power      (power_bus),
       .err        (err_bus[SourceBankMap])
+  );
+
+  // bank power handshakes, the boot power phase and power errors
+  pcs_power #(
+      .NumBanks(NumBanks)
+  ) u_power (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .cfg           (cfg_bus),
+      .power         (power_bus),
+      .bank_pwr_req_o(bank_pwr_req_o),
+      .bank_pwr_ret_o(bank_pwr_ret_o),
+      .bank_pwr_ack_i(bank_pwr_ack_i),
+      .err           (err_bus[SourcePower]),
+      .alarm_o       (power_alarm)
   );
 
   // bank port router with the bank memories
@@ -197,19 +224,22 @@ module pcs_mbist #(
       .NumChannels(NumChannels),
       .NumBanks   (NumBanks)
   ) u_bank_router (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .role       (role_bus),
-      .accum      (accum_bank_bus),
-      .readout    (readout_bank_bus),
-      .march      (march_bank_bus),
-      .inject     (inject_bus),
-      .init_done_o(bank_init_done),
-      .cam        (cam_bus),
-      .rowmap     (rowmap_bus)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .role         (role_bus),
+      .accum        (accum_bank_bus),
+      .readout      (readout_bank_bus),
+      .march        (march_bank_bus),
+      .inject       (inject_bus),
+      .power        (power_bus),
+      .clear_start_i(clear_start),
+      .clear_skip_i (clear_skip),
+      .init_done_o  (bank_init_done),
+      .cam          (cam_bus),
+      .rowmap       (rowmap_bus)
   );
 
-  // boot: clear, fuse load, boot test, soft repair and role assignment
+  // boot: power phase, clear, fuse load, boot test, soft repair and role assignment
   pcs_boot #(
       .NumChannels(NumChannels),
       .NumBanks   (NumBanks)
@@ -222,6 +252,9 @@ module pcs_mbist #(
       .fuse_data_i      (fuse_data_i),
       .boot_test_i      (boot_test_i),
       .boot_done_o      (boot_done),
+      .power            (power_bus),
+      .clear_start_o    (clear_start),
+      .clear_skip_o     (clear_skip),
       .bank_clear_done_i(bank_init_done),
       .ref_clear_done_i (ref_init_done),
       .map_test         (map_test_bus),
@@ -254,19 +287,22 @@ module pcs_mbist #(
   );
 
   // readout and clear
-  pcs_readout u_readout (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .job          (job_bus),
-      .bank         (readout_bank_bus),
-      .ref_port     (readout_ref_bus),
-      .err          (err_bus[SourceReadout]),
-      .m_axis_tvalid(m_axis_tvalid),
-      .m_axis_tready(m_axis_tready),
-      .m_axis_tdata (m_axis_tdata),
-      .m_axis_tlast (m_axis_tlast),
-      .m_axis_tid   (m_axis_tid),
-      .m_axis_tuser (m_axis_tuser)
+  pcs_readout #(
+      .NumBanks(NumBanks)
+  ) u_readout (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .job           (job_bus),
+      .bank          (readout_bank_bus),
+      .ref_port      (readout_ref_bus),
+      .err           (err_bus[SourceReadout]),
+      .bank_suspect_i(role_bus.power_suspect),
+      .m_axis_tvalid (m_axis_tvalid),
+      .m_axis_tready (m_axis_tready),
+      .m_axis_tdata  (m_axis_tdata),
+      .m_axis_tlast  (m_axis_tlast),
+      .m_axis_tid    (m_axis_tid),
+      .m_axis_tuser  (m_axis_tuser)
   );
 
   // march engines, one per spare
@@ -328,48 +364,50 @@ module pcs_mbist #(
       .NumChannels(NumChannels),
       .NumBanks   (NumBanks)
   ) u_regs (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .init_done_i   (init_done),
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .init_done_i    (init_done),
       .ref_init_done_i(ref_init_done),
-      .boot_done_i   (init_done),
-      .boot_status_i (boot_status),
-      .boot_retired_i(boot_retired),
-      .psel_i        (psel_i),
-      .penable_i     (penable_i),
-      .pwrite_i      (pwrite_i),
-      .paddr_i       (paddr_i),
-      .pwdata_i      (pwdata_i),
-      .pstrb_i       (pstrb_i),
-      .pprot_i       (pprot_i),
-      .prdata_o      (prdata_o),
-      .pready_o      (pready_o),
-      .pslverr_o     (pslverr_o),
-      .tte_status_i  (tte_status),
-      .scrub_status_i(scrub_status),
-      .cam_valid_i   (cam_valid),
-      .cam_bank_i    (cam_bank),
-      .cam_word_i    (cam_word),
-      .cfg           (cfg_bus),
-      .inject        (inject_bus),
-      .log           (log_bus),
-      .role          (role_bus),
-      .rowmap        (rowmap_bus),
-      .stat          (stat_bus),
-      .ref_port      (apb_ref_bus)
+      .boot_done_i    (init_done),
+      .boot_status_i  (boot_status),
+      .boot_retired_i (boot_retired),
+      .psel_i         (psel_i),
+      .penable_i      (penable_i),
+      .pwrite_i       (pwrite_i),
+      .paddr_i        (paddr_i),
+      .pwdata_i       (pwdata_i),
+      .pstrb_i        (pstrb_i),
+      .pprot_i        (pprot_i),
+      .prdata_o       (prdata_o),
+      .pready_o       (pready_o),
+      .pslverr_o      (pslverr_o),
+      .tte_status_i   (tte_status),
+      .scrub_status_i (scrub_status),
+      .cam_valid_i    (cam_valid),
+      .cam_bank_i     (cam_bank),
+      .cam_word_i     (cam_word),
+      .cfg            (cfg_bus),
+      .inject         (inject_bus),
+      .log            (log_bus),
+      .role           (role_bus),
+      .rowmap         (rowmap_bus),
+      .stat           (stat_bus),
+      .power          (power_bus),
+      .ref_port       (apb_ref_bus)
   );
 
   // error logger and alarms
   pcs_err_log #(
       .NumSources(NumSources)
   ) u_err_log (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .init_done_i(init_done),
-      .report     (err_bus),
-      .log        (log_bus),
-      .fault_o    (fault_o),
-      .irq_o      (irq_o)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .init_done_i  (init_done),
+      .power_alarm_i(power_alarm),
+      .report       (err_bus),
+      .log          (log_bus),
+      .fault_o      (fault_o),
+      .irq_o        (irq_o)
   );
 
 endmodule

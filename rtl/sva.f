@@ -10,3 +10,4 @@ rtl/sva/pcs_repair_checker.sv
 rtl/sva/pcs_ref_segment_checker.sv
 rtl/sva/pcs_tte_checker.sv
 rtl/sva/pcs_boot_checker.sv
+rtl/sva/pcs_power_checker.sv
