@@ -11,6 +11,7 @@ rtl/if/pcs_bank_if.sv
 rtl/if/pcs_inject_if.sv
 rtl/if/pcs_cam_if.sv
 rtl/if/pcs_rowmap_if.sv
+rtl/if/pcs_power_if.sv
 dv/models/pcs_sram_fault_pkg.sv
 dv/models/pcs_sram_cell.sv
 rtl/common/pcs_fifo.sv
@@ -19,6 +20,8 @@ rtl/pcs_bank_map_search.sv
 rtl/pcs_bank_map_jobs.sv
 rtl/pcs_bank_map_report.sv
 rtl/pcs_bank_map_tests.sv
+rtl/pcs_bank_map_power.sv
+rtl/pcs_bank_map_slots.sv
 rtl/pcs_bank_map.sv
 rtl/pcs_bank_router_cam.sv
 rtl/pcs_bank_router_port.sv

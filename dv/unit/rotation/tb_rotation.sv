@@ -50,6 +50,7 @@ module tb_rotation;
   pcs_inject_if inject_bus ();
   pcs_cam_if cam_bus ();
   pcs_rowmap_if #(.NumBanks(NumBanks)) rowmap_bus ();
+  pcs_power_if #(.NumBanks(NumBanks)) power_bus ();
 
   logic bank_init_done;
   logic init_done;
@@ -72,8 +73,20 @@ module tb_rotation;
       .assignment (assign_bus),
       .job        (job_bus),
       .test       (test_bus),
+      .power      (power_bus),
       .err        (map_err_bus)
   );
+
+  // every bank on, with no power error, and the power phase done at once
+  assign power_bus.state = '0;
+  assign power_bus.ret = '0;
+  assign power_bus.on = '1;
+  assign power_bus.fault = '0;
+  assign power_bus.boot_done = 1'b1;
+  assign power_bus.boot_dead = '0;
+  assign power_bus.gatings = '0;
+  assign power_bus.wakes = '0;
+  assign power_bus.errors = '0;
 
   // role assignment, loaded once before init_done: the reset assignment, or with +ready_spares
   // the one after a boot test that every bank passed, whose spares are ready
@@ -101,16 +114,19 @@ module tb_rotation;
       .NumChannels(NumChannels),
       .NumBanks   (NumBanks)
   ) u_router (
-      .clk_i      (clk),
-      .rst_ni     (rst_n),
-      .role       (role_bus),
-      .accum      (accum_bank_bus),
-      .readout    (readout_bank_bus),
-      .march      (march_bank_bus),
-      .inject     (inject_bus),
-      .init_done_o(bank_init_done),
-      .cam        (cam_bus),
-      .rowmap     (rowmap_bus)
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .role         (role_bus),
+      .accum        (accum_bank_bus),
+      .readout      (readout_bank_bus),
+      .march        (march_bank_bus),
+      .inject       (inject_bus),
+      .power        (power_bus),
+      .clear_start_i(1'b1),
+      .clear_skip_i ('0),
+      .init_done_o  (bank_init_done),
+      .cam          (cam_bus),
+      .rowmap       (rowmap_bus)
   );
 
   // no row repair and no boot connections
@@ -166,6 +182,11 @@ module tb_rotation;
   assign cfg_bus.tte_program = '0;
   assign cfg_bus.tte_last = '0;
   assign cfg_bus.scrub_interval = '0;
+  // power gating off, so no spare is gated or woken
+  assign cfg_bus.gate_spares = 1'b0;
+  assign cfg_bus.gate_retired = 1'b0;
+  assign cfg_bus.pace = '0;
+  assign cfg_bus.power_timeout = PowerTimeoutReset;
 
   for (genvar element = 0; element < MaxElements; element++) begin : g_program
     assign cfg_bus.march_program[element] = default_march_element(element);
