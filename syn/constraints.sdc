@@ -19,6 +19,10 @@ set_input_delay -clock clk -min $input_delay_min $data_inputs
 set_output_delay -clock clk -max $output_delay_max $data_outputs
 set_output_delay -clock clk -min $output_delay_min $data_outputs
 
+# Each power acknowledge is asynchronous to clk and feeds nothing but the first flop of its
+# two-flop synchronizer, so paths from these ports are not timed.
+set_false_path -from [get_ports {bank_pwr_ack_i*}]
+
 # port drive and load
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 4 $data_outputs

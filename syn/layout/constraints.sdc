@@ -7,7 +7,7 @@ set_clock_uncertainty -setup 50 [get_clocks clk]
 set_clock_uncertainty -hold 10 [get_clocks clk]
 
 # port budgets
-set data_inputs [get_ports -quiet {evt_* slot_start_i m_axis_tready p*_i}]
+set data_inputs [get_ports -quiet {evt_* slot_start_i m_axis_tready p*_i fuse_*_i boot_test_i bank_pwr_ack_i*}]
 set reset_inputs [get_ports rst_ni]
 set data_outputs [all_outputs]
 set input_delay_max [expr {0.2 * $clock_period}]
@@ -19,6 +19,10 @@ set_input_delay -clock clk -max $input_delay_max $data_inputs
 set_input_delay -clock clk -min $input_delay_min $data_inputs
 set_output_delay -clock clk -max $output_delay_max $data_outputs
 set_output_delay -clock clk -min $output_delay_min $data_outputs
+
+# Each power acknowledge is asynchronous to clk and feeds nothing but the first flop of its
+# two-flop synchronizer, so paths from these ports are not timed.
+set_false_path -from [get_ports {bank_pwr_ack_i*}]
 
 # The reset port feeds every register through one net that is only buffered during placement, so before
 # that its delays are left off and the reset paths stay untimed. This file is read once more ahead of the

@@ -36,12 +36,17 @@ module pcs_mbist #(
     output logic       irq_o,
 
     // fuse macro and boot
-    output logic                                      fuse_req_o,
+    output logic                              fuse_req_o,
     output logic [pcs_pkg::FuseAddrWidth-1:0] fuse_addr_o,
-    input  logic                                      fuse_ack_i,
+    input  logic                              fuse_ack_i,
     input  logic [pcs_pkg::FuseDataWidth-1:0] fuse_data_i,
-    input  logic                                      boot_test_i,
-    output logic                                      boot_done_o
+    input  logic                              boot_test_i,
+    output logic                              boot_done_o,
+
+    // bank power handshakes
+    output logic [2*NumChannels+NumSpares-1:0] bank_pwr_req_o,
+    output logic [2*NumChannels+NumSpares-1:0] bank_pwr_ret_o,
+    input  logic [2*NumChannels+NumSpares-1:0] bank_pwr_ack_i
 );
 
   // the netlist is built for the layout size alone
@@ -56,35 +61,38 @@ module pcs_mbist #(
   end
 
   pcs_mbist_netlist u_netlist (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .evt_valid_i  (evt_valid_i),
-      .evt_bin_i    (evt_bin_i),
-      .slot_start_i (slot_start_i),
-      .m_axis_tvalid(m_axis_tvalid),
-      .m_axis_tready(m_axis_tready),
-      .m_axis_tdata (m_axis_tdata),
-      .m_axis_tlast (m_axis_tlast),
-      .m_axis_tid   (m_axis_tid),
-      .m_axis_tuser (m_axis_tuser),
-      .psel_i       (psel_i),
-      .penable_i    (penable_i),
-      .pwrite_i     (pwrite_i),
-      .paddr_i      (paddr_i),
-      .pwdata_i     (pwdata_i),
-      .pstrb_i      (pstrb_i),
-      .pprot_i      (pprot_i),
-      .prdata_o     (prdata_o),
-      .pready_o     (pready_o),
-      .pslverr_o    (pslverr_o),
-      .fault_o      (fault_o),
-      .irq_o        (irq_o),
-      .fuse_req_o   (fuse_req_o),
-      .fuse_addr_o  (fuse_addr_o),
-      .fuse_ack_i   (fuse_ack_i),
-      .fuse_data_i  (fuse_data_i),
-      .boot_test_i  (boot_test_i),
-      .boot_done_o  (boot_done_o)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .evt_valid_i   (evt_valid_i),
+      .evt_bin_i     (evt_bin_i),
+      .slot_start_i  (slot_start_i),
+      .m_axis_tvalid (m_axis_tvalid),
+      .m_axis_tready (m_axis_tready),
+      .m_axis_tdata  (m_axis_tdata),
+      .m_axis_tlast  (m_axis_tlast),
+      .m_axis_tid    (m_axis_tid),
+      .m_axis_tuser  (m_axis_tuser),
+      .psel_i        (psel_i),
+      .penable_i     (penable_i),
+      .pwrite_i      (pwrite_i),
+      .paddr_i       (paddr_i),
+      .pwdata_i      (pwdata_i),
+      .pstrb_i       (pstrb_i),
+      .pprot_i       (pprot_i),
+      .prdata_o      (prdata_o),
+      .pready_o      (pready_o),
+      .pslverr_o     (pslverr_o),
+      .fault_o       (fault_o),
+      .irq_o         (irq_o),
+      .fuse_req_o    (fuse_req_o),
+      .fuse_addr_o   (fuse_addr_o),
+      .fuse_ack_i    (fuse_ack_i),
+      .fuse_data_i   (fuse_data_i),
+      .boot_test_i   (boot_test_i),
+      .boot_done_o   (boot_done_o),
+      .bank_pwr_req_o(bank_pwr_req_o),
+      .bank_pwr_ret_o(bank_pwr_ret_o),
+      .bank_pwr_ack_i(bank_pwr_ack_i)
   );
 
 endmodule

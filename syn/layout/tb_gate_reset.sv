@@ -3,6 +3,7 @@ module tb_gate_reset;
 
   localparam int NumChannels = 4;
   localparam int NumSpares = 2;
+  localparam int NumBanks = 2 * NumChannels + NumSpares;
   localparam int ResetCycles = 2;
   localparam int WatchCycles = 5000;
   localparam int ApbWaitMax = 64;
@@ -36,6 +37,8 @@ module tb_gate_reset;
   logic fuse_ack;
   logic [15:0] fuse_data;
   logic boot_done;
+  logic [NumBanks-1:0] bank_pwr_req;
+  logic [NumBanks-1:0] bank_pwr_ret;
 
   int cycle;
   int errors;
@@ -45,40 +48,43 @@ module tb_gate_reset;
       .NumChannels(NumChannels),
       .NumSpares  (NumSpares)
   ) dut (
-      .clk_i        (clk),
-      .rst_ni       (rst_n),
-      .evt_valid_i  (evt_valid),
-      .evt_bin_i    (evt_bin),
-      .slot_start_i (slot_start),
-      .m_axis_tvalid(m_axis_tvalid),
-      .m_axis_tready(m_axis_tready),
-      .m_axis_tdata (m_axis_tdata),
-      .m_axis_tlast (m_axis_tlast),
-      .m_axis_tid   (m_axis_tid),
-      .m_axis_tuser (m_axis_tuser),
-      .psel_i       (psel),
-      .penable_i    (penable),
-      .pwrite_i     (pwrite),
-      .paddr_i      (paddr),
-      .pwdata_i     (pwdata),
-      .pstrb_i      (pstrb),
-      .pprot_i      (pprot),
-      .prdata_o     (prdata),
-      .pready_o     (pready),
-      .pslverr_o    (pslverr),
-      .fault_o      (fault),
-      .irq_o        (irq),
-      .fuse_req_o   (fuse_req),
-      .fuse_addr_o  (fuse_addr),
-      .fuse_ack_i   (fuse_ack),
-      .fuse_data_i  (fuse_data),
-      .boot_test_i  (1'b0),
-      .boot_done_o  (boot_done)
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .evt_valid_i   (evt_valid),
+      .evt_bin_i     (evt_bin),
+      .slot_start_i  (slot_start),
+      .m_axis_tvalid (m_axis_tvalid),
+      .m_axis_tready (m_axis_tready),
+      .m_axis_tdata  (m_axis_tdata),
+      .m_axis_tlast  (m_axis_tlast),
+      .m_axis_tid    (m_axis_tid),
+      .m_axis_tuser  (m_axis_tuser),
+      .psel_i        (psel),
+      .penable_i     (penable),
+      .pwrite_i      (pwrite),
+      .paddr_i       (paddr),
+      .pwdata_i      (pwdata),
+      .pstrb_i       (pstrb),
+      .pprot_i       (pprot),
+      .prdata_o      (prdata),
+      .pready_o      (pready),
+      .pslverr_o     (pslverr),
+      .fault_o       (fault),
+      .irq_o         (irq),
+      .fuse_req_o    (fuse_req),
+      .fuse_addr_o   (fuse_addr),
+      .fuse_ack_i    (fuse_ack),
+      .fuse_data_i   (fuse_data),
+      .boot_test_i   (1'b0),
+      .boot_done_o   (boot_done),
+      .bank_pwr_req_o(bank_pwr_req),
+      .bank_pwr_ret_o(bank_pwr_ret),
+      .bank_pwr_ack_i('0)
   );
 
   // fuse macro: every word an unused record, acknowledged in the cycle after the request
   always @(posedge clk) begin
-    fuse_ack <= fuse_req === 1'b1 && fuse_ack !== 1'b1;
+    fuse_ack  <= fuse_req === 1'b1 && fuse_ack !== 1'b1;
     fuse_data <= pcs_pkg::fuse_record(fuse_addr, pcs_pkg::FuseKindUnused, '0);
   end
 
@@ -101,6 +107,13 @@ module tb_gate_reset;
           $error(
               "cycle %0d: unknown control output: fault_o %b irq_o %b tvalid %b pready %b pslverr %b fuse_req_o %b boot_done_o %b",
               cycle, fault, irq, m_axis_tvalid, pready, pslverr, fuse_req, boot_done);
+        end
+      end
+      if ($isunknown({bank_pwr_req, bank_pwr_ret})) begin
+        errors++;
+        if (errors <= 10) begin
+          $error("cycle %0d: unknown power output: bank_pwr_req_o %b bank_pwr_ret_o %b", cycle,
+                 bank_pwr_req, bank_pwr_ret);
         end
       end
       if (fuse_req === 1'b1 && $isunknown(fuse_addr)) begin
