@@ -189,14 +189,15 @@ module pcs_boot_checker
   for (genvar engine = 0; engine < NumEngines; engine++) begin : g_dead
     a_dead_untested :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        active && test_valid[engine] |-> !clear_skip[test_bank[engine]])
+        active && test_valid[engine] |-> (clear_skip & (NumBanks'(1) << test_bank[engine])) == '0)
     else
       flag($sformatf("engine %0d tests bank %0d that did not come up", engine, test_bank[engine]));
   end
 
   a_dead_report :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      dead_err_valid |-> phase_q == BootAssign && clear_skip[dead_err_bank])
+      dead_err_valid |-> phase_q == BootAssign
+      && (clear_skip & (NumBanks'(1) << dead_err_bank)) != '0)
   else flag($sformatf("retire report of bank %0d outside the assignment", dead_err_bank));
 
   a_dead_retired :
