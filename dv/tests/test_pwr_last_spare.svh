@@ -84,7 +84,6 @@ task automatic test_pwr_last_spare();
 
   pwr_boot();
   pwr_configure(ctrl, PwrPaceUnits, PwrTimeoutTest, PwrSlot);
-  pcs_model_cam_open(1);
   pwr_wait_tests(2, 400_000);
   clear_alarms();
 

@@ -127,7 +127,6 @@ task automatic test_pwr_retired_off();
   boot_test = 1'b0;
   pwr_boot();
   pwr_configure(pwr_ctrl(1'b0, 1'b1), PwrPaceUnits, PwrTimeoutReset, PwrSlot);
-  pcs_model_cam_open(1);
   pwr_wait_tests(2, 400_000);
   pwr_monitor_start(1'b0);
   pwr_fail_next_test(600, 11, victim);
