@@ -350,8 +350,9 @@ task automatic wait_any_request(input bit value, input longint from, input longi
   end
 endtask
 
-// a power error that the specification calls for; the model, which follows the pins, adds its
-// reports (power, retire, no_spare) and must agree on the reason
+// a power error that the specification calls for, with the reports of a runtime error (power,
+// then retire); the model, which follows the pins, expects the same reports, merges them with
+// these and must agree on the reason. The boot model gives the reports of an error at boot.
 typedef struct {
   int bank;
   int reason;
@@ -363,6 +364,14 @@ function automatic void expect_power_retire(input int bank, input int reason);
   entry.bank = bank;
   entry.reason = reason;
   pwr_expected_errors.push_back(entry);
+  if (reason != PowerErrBoot) begin
+    expect_power_error(bank, reason);
+    pcs_model_expect_report(hdr("PCS_CLASS_RETIRE"), bank, 0, -1);
+  end
+endfunction
+
+function automatic void expect_no_spare_report();
+  pcs_model_expect_report(hdr("PCS_CLASS_NO_SPARE"), 0, 0, -1);
 endfunction
 
 task automatic pwr_check_errors(input string what);

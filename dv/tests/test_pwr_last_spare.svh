@@ -107,6 +107,7 @@ task automatic test_pwr_last_spare();
     return;
   end
   expect_power_retire(last, PowerErrFallOff);
+  expect_no_spare_report();
   pwr_spurious_fall(last, at);
   $display("pwr_last_spare: last spare %0d retained from %0d, acknowledge fell at %0d", last,
            since, at);

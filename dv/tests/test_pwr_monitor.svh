@@ -5,6 +5,8 @@
 // margins for decisions that the specification places within four cycles plus a register read
 localparam int PwrDecideSlack = 16;
 localparam int PwrLateSlack = 96;
+// longest an armed bank can wait for its exchange: a slot, its packet and the clear
+localparam int PwrEdgeWindow = 200_000;
 
 typedef struct {
   longint lo;
@@ -87,6 +89,16 @@ function automatic pwr_arming_t pwr_last_arming();
   return pwr_armings[$];
 endfunction
 
+// an arming of the bank seen in ROT_STATUS since the cycle
+function automatic bit pwr_armed_since(int bank, longint since);
+  for (int index = pwr_armings.size() - 1; index >= 0 && pwr_armings[index].hi >= since; index--) begin
+    if (pwr_armings[index].bank == bank) begin
+      return 1'b1;
+    end
+  end
+  return 1'b0;
+endfunction
+
 // an arming placed between two reads; the pace since the previous one is judged
 task automatic pwr_note_arming(input int bank, input longint lo, input longint hi, input bit seen);
   pwr_arming_t arming;
@@ -102,8 +114,8 @@ task automatic pwr_note_arming(input int bank, input longint lo, input longint h
   previous = pwr_last_arming();
   pwr_armings.push_back(arming);
   pwr_stat_armings++;
-  if (previous.bank < 0 || !pwr_judging() || arming.suspect || arming.pace != previous.pace ||
-      arming.pace == 0) begin
+  if (previous.bank < 0 || !seen || !pwr_judging() || arming.suspect ||
+      arming.pace != previous.pace || arming.pace == 0) begin
     return;
   end
   pwr_stat_pace_judged++;
@@ -330,7 +342,7 @@ task automatic pwr_judge_sweep();
       continue;
     end
     pwr_stat_exchanges++;
-    if (last.bank != bank) begin
+    if (!pwr_armed_since(bank, pwr_snap_prev.start - PwrEdgeWindow)) begin
       pwr_note_arming(bank, pwr_snap_prev.read_at[bank] - PwrReadSlack, pwr_snap.read_at[bank],
                       1'b0);
     end
@@ -441,7 +453,7 @@ task automatic pwr_judge_edges();
         continue;
       end
       pwr_stat_rises_judged++;
-      if (pwr_snap.role[bank] == PwrRoleRetired && pwr_snap_prev.role[bank] == PwrRoleRetired) begin
+      if (pwr_snap.role[bank] == PwrRoleRetired) begin
         if (!pwr_mon_retired) begin
           tb_error($sformatf("retired bank %0d switched off at %0d without gate_retired", bank, at));
         end

@@ -249,6 +249,7 @@ task automatic test_pwr_alarm();
     expect_power_retire(banks[index], PowerErrFallOff);
     power_spurious_at(banks[index], cycle + 2, -1);
   end
+  expect_no_spare_report();
   for (int index = 0; index < 2; index++) begin
     wait_pin_ack(banks[index], 1'b0, 100, at[index]);
   end

@@ -92,6 +92,7 @@ task automatic test_pwr_timeout();
   end
   $display("pwr_timeout: last spare %0d retained from %0d, woken at %0d", last, since, at);
   expect_power_retire(last, PowerErrTimeoutLeave);
+  expect_no_spare_report();
   safety.alarm_latency(at + PwrTimeoutTest, "power timeout of a falling request", latency);
   wait_role(last, PwrRoleRetired, 1000, seen);
   if (!seen) begin
@@ -199,6 +200,7 @@ task automatic test_pwr_no_ack();
   end
   $display("pwr_no_ack: last spare %0d gated at %0d", last, at);
   expect_power_retire(last, PowerErrTimeoutEnter);
+  expect_no_spare_report();
   safety.alarm_latency(at + PwrTimeoutTest, "power timeout of an unanswered gating", latency);
   wait_role(last, PwrRoleRetired, 1000, seen);
   if (!seen) begin
