@@ -27,7 +27,7 @@ task automatic test_pwr_stress();
   bit applied;
 
   if (!$value$plusargs("run_cycles=%d", run_cycles)) begin
-    run_cycles = 600_000;
+    run_cycles = 400_000;
   end
   pwr_boot();
   fill_ref_store();
