@@ -62,6 +62,8 @@ task automatic pwr_place_round(input longint target, input longint pace_window,
   longint boundary;
   longint deadline;
   int watch;
+  int first_watch;
+  longint first_read;
   int unsigned state;
 
   round.placed = 1'b0;
@@ -130,6 +132,7 @@ task automatic pwr_place_round(input longint target, input longint pace_window,
   end
   wait_pin_ack(round.spare, 1'b0, 200, round.answer);
   watch = watch_word(round.spare, 1023, round.answer);
+  first_watch = watch_word(round.spare, 0, round.answer);
 
   // the exchange, from ROT_STATUS read back to back
   deadline = cycle + 6000;
@@ -146,6 +149,11 @@ task automatic pwr_place_round(input longint target, input longint pace_window,
   wait_cycles(64);
   trace_stop();
   round.check_end = watch_result(watch);
+  first_read = watch_result(first_watch);
+  if (round.check_end - first_read != 1023) begin
+    tb_error($sformatf("wake check of spare %0d read word 0 at %0d and word 1023 at %0d, not one word per cycle",
+                       round.spare, first_read, round.check_end));
+  end
   round.idle = trace_clear_end(boundary);
   round.placed = round.check_end >= 0 && round.idle >= 0 && round.exchange_high >= 0;
   $display(

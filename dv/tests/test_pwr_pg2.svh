@@ -234,6 +234,7 @@ task automatic test_pwr_alarm();
   longint at[2];
   longint retained;
   longint latency;
+  int unsigned heads[$];
   bit seen;
 
   pwr_edge_setup();
@@ -272,6 +273,11 @@ task automatic test_pwr_alarm();
   pwr_check_alarms("pwr_alarm", alarm_bit("PCS_ALARM_POWER") | alarm_bit("PCS_ALARM_RETIRE") |
                    alarm_bit("PCS_ALARM_NO_SPARE"));
   expect_no_spare("pwr_alarm");
+
+  // reported one per cycle, lowest bank first
+  take_fifo(heads);
+  check_fifo_order(heads, ClassPower, banks[0] < banks[1] ? banks[0] : banks[1],
+                   banks[0] < banks[1] ? banks[1] : banks[0], "power errors of one cycle");
   pwr_check_counts("pwr_alarm", 0, 2);
   pwr_finish("pwr_alarm", 32'h107f);
   pwr_check_no_loss("pwr_alarm");
