@@ -238,9 +238,13 @@ task automatic test_pwr_pg1_stall();
     tb_error($sformatf("the pace had expired at %0d before the exchange at %0d",
                        round.arming + PwrEdgeSlot, round.exchange_high));
   end
-  pwr_edge_case(-4, 2, PwrEdgeSlot / 2, "pwr_pg1_stall, exchange when a gating is due", round);
-  pwr_edge_case(-3, 2, PwrEdgeSlot / 2, "pwr_pg1_stall, exchange a cycle before", round);
-  pwr_edge_case(-5, 2, PwrEdgeSlot / 2, "pwr_pg1_stall, exchange a cycle after", round);
+  // the spare's gating would be due four cycles after it is ready; the offsets of the spare's last
+  // check read and the armed bank's last clear write from the decisions are unknown, so a range of
+  // placements covers the cycle in which both fall due
+  for (longint target = -9; target <= 3; target++) begin
+    pwr_edge_case(target, 1, PwrEdgeSlot / 2, $sformatf(
+                  "pwr_pg1_stall, check ending %0d cycles from the idle", target), round);
+  end
   pwr_finish("pwr_pg1_stall");
   pwr_check_no_loss("pwr_pg1_stall");
 endtask
