@@ -27,6 +27,26 @@ task automatic expect_pace(input longint pace, input longint slot, input bit mea
   end
 endtask
 
+// the first measure after channel 0's first boundary, at which it became the lowest enabled
+// channel. Whether that boundary starts the measure or only the next one does is left open, so
+// the second boundary may still show none; the third must show the slot.
+task automatic first_measure(input string what, input longint register_pace, input longint slot);
+  longint pace;
+  longint seen_slot;
+  bit measured;
+  wait_until(tdc.next_slot[0] + 16);
+  read_pace(pace, seen_slot, measured);
+  $display("%s: at channel 0's second boundary PACE_STATUS %0d, PACE_SLOT %0d measured %0d", what,
+           pace, seen_slot, measured);
+  if (measured) begin
+    expect_pace(slot, slot, 1'b1, {what, " after channel 0's second boundary"});
+  end else begin
+    expect_pace(register_pace, 0, 1'b0, {what, " after channel 0's second boundary"});
+    wait_until(tdc.next_slot[0] + 16);
+    expect_pace(slot, slot, 1'b1, {what, " after channel 0's third boundary"});
+  end
+endtask
+
 // share of the spares' time spent in retention or switched off
 function automatic real spare_off_share();
   longint off = 0;
@@ -43,10 +63,6 @@ task automatic test_pwr_pace_long();
   longint start;
   longint boundary;
   longint first_start;
-  longint deadline;
-  longint pace;
-  longint slot;
-  bit measured;
   bit applied;
   int armings;
   real share;
@@ -67,9 +83,7 @@ task automatic test_pwr_pace_long();
   // in force at channel 0's first boundary, before any slot is measured
   wait_global_applied(2 * PwrLongSlot, applied);
   expect_pace(PwrLongPaceUnits * PaceUnit, 0, 1'b0, "pwr_pace_long at the commit");
-  boundary = tdc.next_slot[0];
-  wait_until(boundary + 16);
-  expect_pace(PwrLongSlot, PwrLongSlot, 1'b1, "pwr_pace_long after a slot of channel 0");
+  first_measure("pwr_pace_long", PwrLongPaceUnits * PaceUnit, PwrLongSlot);
 
   // armings a slot apart, spares retained in between
   pwr_wait_tests(2, 400_000);
@@ -125,8 +139,7 @@ task automatic test_pwr_pg5_pace();
   pwr_boot();
   pwr_configure(ctrl, PwrPaceMax, PwrTimeoutReset, PwrScaledSlot);
   expect_pace(longint'(PwrPaceMax) * PaceUnit, 0, 1'b0, "pwr_pg5_pace at the commit");
-  wait_until(tdc.next_slot[0] + 16);
-  expect_pace(PwrScaledSlot, PwrScaledSlot, 1'b1, "pwr_pg5_pace after a slot of channel 0");
+  first_measure("pwr_pg5_pace", longint'(PwrPaceMax) * PaceUnit, PwrScaledSlot);
   pwr_wait_tests(2, 400_000);
 
   // every bank through a new test

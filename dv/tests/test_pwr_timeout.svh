@@ -39,9 +39,9 @@ task automatic test_pwr_timeout();
   pwr_check_counts("pwr_timeout floor", 0, 0);
   pwr_check_alarms("pwr_timeout floor", 0);
 
-  // a timeout of 300 cycles, and answers well inside it
-  power_latency(EveryBank, 4, 150);
+  // a timeout of 300 cycles, and answers well inside it once it is in force
   pwr_commit_live(ctrl, PwrPaceUnits, PwrTimeoutTest, landed);
+  power_latency(EveryBank, 4, 150);
   wait_cycles(200);
   clear_alarms();
 
