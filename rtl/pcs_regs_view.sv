@@ -370,9 +370,12 @@ module pcs_regs_view
       end
       2'(AddrPwrPace - AddrPwrCtrl): power_value = 32'(shadow_i.pace);
       2'(AddrPwrTimeout - AddrPwrCtrl): power_value = 32'(shadow_i.power_timeout);
-      default: begin
+      2'(AddrActivePwrCtrl - AddrPwrCtrl): begin
         power_value = {30'b0, active_global_i.gate_retired, active_global_i.gate_spares};
         power_read_only = 1'b1;
+      end
+      default: begin
+        power_value = '0;
       end
     endcase
   end

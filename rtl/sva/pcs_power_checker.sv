@@ -24,6 +24,10 @@ module pcs_power_checker
 );
 
   localparam mem_id_t BankLimit = mem_id_t'(NumBanks);
+  localparam int unsigned BankIndexWidth = (NumBanks > 1) ? $clog2(NumBanks) : 1;
+
+  logic [BankIndexWidth-1:0] err_bank;
+  assign err_bank = err_mem[BankIndexWidth-1:0];
 
   // checking starts after the first reset edge; these flags need a start value
   /* verilator lint_off PROCASSINIT */
@@ -45,7 +49,7 @@ module pcs_power_checker
     if (!rst_ni) begin
       reported_q <= '0;
     end else if (err_valid && err_mem < BankLimit) begin
-      reported_q[err_mem] <= 1'b1;
+      reported_q[err_bank] <= 1'b1;
     end
   end
 
@@ -129,11 +133,11 @@ module pcs_power_checker
 
   a_report_once :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      err_valid && err_mem < BankLimit |-> !reported_q[err_mem] && fault[err_mem]);
+      err_valid && err_mem < BankLimit |-> !reported_q[err_bank] && fault[err_bank]);
 
   a_report_dead :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      err_valid && err_mem < BankLimit && err_syndrome == PowerErrBoot |-> dead[err_mem]);
+      err_valid && err_mem < BankLimit && err_syndrome == PowerErrBoot |-> dead[err_bank]);
 
   // alarm
   a_alarm_pending :

@@ -80,10 +80,11 @@ module pcs_readout_checker
   logic     window_q;
   logic     suspect_seen_q;
   bank_id_t window_bank_q;
+  localparam int unsigned SuspectIndexWidth = (NumBanks > 1) ? $clog2(NumBanks) : 1;
   logic     suspect_in_window;
 
   assign suspect_in_window = window_q && (32'(window_bank_q) < NumBanks) &&
-      bank_suspect[window_bank_q];
+      bank_suspect[window_bank_q[SuspectIndexWidth-1:0]];
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
