@@ -1403,7 +1403,7 @@ acknowledged, or the cycle after the one in which the load times out (the
 first cycle with ``fuse_req_o`` low after it). Its value in any other cycle
 has no effect.
 
-A reset in any phase restarts boot from the clear, with the table, the CAM and
+A reset in any phase restarts boot from the power phase, with the table, the CAM and
 every boot register reset. ``BOOT_CYCLES`` counts the cycles from the first
 cycle after reset to the last cycle before ``boot_done_o`` rises.
 

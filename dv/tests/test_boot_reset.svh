@@ -37,7 +37,7 @@ task automatic boot_reset_pulse(input string phase);
              slverr ? " with pslverr" : ""
              ));
   end
-  if (rdata[2:0] != BootPhaseClear || rdata[4]) begin
+  if (rdata[2:0] != BootPhasePower || rdata[4]) begin
     tb_error($sformatf("%s: BOOT_STATUS 0x%02x in the first cycle after reset", phase, rdata));
   end
   if (!safety.shows_fault()) begin

@@ -7,6 +7,7 @@ rtl/if/pcs_role_if.sv
 rtl/if/pcs_inject_if.sv
 rtl/if/pcs_cam_if.sv
 rtl/if/pcs_rowmap_if.sv
+rtl/if/pcs_power_if.sv
 dv/models/pcs_sram_fault_pkg.sv
 dv/models/pcs_sram_cell.sv
 rtl/common/pcs_ram_1r1w.sv

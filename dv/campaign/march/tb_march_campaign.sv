@@ -66,6 +66,7 @@ module tb_march_campaign;
   pcs_bank_if #(.AddrWidth(pcs_pkg::PhysAddrWidth)) march_bus[NumEngines] ();
   pcs_inject_if inject_bus ();
   pcs_cam_if cam_bus ();
+  pcs_power_if #(.NumBanks(NumBanks)) power_bus ();
   pcs_rowmap_if #(
       .NumBanks  (NumBanks),
       .NumEngines(NumEngines)
@@ -149,8 +150,23 @@ module tb_march_campaign;
       .inject     (inject_bus),
       .init_done_o(init_done),
       .cam        (cam_bus),
-      .rowmap     (rowmap_bus)
+      .rowmap     (rowmap_bus),
+      .power      (power_bus),
+      .clear_start_i(1'b1),
+      .clear_skip_i ('0)
   );
+
+  // every bank on, with no power error
+  assign power_bus.state = '0;
+  assign power_bus.ret = '0;
+  assign power_bus.on = '1;
+  assign power_bus.fault = '0;
+  assign power_bus.boot_done = 1'b1;
+  assign power_bus.boot_dead = '0;
+  assign power_bus.gatings = '0;
+  assign power_bus.wakes = '0;
+  assign power_bus.errors = '0;
+  assign power_bus.want = '0;
 
   // no row repair and no boot connections
   assign rowmap_bus.active = 1'b0;
