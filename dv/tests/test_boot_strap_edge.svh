@@ -23,7 +23,7 @@ task automatic strap_flip(input strap_case_t strap_case, output longint sample_c
   longint answered = -1;
   bit requesting = 1'b0;
   bit flipped = 1'b0;
-  longint deadline = cycle + PhysWordsPerBank + 2 * NumBanks * (StrapFuseLatency + 8) +
+  longint deadline = cycle + BootPowerCycles + 8 + PhysWordsPerBank + 2 * NumBanks * (StrapFuseLatency + 8) +
       FuseTimeoutCycles + 400;
 
   sample_cycle = -1;
@@ -121,12 +121,14 @@ function automatic void check_strap_phases(input bit sampled, input longint samp
     if (index == 0 || sample.phase != last) begin
       trail = {trail, $sformatf(" %0d", sample.phase)};
     end
-    if (sample.phase < last || sample.phase > BootPhaseDone) begin
+    if (boot_phase_rank(sample.phase) < boot_phase_rank(last) || boot_phase_rank(sample.phase) < 0) begin
       kind = 0;
       error_text = $sformatf("BOOT_STATUS.phase %0d at %0d after phase %0d", sample.phase,
                              sample.done, last);
-    end else if (sample.phase > BootPhaseFuse && sample.done <= sample_cycle ||
-                 sample.phase <= BootPhaseFuse && sample.done >= sample_cycle + 4) begin
+    end else if (boot_phase_rank(sample.phase) > boot_phase_rank(BootPhaseFuse) &&
+                 sample.done <= sample_cycle ||
+                 boot_phase_rank(sample.phase) <= boot_phase_rank(BootPhaseFuse) &&
+                 sample.done >= sample_cycle + 4) begin
       kind = 1;
       error_text = $sformatf(
           "BOOT_STATUS.phase %0d read at %0d, the sampling cycle is %0d",
@@ -158,8 +160,8 @@ function automatic void check_strap_phases(input bit sampled, input longint samp
     tb_error($sformatf(
              "%s: BOOT_STATUS never showed the test phase, the strap was sampled high", what));
   end
-  if (boot_samples.size() == 0 || boot_samples[0].phase != BootPhaseClear) begin
-    tb_error($sformatf("%s: BOOT_STATUS did not start in the clear phase", what));
+  if (boot_samples.size() == 0 || boot_samples[0].phase != BootPhasePower) begin
+    tb_error($sformatf("%s: BOOT_STATUS did not start in the power phase", what));
   end
 endfunction
 

@@ -43,7 +43,7 @@ task automatic test_fuse_timeout();
     // the load ends 256 cycles into the unanswered word, and boot by the later of it and the
     // reference clear
     unanswered = fuse.request_cycle;
-    latest = release_cycle + PhysWordsPerBank + 16;
+    latest = release_cycle + BootPowerCycles + 8 + PhysWordsPerBank + 16;
     foreach (fuse.reads[index]) begin
       latest += fuse.reads[index].answered - fuse.reads[index].requested + 2;
     end
