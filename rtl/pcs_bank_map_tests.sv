@@ -332,23 +332,23 @@ module pcs_bank_map_tests
   end
 
   // test counter: two passes in one cycle are counted lower bank first
-  logic [NumEngines-1:0] counted;
+  logic [NumEngines-1:0] engine_pass;
   test_seq_t [NumEngines-1:0] pass_seq;
   logic [PassCountWidth-1:0] pass_count;
   test_seq_t tests_done_q;
 
-  assign counted = pass & ~wake_q;
+  assign engine_pass = pass & ~wake_q;
 
   always_comb begin
     pass_count = '0;
     for (int unsigned engine = 0; engine < NumEngines; engine++) begin
       pass_seq[engine] = tests_done_q + 1'b1;
       for (int unsigned other = 0; other < NumEngines; other++) begin
-        if (other != engine && counted[other] && bank_q[other] < bank_q[engine]) begin
+        if (other != engine && engine_pass[other] && bank_q[other] < bank_q[engine]) begin
           pass_seq[engine] = pass_seq[engine] + 1'b1;
         end
       end
-      pass_count = pass_count + PassCountWidth'(counted[engine]);
+      pass_count = pass_count + PassCountWidth'(engine_pass[engine]);
     end
   end
 
@@ -372,7 +372,7 @@ module pcs_bank_map_tests
     for (int unsigned engine = 0; engine < NumEngines; engine++) begin
       for (int unsigned bank = 0; bank < NumBanks; bank++) begin
         if (bank_q[engine] == bank_id_t'(bank)) begin
-          if (counted[engine]) begin
+          if (engine_pass[engine]) begin
             pass_set_o[bank] = 1'b1;
             pass_seq_o[bank] = pass_seq[engine];
           end
@@ -393,7 +393,7 @@ module pcs_bank_map_tests
   assign held_o            = held_q;
   assign bank_o            = bank_q;
   assign wake_o            = wake_q;
-  assign pass_o            = counted;
+  assign pass_o            = engine_pass;
   assign tests_done_o      = tests_done_q;
   assign wake_fail_count_o = count_t'($countones(fail & wake_q));
   assign retire_o          = retire;
