@@ -225,9 +225,8 @@ module pcs_bank_map
     end
   end
 
-  // exchange of the armed bank with the chosen spare; the boundary comes late in the cycle, so it
-  // is looked up once, through the armed bank's owner. A bank that had a power error in service
-  // is retired instead of going to testing.
+  // exchange with the chosen spare. The boundary comes late in the cycle, so it is looked up
+  // once, through the armed bank's owner.
   assign armed_idle = |(armed_set_q & exchangeable & idle);
   assign armed_fault = |(armed_set_q & power.fault);
   assign exchange = armed_valid_q && cfg.rotation_enable && spare_ok && armed_idle && !channel_bit(

@@ -220,8 +220,7 @@ module pcs_bank_map_power
     end
   end
 
-  // arming needs a ready spare without a power error, in any power state; a suspect bank is
-  // armed at once, any other once the pace has expired
+  // arming: a suspect bank at once, any other once the pace has expired
   assign spare_any = |(is_ready & ~fault_i);
   assign urgent = |(search_set & (suspect_i | power_suspect_q));
   assign disarm = armed_valid_q && (exchange_i || !rotation_i);
@@ -329,15 +328,15 @@ module pcs_bank_map_power
     end
   end
 
-  // the exchange takes the chosen spare only while it is ready and on and needs no wake check;
-  // on is low from the cycle in which a request rises, and gated records that one rose
+  // spare fit for the exchange. On is low from the cycle in which a request rises, and gated
+  // records that one rose, so the spare needs its wake check first.
   bank_set_t gated_q;
   logic spare_ok;
 
   assign spare_ok = |(chosen_set_q & is_ready & on_i & ~fault_i & ~gated_q);
 
-  // wake check of a spare whose request rose since its last test, once it is on again; one bank
-  // a cycle, picked a cycle ahead, and not in a cycle in which an exchange fills the test queue
+  // wake checks. One bank enters testing per cycle, picked a cycle ahead, and none in a cycle
+  // in which an exchange fills the test queue.
   bank_set_t wake_due;
   bank_set_t wake_pick;
   bank_id_t wake_pick_bank;
@@ -384,9 +383,8 @@ module pcs_bank_map_power
     end
   end
 
-  // power wants: a ready spare is retained while the pace runs, unless it is chosen or about to
-  // be, and stays retained until it is chosen or gating of spares ends; a retired bank is
-  // switched off
+  // power wants. The spare chosen in this cycle stays on too, so that gating and the exchange
+  // never take one bank.
   logic gate_ok;
   bank_set_t keep_on;
 

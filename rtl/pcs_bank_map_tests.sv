@@ -110,8 +110,8 @@ module pcs_bank_map_tests
   bank_id_t [NumEngines-1:0] load_queue;
   count_t load_count;
 
-  // free engines take the queue head in engine order; a bank with a power error is retired
-  // instead of starting, and its engine stays free
+  // free engines take the queue head in engine order. A bank with a power error is retired
+  // instead of starting, and its engine stays free.
   always_comb begin
     start_count = '0;
     for (int unsigned engine = 0; engine < NumEngines; engine++) begin

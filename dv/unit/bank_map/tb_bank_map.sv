@@ -914,7 +914,7 @@ module tb_bank_map #(
     end else if (start) begin
       if (m_measuring) begin
         m_slot_measured = 1;
-        m_slot_cycles = now - m_measure_from;
+        m_slot_cycles   = now - m_measure_from;
         if (m_slot_cycles > PaceCycleMax) m_slot_cycles = PaceCycleMax;
         cov_slot_measures++;
       end
@@ -958,8 +958,7 @@ module tb_bank_map #(
       m_retain_may[bank] = may;
       m_retain_must[bank] = power_bus.want[bank] == WantRetain && gate_spares
           && m_role[bank] == RoleReady && !pwr_fault[bank] && chosen_now != bank;
-      m_want_off[bank] = gate_retired && m_role[bank] == RoleRetired && settled
-          && !pwr_fault[bank];
+      m_want_off[bank] = gate_retired && m_role[bank] == RoleRetired && settled && !pwr_fault[bank];
       m_want_on[bank] = !m_want_off[bank] && !m_retain_must[bank] && !may;
       m_want_prev[bank] = power_bus.want[bank];
 
@@ -989,7 +988,7 @@ module tb_bank_map #(
     if (role_bus.chosen_valid && m_chosen < 0) begin
       int bank;
       bit listed;
-      bank = int'(role_bus.chosen_bank);
+      bank   = int'(role_bus.chosen_bank);
       listed = 0;
       foreach (m_best_history[index]) begin
         if (m_best_history[index] == bank) listed = 1;
@@ -997,8 +996,11 @@ module tb_bank_map #(
       if (bank >= NumBanks || !m_choice_ok[bank] || !role_bus.armed_valid) begin
         fail($sformatf("spare %0d chosen while it could not be", bank));
       end else if (!listed) begin
-        fail($sformatf("spare %0d chosen, not the first-finished ready spare of the last %0d cycles",
-                       bank, ArmHistory));
+        fail($sformatf(
+             "spare %0d chosen, not the first-finished ready spare of the last %0d cycles",
+             bank,
+             ArmHistory
+             ));
       end else begin
         m_chosen = bank;
         if (pwr_req[bank] || pwr_ack[bank]) cov_chosen_retained++;
@@ -1048,12 +1050,16 @@ module tb_bank_map #(
       power_want_e want;
       want = power_bus.want[bank];
       if (role_bus.power_suspect[bank] != m_power_suspect[bank]) begin
-        fail($sformatf("bank %0d power suspect %0b, expected %0b", bank,
-                       role_bus.power_suspect[bank], m_power_suspect[bank]));
+        fail($sformatf(
+             "bank %0d power suspect %0b, expected %0b",
+             bank,
+             role_bus.power_suspect[bank],
+             m_power_suspect[bank]
+             ));
       end
       if (role_bus.waking[bank] != m_waking[bank]) begin
-        fail($sformatf("bank %0d waking %0b, expected %0b", bank, role_bus.waking[bank],
-                       m_waking[bank]));
+        fail($sformatf(
+             "bank %0d waking %0b, expected %0b", bank, role_bus.waking[bank], m_waking[bank]));
       end
       if (!m_want_known) begin
         // the wants of the load cycle follow from the assignment
@@ -1085,8 +1091,13 @@ module tb_bank_map #(
     m_wake_fails_prev = m_wake_fails;
     if (role_bus.slot_measured != m_slot_measured
         || longint'(role_bus.slot_cycles) != (m_slot_measured ? m_slot_cycles : 0)) begin
-      fail($sformatf("slot measure %0b/%0d, expected %0b/%0d", role_bus.slot_measured,
-                     role_bus.slot_cycles, m_slot_measured, m_slot_cycles));
+      fail($sformatf(
+           "slot measure %0b/%0d, expected %0b/%0d",
+           role_bus.slot_measured,
+           role_bus.slot_cycles,
+           m_slot_measured,
+           m_slot_cycles
+           ));
     end
     if (longint'(role_bus.pace_cycles) != m_pace) begin
       fail($sformatf("pace in force %0d, expected %0d", role_bus.pace_cycles, m_pace));
@@ -1201,7 +1212,7 @@ module tb_bank_map #(
 
     // the pace in force and the cycles since the last arming
     expired_now = (m_init_seen ? now - m_arm_at : 0) >= m_pace;
-    urgent_any = 0;
+    urgent_any  = 0;
     for (int bank = 0; bank < NumBanks; bank++) begin
       if (m_in_service(bank) && m_urgent(bank)) urgent_any = 1;
     end
@@ -1419,8 +1430,12 @@ module tb_bank_map #(
           fail($sformatf("bank %0d exchanged for channel %0d, which has no banks", armed, owner));
         end
         if (pwr_state[spare] != PowerOn || power_bus.want[spare] != WantOn) begin
-          fail($sformatf("spare %0d exchanged in power state %s, asked %s", spare,
-                         pwr_state[spare].name(), power_bus.want[spare].name()));
+          fail($sformatf(
+               "spare %0d exchanged in power state %s, asked %s",
+               spare,
+               pwr_state[spare].name(),
+               power_bus.want[spare].name()
+               ));
         end
         if (last_pass[spare] >= 0 && now - last_pass[spare] > ready_wait_max) begin
           ready_wait_max = now - last_pass[spare];
@@ -1493,7 +1508,8 @@ module tb_bank_map #(
                  m_retest_pending[engine]
                  ));
           end
-          if (test_wake[engine]) fail($sformatf("retest on engine %0d marked as a wake check", engine));
+          if (test_wake[engine])
+            fail($sformatf("retest on engine %0d marked as a wake check", engine));
           m_retest_pending[engine] = -1;
           m_retest_started[engine] = 1;
           m_engine_wake[engine] = 0;
@@ -1515,8 +1531,12 @@ module tb_bank_map #(
             m_engine_bank[engine] = m_test_queue.pop_front();
             m_engine_wake[engine] = m_queue_wake.pop_front();
             if (test_wake[engine] != m_engine_wake[engine]) begin
-              fail($sformatf("test of bank %0d started with wake %0b, expected %0b",
-                             test_bank[engine], test_wake[engine], m_engine_wake[engine]));
+              fail($sformatf(
+                   "test of bank %0d started with wake %0b, expected %0b",
+                   test_bank[engine],
+                   test_wake[engine],
+                   m_engine_wake[engine]
+                   ));
             end
           end
           queue_index++;
@@ -1953,8 +1973,8 @@ module tb_bank_map #(
       if (busy || upcoming >= gate_toggle_at + 3000) begin
         gate_spares <= !gate_spares;
         if (busy) cov_gate_toggle_busy++;
-        gate_toggle_at = upcoming + (gate_spares ? $urandom_range(1500, 200)
-            : $urandom_range(4000, 800));
+        gate_toggle_at = upcoming +
+            (gate_spares ? $urandom_range(1500, 200) : $urandom_range(4000, 800));
       end
     end
 
@@ -2165,8 +2185,8 @@ module tb_bank_map #(
           march_busy[engine] <= 1'b1;
           march_done_at[engine] = upcoming + march_time();
           if (test_wake[engine]) begin
-            // a wake check reads 1,024 words; here it is shortened
-            march_done_at[engine] = upcoming + $urandom_range(80, 20);
+            // wake checks, shortened
+            march_done_at[engine]   = upcoming + $urandom_range(80, 20);
             march_plan_pass[engine] = !(fail_next_wakes > 0 || fail_all_tests);
             if (fail_next_wakes > 0) fail_next_wakes--;
           end else if (m_retest_started[engine]) begin
@@ -2236,24 +2256,25 @@ module tb_bank_map #(
     end
 
     slot_period = 2000;
-    march_low = 1500;
-    march_high = 2500;
+    march_low   = 1500;
+    march_high  = 2500;
     pace <= PaceWidth'(1);
     gate_spares <= 1'b1;
     repeat (slot_period * 12) @(posedge clk);
     slot_period = 600;
-    march_low = 900;
-    march_high = 1100;
+    march_low   = 900;
+    march_high  = 1100;
     repeat (slot_period * 20) @(posedge clk);
     next_enable[0] <= 1'b0;
     repeat (slot_period * 8) @(posedge clk);
     next_enable[0] <= 1'b1;
     repeat (slot_period * 8) @(posedge clk);
-    $display("pace: %0d slot measures, pace from the slot %0d cycles and from the register %0d, %0d paced armings at least %0d cycles apart",
-             cov_slot_measures, cov_pace_slot, cov_pace_register, cov_paced_arm, arm_gap_min);
+    $display("pace: %0d slot measures, pace from the slot %0d cycles and from the register %0d",
+             cov_slot_measures, cov_pace_slot, cov_pace_register);
+    $display("pace: %0d paced armings, at least %0d cycles apart", cov_paced_arm, arm_gap_min);
     slot_period = RotationSlot;
-    march_low = 60;
-    march_high = 400;
+    march_low   = 60;
+    march_high  = 400;
   endtask
 
   // gating: PG-4 with both spares retained, PG-1 with the armed bank's readout stalled, gating
@@ -2315,7 +2336,13 @@ module tb_bank_map #(
   initial begin
     longint unsigned limit;
     limit = CycleLimit;
-    if ($test$plusargs("pace_test") || $test$plusargs("gate_test") || $test$plusargs("faults=")) begin
+    if ($test$plusargs(
+            "pace_test"
+        ) || $test$plusargs(
+            "gate_test"
+        ) || $test$plusargs(
+            "faults="
+        )) begin
       limit += PowerCycleLimit;
     end
     repeat (limit) @(posedge clk);
@@ -2425,8 +2452,8 @@ module tb_bank_map #(
     init_done <= 1'b1;
     repeat (2) @(posedge clk);
 
-    // rotation at a fixed slot length, every bank tested within the bound; with the pace above
-    // the slot length and spares gated, the pace follows the slot
+    // rotation at a fixed slot length, every bank tested within the bound. With a pace register
+    // above the slot length and spares gated, the pace follows the slot.
     if (pace_test || gate_test) begin
       pace <= PaceWidth'(1);
       gate_spares <= 1'b1;
@@ -2604,8 +2631,12 @@ module tb_bank_map #(
       fail("no retired bank switched off");
     end
     foreach (m_reports[index]) begin
-      fail($sformatf("report %s mem %0d addr %0d never seen", m_reports[index].cls.name(),
-                     m_reports[index].mem, m_reports[index].addr));
+      fail($sformatf(
+           "report %s mem %0d addr %0d never seen",
+           m_reports[index].cls.name(),
+           m_reports[index].mem,
+           m_reports[index].addr
+           ));
     end
     if (u_dut.u_checker.failures != 0) begin
       fail($sformatf("%0d checker assertions failed", u_dut.u_checker.failures));

@@ -3,18 +3,18 @@ module tb_bank_map_power_stub
 #(
     parameter int unsigned NumBanks = 34
 ) (
-    input  logic                          clk,
-    input  logic                          rst_n,
-    input  power_want_e  [NumBanks-1:0]   want,
-    input  logic         [NumBanks-1:0]   fault_set,
-    input  int unsigned                   latency_min,
-    input  int unsigned                   latency_max,
-    output logic         [NumBanks-1:0]   req,
-    output logic         [NumBanks-1:0]   ret,
-    output logic         [NumBanks-1:0]   ack,
-    output logic         [NumBanks-1:0]   fault,
-    output power_state_e [NumBanks-1:0]   state,
-    output logic         [NumBanks-1:0]   on
+    input  logic                        clk,
+    input  logic                        rst_n,
+    input  power_want_e  [NumBanks-1:0] want,
+    input  logic         [NumBanks-1:0] fault_set,
+    input  int unsigned                 latency_min,
+    input  int unsigned                 latency_max,
+    output logic         [NumBanks-1:0] req,
+    output logic         [NumBanks-1:0] ret,
+    output logic         [NumBanks-1:0] ack,
+    output logic         [NumBanks-1:0] fault,
+    output power_state_e [NumBanks-1:0] state,
+    output logic         [NumBanks-1:0] on
 );
 
   longint now;
