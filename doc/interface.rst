@@ -440,9 +440,10 @@ next boundary, once its slot has been read out and cleared. In the exchange,
 the spare chosen for the arming (see Pace and spare choice) takes the armed
 bank's role and owner, is marked read out and cleared, and the armed bank
 goes to testing. Of two ready spares the one whose test passed first is
-therefore used first, so neither waits longer than the other. A bank that
-passes its test in cycle t can be exchanged from cycle t+1, and an exchange
-may take place in a boundary cycle of another channel. At most one exchange
+therefore used first, so neither waits longer than the other. The choice
+takes up to four cycles, so a bank that passes its test in cycle t is
+exchanged no earlier than cycle t+6. An exchange may take place in a boundary
+cycle of another channel. At most one exchange
 takes place per cycle.
 
 While rotation is off, no bank is armed and no test starts, a retest
@@ -1677,7 +1678,7 @@ acknowledge while it equals the request is a spurious change (reasons 3 and
      - retired instead of starting
    * - accumulate or readout
      - accesses go on, because the request is low; the bank becomes suspect
-       (``BANK_POWER.suspect``), every packet read from it has the
+       (``BANK_POWER.suspect``, set until reset), every packet read from it has the
        invalid-point flag set on its last beat (when the bank is suspect in
        any cycle from the cycle after its job is taken until its last beat is
        first presented, since a presented beat stays stable), it is armed at the next arming
@@ -1722,9 +1723,11 @@ Outcomes that meet
      - that spare is chosen and woken, and the exchange waits for its check
    * - gating decision and exchange
      - never on one bank; the chosen spare is never gated
-   * - power error on the chosen spare in the cycle of its exchange
-     - the exchange takes place, the bank is then in service and becomes
-       suspect
+   * - power error on the chosen spare seen (``BANK_POWER.fault``) in or
+       before the cycle in which its exchange is due
+     - no exchange; the spare is retired and the next one chosen
+   * - power error on a spare seen after its exchange
+     - the bank is in service and becomes suspect
    * - wake asked for while entering
      - the request falls after the acknowledge has risen
    * - gating of spares turned off while a spare is entering or leaving
