@@ -5,6 +5,7 @@ module pcs_bank_map_tests
     parameter  int unsigned NumEngines      = 2,
     parameter  int unsigned FirstSpare      = 32,
     localparam int unsigned EngineIdWidth   = (NumEngines > 1) ? $clog2(NumEngines) : 1,
+    localparam int unsigned BankIndexWidth  = (NumBanks > 1) ? $clog2(NumBanks) : 1,
     localparam int unsigned QueueCountWidth = $clog2(NumEngines + 1),
     localparam int unsigned PassCountWidth  = $clog2(NumEngines + 1)
 ) (
@@ -56,6 +57,13 @@ module pcs_bank_map_tests
   typedef logic [EngineIdWidth-1:0] engine_id_t;
   typedef logic [QueueCountWidth-1:0] count_t;
   typedef logic [TestSeqWidth-1:0] test_seq_t;
+  typedef logic [BankIndexWidth-1:0] bank_index_t;
+
+  function automatic logic bank_flag(logic [NumBanks-1:0] set, bank_id_t bank);
+    bank_index_t index;
+    index = bank_index_t'(bank);
+    return (32'(bank) < NumBanks) && set[index];
+  endfunction
 
   // banks in testing that wait for an engine, oldest first, and which of them wait for a wake check
   bank_id_t [NumEngines-1:0] queue_q;
@@ -127,8 +135,8 @@ module pcs_bank_map_tests
         end
       end
       if (free[engine] && run_i && (start_count < count_q)) begin
-        start[engine] = !fault_i[start_bank[engine]];
-        drop[engine]  = fault_i[start_bank[engine]];
+        start[engine] = !bank_flag(fault_i, start_bank[engine]);
+        drop[engine]  = bank_flag(fault_i, start_bank[engine]);
         start_count   = start_count + 1'b1;
       end
     end
@@ -177,7 +185,7 @@ module pcs_bank_map_tests
   // retires it at the end of its test, whatever the result, and in place of its retest.
   always_comb begin
     for (int unsigned engine = 0; engine < NumEngines; engine++) begin
-      held_fault[engine] = fault_i[bank_q[engine]];
+      held_fault[engine] = bank_flag(fault_i, bank_q[engine]);
       test_end[engine] = done_i[engine] && held_q[engine] && !wait_q[engine] && !again_q[engine];
       end_drop[engine] = test_end[engine] && held_fault[engine];
       pass[engine] = test_end[engine] && pass_i[engine] && !held_fault[engine];
@@ -207,7 +215,7 @@ module pcs_bank_map_tests
         alloc_bank = bank_q[engine];
       end
     end
-    head_fault = fault_i[head_bank];
+    head_fault = bank_flag(fault_i, head_bank);
   end
 
   // failure order: the allocator takes the head, failures of one cycle join in engine order

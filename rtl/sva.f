@@ -1,5 +1,6 @@
 rtl/sva/pcs_accum_checker.sv
 rtl/sva/pcs_bank_map_checker.sv
+rtl/sva/pcs_bank_map_spare_checker.sv
 rtl/sva/pcs_bank_router_checker.sv
 rtl/sva/pcs_fifo_checker.sv
 rtl/sva/pcs_march_checker.sv

@@ -17,6 +17,7 @@ rtl/pcs_bank_map_power.sv
 rtl/pcs_bank_map_slots.sv
 rtl/pcs_bank_map.sv
 rtl/sva/pcs_bank_map_checker.sv
+rtl/sva/pcs_bank_map_spare_checker.sv
 dv/unit/bank_map/tb_bank_map_power_stub.sv
 dv/unit/bank_map/tb_bank_map.sv
 dv/unit/bank_map/tb_bank_map_repair.sv

@@ -2638,8 +2638,11 @@ module tb_bank_map #(
            m_reports[index].addr
            ));
     end
-    if (u_dut.u_checker.failures != 0) begin
-      fail($sformatf("%0d checker assertions failed", u_dut.u_checker.failures));
+    if (u_dut.u_checker.failures + u_dut.u_spare_checker.failures != 0) begin
+      fail(
+          $sformatf(
+          "%0d checker assertions failed", u_dut.u_checker.failures + u_dut.u_spare_checker.failures
+          ));
     end
 
     if (errors == 0) begin
