@@ -3273,7 +3273,6 @@ static void wake_failed(int bank, long long cycle, int certain) {
 /* a retained spare woken: its check is predicted from the fault map and the flips of its retention */
 static void power_woken(int bank, long long cycle) {
   power_bank_t *state = &power.bank[bank];
-  arming_t *open = arming_open();
   long long least = cycle - (state->gated >= 0 ? state->gated : cycle);
   long long start = state->not_ready_seen >= 0 ? state->not_ready_seen : power.boot_done;
   long long most = cycle + PWR_CHECK_LATE - (start >= 0 ? start : 0);
@@ -3284,10 +3283,6 @@ static void power_woken(int bank, long long cycle) {
   state->wake_seq = state->test_seq;
   state->wake_judged = 0;
   state->ready_from = -1;
-  if (open != NULL && open->chosen >= 0 && open->chosen != bank && ctrl_held(0, 1, cycle - PWR_SLACK) &&
-      open->chosen_last >= cycle - PWR_CHOICE_HOLD && power.bank[open->chosen].error == 0) {
-    power_fail("%lld: bank %d woken while bank %d is the chosen spare", cycle, bank, open->chosen);
-  }
   if (state->error) {
     state->wake_outcome = -2;
     return;
@@ -4792,7 +4787,19 @@ static int pst_gating(void) {
   failures += pst_expect("wake of the chosen spare", 0);
   failures += pst_check(pcs_model_power_value(MODEL_PWR_WAKE_CHECKS) != 1, __LINE__);
   pst_pin(8, 0, 1, 1, 3430);
+  failures += pst_expect("wake of a spare that is not chosen, before the next view of the choice", 0);
+  pst_read(PCS_ROT_STATUS_OFFSET, pst_rot(1, 1, 1, 9), 3460);
   failures += pst_expect("wake of a spare that is not chosen", 1);
+
+  /* spare 9, on, used by an exchange that no read saw, and spare 8 woken for the next arming */
+  pst_start(1);
+  pst_pin(8, 1, 1, 0, 3300);
+  pst_pin(8, 1, 1, 1, 3320);
+  pst_read(PCS_ROT_STATUS_OFFSET, pst_rot(1, 1, 1, 9), 3400);
+  pst_pin(8, 0, 1, 1, 4500);
+  pst_pin(8, 0, 1, 0, 4520);
+  pst_read(PCS_ROT_STATUS_OFFSET, pst_rot(1, 3, 1, 8), 4600);
+  failures += pst_expect("wake for an arming after an exchange no read saw", 0);
 
   /* the chosen spare left in retention */
   pst_start(100);
