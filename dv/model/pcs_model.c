@@ -3473,8 +3473,9 @@ static void pace_judge(arming_t *next) {
   if (start < 0) {
     return;
   }
+  /* the timer runs from the previous arming and meets the pace in force at this one */
   timer = next->hi - start;
-  pace = pace_bound(start, next->hi, 0);
+  pace = pace_bound(next->lo, next->hi, 0);
   if (pace == 0) {
     return;
   }
@@ -4628,10 +4629,13 @@ static int pst_boot(void) {
 static int pst_pace(void) {
   int failures = 0;
 
-  /* a pace of 102,400 cycles: bank 1 armed at 3,300 and exchanged, bank 3 armed 5,000 cycles later */
+  /* a pace of 102,400 cycles: bank 1, suspect, armed at 3,300 and exchanged, bank 3 armed 5,000 cycles
+     later */
   pst_start(100);
   pst_read(PCS_ROT_STATUS_OFFSET, pst_rot(0, 0, 0, 0), 3290);
   pst_read(PCS_ROT_STATUS_OFFSET, pst_rot(1, 1, 1, 9), 3300);
+  pst_read(PCS_BANK_STATE_OFFSET(1),
+           pst_state(PCS_ROLE_READOUT, 0, 0) | 1u << PCS_BANK_STATE_ARMED_SHIFT | 1u << PCS_BANK_STATE_SUSPECT_SHIFT, 3303);
   pst_states[1] = pst_state(PCS_ROLE_TESTING, 0, 0);
   pst_states[9] = pst_state(PCS_ROLE_READOUT, 0, 1);
   pst_snapshot(5000);
@@ -4641,9 +4645,11 @@ static int pst_pace(void) {
   pst_read(PCS_BANK_STATE_OFFSET(3), pst_state(PCS_ROLE_READOUT, 1, 0) | 1u << PCS_BANK_STATE_ARMED_SHIFT, 8310);
   failures += pst_expect("arming before the pace, no suspect bank", 1);
 
-  /* the same with bank 3 suspect */
+  /* the same with both banks suspect */
   pst_start(100);
   pst_read(PCS_ROT_STATUS_OFFSET, pst_rot(1, 1, 1, 9), 3300);
+  pst_read(PCS_BANK_STATE_OFFSET(1),
+           pst_state(PCS_ROLE_READOUT, 0, 0) | 1u << PCS_BANK_STATE_ARMED_SHIFT | 1u << PCS_BANK_STATE_SUSPECT_SHIFT, 3303);
   pst_states[1] = pst_state(PCS_ROLE_TESTING, 0, 0);
   pst_states[9] = pst_state(PCS_ROLE_READOUT, 0, 1);
   pst_snapshot(5000);
@@ -4656,6 +4662,8 @@ static int pst_pace(void) {
   /* after the pace: no fault; an early arming found only from its exchange is judged too */
   pst_start(100);
   pst_read(PCS_ROT_STATUS_OFFSET, pst_rot(1, 1, 1, 9), 3300);
+  pst_read(PCS_BANK_STATE_OFFSET(1),
+           pst_state(PCS_ROLE_READOUT, 0, 0) | 1u << PCS_BANK_STATE_ARMED_SHIFT | 1u << PCS_BANK_STATE_SUSPECT_SHIFT, 3303);
   pst_states[1] = pst_state(PCS_ROLE_TESTING, 0, 0);
   pst_states[9] = pst_state(PCS_ROLE_READOUT, 0, 1);
   pst_snapshot(5000);
@@ -4703,10 +4711,11 @@ static int pst_pace(void) {
 
 static int pst_choice(void) {
   int failures = 0;
+  const unsigned armed = 1u << PCS_BANK_STATE_ARMED_SHIFT;
 
-  /* spare 9 (test_seq 1) passed before spare 8 (test_seq 3) and is chosen and used */
-  pst_start(100);
-  pst_read(PCS_ROT_STATUS_OFFSET, pst_rot(1, 1, 1, 9), 3300);
+  /* a pace of 1,024 cycles; spare 9 (test_seq 1) passed before spare 8 (test_seq 3), is chosen and used */
+  pst_start(1);
+  pst_read(PCS_ROT_STATUS_OFFSET, pst_rot(1, 1, 1, 9), 4300);
   pst_states[1] = pst_state(PCS_ROLE_TESTING, 0, 0);
   pst_states[9] = pst_state(PCS_ROLE_READOUT, 0, 1);
   pst_snapshot(5000);
@@ -4714,27 +4723,28 @@ static int pst_choice(void) {
   failures += pst_check(pcs_model_power_value(MODEL_PWR_CHOICES) < 1 || pcs_model_power_value(MODEL_PWR_EXCHANGES) < 1, __LINE__);
 
   /* no spare chosen well after the arming */
-  pst_start(100);
-  pst_read(PCS_ROT_STATUS_OFFSET, pst_rot(0, 0, 0, 0), 3290);
-  pst_read(PCS_ROT_STATUS_OFFSET, pst_rot(1, 1, 1, 9), 3300);
-  pst_read(PCS_ROT_STATUS_OFFSET, pst_rot(1, 1, 1, 9), 3400);
+  pst_start(1);
+  pst_read(PCS_ROT_STATUS_OFFSET, pst_rot(0, 0, 0, 0), 4290);
+  pst_read(PCS_ROT_STATUS_OFFSET, pst_rot(1, 1, 1, 9), 4300);
+  pst_read(PCS_ROT_STATUS_OFFSET, pst_rot(1, 1, 1, 9), 4400);
   failures += pst_expect("spare chosen at the arming", 0);
-  pst_start(100);
-  pst_read(PCS_ROT_STATUS_OFFSET, pst_rot(0, 0, 0, 0), 3290);
-  pst_read(PCS_ROT_STATUS_OFFSET, pst_rot(1, 1, 0, 0), 3300);
-  pst_read(PCS_ROT_STATUS_OFFSET, pst_rot(1, 1, 0, 0), 3400);
+  pst_start(1);
+  pst_read(PCS_ROT_STATUS_OFFSET, pst_rot(0, 0, 0, 0), 4290);
+  pst_read(PCS_ROT_STATUS_OFFSET, pst_rot(1, 1, 0, 0), 4300);
+  pst_read(PCS_ROT_STATUS_OFFSET, pst_rot(1, 1, 0, 0), 4400);
   failures += pst_expect("no spare chosen", 1);
 
   /* spare 8 chosen instead */
-  pst_start(100);
-  pst_read(PCS_ROT_STATUS_OFFSET, pst_rot(0, 0, 0, 0), 3290);
-  pst_read(PCS_ROT_STATUS_OFFSET, pst_rot(1, 1, 1, 8), 3300);
-  pst_snapshot(3400);
+  pst_start(1);
+  pst_read(PCS_ROT_STATUS_OFFSET, pst_rot(0, 0, 0, 0), 4290);
+  pst_read(PCS_ROT_STATUS_OFFSET, pst_rot(1, 1, 1, 8), 4300);
+  pst_states[1] |= armed;
+  pst_snapshot(4400);
   failures += pst_expect("younger spare chosen", 1);
 
   /* spare 9 chosen, spare 8 used */
-  pst_start(100);
-  pst_read(PCS_ROT_STATUS_OFFSET, pst_rot(1, 1, 1, 9), 3300);
+  pst_start(1);
+  pst_read(PCS_ROT_STATUS_OFFSET, pst_rot(1, 1, 1, 9), 4300);
   pst_states[1] = pst_state(PCS_ROLE_TESTING, 0, 0);
   pst_states[8] = pst_state(PCS_ROLE_READOUT, 0, 3);
   pst_snapshot(5000);
@@ -4742,7 +4752,7 @@ static int pst_choice(void) {
 
   /* without a view of the choice, the exchange itself must use the oldest spare that was certainly
      ready at the arming: both were seen ready before bank 1 was seen in service unarmed */
-  pst_start(100);
+  pst_start(1);
   pst_snapshot(4000);
   pst_states[1] = pst_state(PCS_ROLE_TESTING, 0, 0);
   pst_states[8] = pst_state(PCS_ROLE_READOUT, 0, 3);
@@ -4824,9 +4834,9 @@ static int pst_gating(void) {
 static int pst_wake(void) {
   int failures = 0;
 
-  /* spare 9 retained for 20,000 cycles: a stuck cell at word 100 reading 1, and a leaky cell at word 700
-     losing 0 after 5,000 cycles, fail its wake check at word 100 */
-  pst_start(100);
+  /* spare 9 retained for 20,000 cycles, with a pace of 10,240: a leaky cell at word 700 losing 0 after
+     5,000 cycles fails its wake check */
+  pst_start(10);
   pcs_model_report_clear();
   pcs_model_power_fault(9, MARCH_FAULT_RETENTION, 700, 3, 700, 3, 0, 0, 5000);
   failures += pst_check(pcs_model_power_expect_wake(9, 4000) != 1 || pcs_model_power_expect_wake(9, 6000) != 0, __LINE__);
@@ -4844,7 +4854,7 @@ static int pst_wake(void) {
   failures += pst_expect("wake check passed, expected to fail", 1);
 
   /* a flip during retention of a word in spare row 0, which holds row 4 of bank 8 */
-  pst_start(100);
+  pst_start(1);
   pcs_model_report_clear();
   pcs_model_power_retention_flip(8, 32 * 32 + 5, 1ll << 9);
   pst_pin(8, 1, 1, 0, 3300);
@@ -4854,6 +4864,7 @@ static int pst_wake(void) {
   failures += pst_check(pcs_model_power_value(MODEL_PWR_WAKE_FAILS) != 0, __LINE__);
   pst_pin(8, 0, 1, 0, 5020);
   pst_states[8] = pst_state(PCS_ROLE_READY, 0, 3);
+  pst_states[1] |= 1u << PCS_BANK_STATE_ARMED_SHIFT;
   pst_snapshot(7000);
   failures += pst_expect("flip in an unused spare row", 0);
   return failures;
