@@ -3476,6 +3476,10 @@ static void pace_judge(arming_t *next) {
   /* the timer runs from the previous arming and meets the pace in force at this one */
   timer = next->hi - start;
   pace = pace_bound(next->lo, next->hi, 0);
+  if (model.verbose > 0) {
+    printf("model: arming of bank %d after %lld and by %lld%s, at most %lld cycles after the previous one, pace %lld\n",
+           next->bank, next->lo, next->hi, next->inferred ? " (from its exchange)" : "", timer, pace);
+  }
   if (pace == 0) {
     return;
   }
@@ -3970,6 +3974,17 @@ static void power_judge_snapshot(const unsigned *last, const unsigned *now, long
     state->role = (int)role;
     state->owner = (int)field(now[bank], PCS_BANK_STATE_OWNER_SHIFT, PCS_BANK_STATE_OWNER_WIDTH);
     state->test_seq = seq;
+  }
+  /* one chosen spare at most */
+  {
+    int chosen = 0;
+    for (bank = 0; bank < power.banks; bank++) {
+      chosen += ((power.snapshot_power_mask >> bank) & 1ull) &&
+                ((power.snapshot_power[bank] >> PCS_BANK_POWER_CHOSEN_SHIFT) & 1u);
+    }
+    if (chosen > 1) {
+      power_fail("%lld: %d banks show BANK_POWER.chosen in one stable snapshot", cycle, chosen);
+    }
   }
   power.snapshot_power_mask = 0;
   power.none_seen_before = power.none_seen;
@@ -4741,6 +4756,13 @@ static int pst_choice(void) {
   pst_states[1] |= armed;
   pst_snapshot(4400);
   failures += pst_expect("younger spare chosen", 1);
+
+  /* two chosen spares in one snapshot */
+  pst_start(1);
+  pcs_model_power_snapshot(8, 1 << PCS_BANK_POWER_CHOSEN_SHIFT);
+  pcs_model_power_snapshot(9, 1 << PCS_BANK_POWER_CHOSEN_SHIFT);
+  pst_snapshot(4000);
+  failures += pst_expect("two chosen spares", 1);
 
   /* spare 9 chosen, spare 8 used */
   pst_start(1);
