@@ -1561,7 +1561,8 @@ cycles. The pace in force is:
   length, or ``1024 * PWR_PACE`` while no slot length has been measured.
 
 The slot length is measured on the lowest-numbered channel whose current slot
-is enabled. It is the number of cycles from one slot start of that channel to
+is enabled (``CH_STATE.enable``), so the slot start at which a channel becomes
+the lowest enabled one only starts its measure. It is the number of cycles from one slot start of that channel to
 the next, taken at the second of them and held until the next one is taken.
 When the lowest enabled channel changes, measuring restarts at its next slot
 start, and the last measured length stays in force until then. The measure
@@ -1698,7 +1699,10 @@ Boot starts with a power phase (``BOOT_STATUS.phase`` 5) before the clear,
 with every request low. It ends in the first cycle in which the synchronized
 acknowledge of every bank that has not failed has been low for 1,024
 consecutive cycles (the reset value of ``PWR_TIMEOUT``). An acknowledge that
-rises restarts the count when it falls again. A bank whose synchronized
+rises restarts the count when it falls again. A bank found dead does not
+restart the count, which goes on over the remaining banks. The reference
+store clear starts in the first cycle after reset, in parallel with the power
+phase. A bank whose synchronized
 acknowledge stays high for 1,024 consecutive cycles, or rises a second time in
 the phase, did not come up: a power error with reason 5 is logged, its
 request stays low until reset, and it is left out of the clear and the boot
