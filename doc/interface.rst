@@ -1561,8 +1561,9 @@ cycles. The pace in force is:
   length, or ``1024 * PWR_PACE`` while no slot length has been measured.
 
 The slot length is measured on the lowest-numbered channel whose current slot
-is enabled (``CH_STATE.enable``), so the slot start at which a channel becomes
-the lowest enabled one only starts its measure. It is the number of cycles from one slot start of that channel to
+is enabled (``CH_STATE.enable``, the enable in force before the slot start).
+The slot start at which a channel's slot becomes enabled therefore does not
+count, and its first measure is taken at its third slot start. It is the number of cycles from one slot start of that channel to
 the next, taken at the second of them and held until the next one is taken.
 When the lowest enabled channel changes, measuring restarts at its next slot
 start, and the last measured length stays in force until then. The measure
