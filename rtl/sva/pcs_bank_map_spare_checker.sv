@@ -529,6 +529,12 @@ module pcs_bank_map_spare_checker
     ))
     else flag($sformatf("bank %0d request changed between retention and power-off", bank));
 
+    // a bank in service is never asked to power down, so its request stays low from the cycle
+    // of its exchange on
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        role_q[bank] == RoleAccum || role_q[bank] == RoleReadout |-> power_want[bank] == WantOn)
+    else flag($sformatf("bank %0d in service asked to power down", bank));
+
     // a bank with a power error never returns to ready
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         power_fault[bank] && role_q[bank] != RoleReady |=> role_q[bank] != RoleReady)

@@ -106,6 +106,11 @@ module pcs_power_checker
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         past_valid |-> req[bank] == (state[bank] inside {PowerEntering, PowerOff}));
 
+    // the bank map takes a spare for an exchange only while it shows on, so on must fall in the
+    // cycle in which the request rises
+    a_on_request_low :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) req[bank] |-> !on[bank]);
+
     // every error is held until reported, and reported once
     a_pending_faulted :
     assert property (@(posedge clk_i) disable iff (!rst_ni) pending[bank] |-> fault[bank]);
