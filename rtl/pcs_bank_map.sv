@@ -524,6 +524,8 @@ module pcs_bank_map
       .addr_o          (err.addr),
       .syndrome_o      (err.syndrome),
       .retire_pending_o(retire_pending),
+      .retire_valid_o  (repair.free),
+      .retire_bank_o   (repair.free_bank),
       .overrun_lost_o  (report_overrun_lost)
   );
 

@@ -16,6 +16,8 @@ module pcs_bank_map_report
     output ref_addr_t                    addr_o,
     output check_t                       syndrome_o,
     output logic       [   NumBanks-1:0] retire_pending_o,
+    output logic                         retire_valid_o,
+    output bank_id_t                     retire_bank_o,
     output logic                         overrun_lost_o
 );
 
@@ -35,6 +37,7 @@ module pcs_bank_map_report
   bank_id_t overrun_pick_bank;
 
   logic valid_q;
+  logic retire_valid_q;
   err_class_e class_q;
   mem_id_t mem_q;
   ref_addr_t addr_q;
@@ -80,6 +83,7 @@ module pcs_bank_map_report
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       valid_q <= 1'b0;
+      retire_valid_q <= 1'b0;
       class_q <= ErrRetire;
       mem_q <= '0;
       addr_q <= '0;
@@ -88,6 +92,7 @@ module pcs_bank_map_report
       overrun_pending_q <= '0;
     end else begin
       valid_q <= retire_any || no_spare_any || (|overrun_any);
+      retire_valid_q <= retire_any;
       retire_pending_q <= (retire_pending_q & ~retire_pick) | retire_i;
       no_spare_pending_q <= no_spare_any && retire_any;
       overrun_pending_q <= overrun_any;
@@ -122,6 +127,8 @@ module pcs_bank_map_report
   assign addr_o = addr_q;
   assign syndrome_o = '0;
   assign retire_pending_o = retire_pending_q;
+  assign retire_valid_o = retire_valid_q;
+  assign retire_bank_o = bank_id_t'(mem_q);
   assign overrun_lost_o = |(overrun_i & overrun_pending_q);
 
 endmodule

@@ -340,6 +340,8 @@ module pcs_boot
   assign alloc_repair.take_engine = active ? boot_take_engine : map_repair.take_engine;
   assign alloc_repair.take_bank = active ? boot_take_bank : map_repair.take_bank;
   assign alloc_repair.take_retest = active ? boot_take_retest : map_repair.take_retest;
+  assign alloc_repair.free = !active && map_repair.free;
+  assign alloc_repair.free_bank = map_repair.free_bank;
   assign map_repair.verdict = !active && alloc_repair.verdict;
   assign map_repair.retest = alloc_repair.retest;
   assign map_repair.bank = alloc_repair.bank;

@@ -51,6 +51,7 @@ module pcs_repair
   logic [FreeWidth-1:0] free_count;
   entry_set_t free_pick;
   entry_set_t bank_entries;
+  entry_set_t free_entries;
   logic fits;
   logic retire;
   logic alloc_last;
@@ -71,6 +72,7 @@ module pcs_repair
   always_comb begin
     for (int unsigned entry = 0; entry < CamEntries; entry++) begin
       bank_entries[entry] = valid_q[entry] && (bank_q[entry] == map.take_bank);
+      free_entries[entry] = valid_q[entry] && (bank_q[entry] == map.free_bank);
     end
   end
 
@@ -105,6 +107,9 @@ module pcs_repair
     end
     if (retire) begin
       valid_d = valid_d & ~bank_entries;
+    end
+    if (map.free) begin
+      valid_d = valid_d & ~free_entries;
     end
   end
 

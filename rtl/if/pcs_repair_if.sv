@@ -11,6 +11,11 @@ interface pcs_repair_if #(
   bank_id_t                     take_bank;
   logic                         take_retest;
 
+  // retired bank whose entries are freed, a one-cycle pulse, for retirements the allocator did not
+  // decide
+  logic                         free;
+  bank_id_t                     free_bank;
+
   // verdict on the failed test taken last, a one-cycle pulse
   logic                         verdict;
   logic                         retest;
@@ -21,6 +26,8 @@ interface pcs_repair_if #(
       input take_engine,
       input take_bank,
       input take_retest,
+      input free,
+      input free_bank,
       output verdict,
       output retest,
       output bank
@@ -31,6 +38,8 @@ interface pcs_repair_if #(
       output take_engine,
       output take_bank,
       output take_retest,
+      output free,
+      output free_bank,
       input verdict,
       input retest,
       input bank

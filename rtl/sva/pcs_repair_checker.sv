@@ -6,11 +6,14 @@ module pcs_repair_checker
     input logic                        take,
     input bank_id_t                    take_bank,
     input logic                        take_retest,
+    input logic                        free,
+    input bank_id_t                    free_bank,
     input logic       [CamEntries-1:0] valid_q,
     input bank_id_t   [CamEntries-1:0] bank_q,
     input bank_addr_t [CamEntries-1:0] word_q,
     input logic       [CamEntries-1:0] free_pick,
     input logic                        alloc_q,
+    input bank_id_t                    alloc_bank_q,
     input logic                        verdict_q,
     input logic                        retest_q,
     input bank_id_t                    verdict_bank_q,
@@ -103,7 +106,17 @@ module pcs_repair_checker
   ))
   else flag($sformatf("retired bank %0d keeps entries", verdict_bank_q));
 
-  // a repaired bank keeps its entries until a failed retest retires it
+  // a bank retired outside the allocator loses its entries, and never one in allocation
+  assert property (@(posedge clk_i) disable iff (!rst_ni) free |=> !has_entry(
+      valid_q, bank_q, word_q, $past(free_bank), '0, 1'b1
+  ))
+  else flag($sformatf("retired bank %0d keeps entries after its free", $past(free_bank)));
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      free |-> !(alloc_q && alloc_bank_q == free_bank))
+  else flag($sformatf("entries of bank %0d freed during its allocation", free_bank));
+
+  // a repaired bank keeps its entries until it is retired
   logic [2**BankIdWidth-1:0] repaired_q;
 
   always_ff @(posedge clk_i) begin
@@ -116,12 +129,16 @@ module pcs_repair_checker
       if (verdict_q && !retest_q) begin
         repaired_q[verdict_bank_q] <= 1'b0;
       end
+      if (free) begin
+        repaired_q[free_bank] <= 1'b0;
+      end
     end
   end
 
   for (genvar bank = 0; bank < 2 ** BankIdWidth; bank++) begin : g_bank
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        repaired_q[bank] && !(verdict_q && !retest_q && verdict_bank_q == bank_id_t'(bank)) |->
+        repaired_q[bank] && !(verdict_q && !retest_q && verdict_bank_q == bank_id_t'(bank))
+        && !(free && free_bank == bank_id_t'(bank)) |->
         has_entry(
         valid_q, bank_q, word_q, bank_id_t'(bank), '0, 1'b1
     ))
@@ -140,11 +157,14 @@ bind pcs_repair pcs_repair_checker u_checker (
     .take          (map.take),
     .take_bank     (map.take_bank),
     .take_retest   (map.take_retest),
+    .free          (map.free),
+    .free_bank     (map.free_bank),
     .valid_q       (valid_q),
     .bank_q        (bank_q),
     .word_q        (word_q),
     .free_pick     (free_pick),
     .alloc_q       (alloc_q),
+    .alloc_bank_q  (alloc_bank_q),
     .verdict_q     (verdict_q),
     .retest_q      (retest_q),
     .verdict_bank_q(verdict_bank_q),

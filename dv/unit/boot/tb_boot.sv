@@ -538,6 +538,8 @@ module tb_boot;
   logic map_take_engine;
   bank_id_t map_take_bank;
   logic map_take_retest;
+  logic map_free;
+  bank_id_t map_free_bank;
   bit scripted;
 
   logic [NumEngines-1:0] seen_busy;
@@ -564,6 +566,8 @@ module tb_boot;
   assign map_repair_bus.take_engine = map_take_engine;
   assign map_repair_bus.take_bank = map_take_bank;
   assign map_repair_bus.take_retest = map_take_retest;
+  assign map_repair_bus.free = map_free;
+  assign map_repair_bus.free_bank = map_free_bank;
 
   always @(negedge clk) begin
     if (!scripted) begin
@@ -580,9 +584,12 @@ module tb_boot;
         map_take_engine <= 1'($urandom);
         map_take_bank <= bank_id_t'($urandom_range(0, NumBanks - 1));
         map_take_retest <= 1'($urandom);
+        map_free <= ($urandom_range(0, 7) == 0);
+        map_free_bank <= bank_id_t'($urandom_range(0, NumBanks - 1));
       end else begin
         map_start <= '0;
         map_take  <= 1'b0;
+        map_free  <= 1'b0;
       end
     end
   end
@@ -595,6 +602,7 @@ module tb_boot;
         end
       end
       if (map_repair_bus.verdict) fail("bank map sees a verdict during boot");
+      if (alloc_repair_bus.free) fail("allocator sees a free from the bank map during boot");
     end
   end
 
@@ -1341,6 +1349,17 @@ module tb_boot;
     end
     if (!map_repair_bus.verdict || int'(map_repair_bus.bank) != bank)
       fail("verdict not passed to the bank map");
+
+    // a free of a retired bank reaches the allocator
+    @(negedge clk);
+    map_free <= 1'b1;
+    map_free_bank <= bank_id_t'(bank);
+    @(posedge clk);
+    #1;
+    if (!alloc_repair_bus.free || int'(alloc_repair_bus.free_bank) != bank)
+      fail("free not passed to the allocator");
+    @(negedge clk);
+    map_free <= 1'b0;
     wait_cycles(2);
     scripted = 1'b0;
   endtask

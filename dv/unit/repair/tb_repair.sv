@@ -61,17 +61,17 @@ module tb_repair;
       .NumChannels(NumChannels),
       .NumBanks   (NumBanks)
   ) u_router (
-      .clk_i      (clk),
-      .rst_ni     (rst_n),
-      .role       (role_bus),
-      .accum      (accum_bus),
-      .readout    (readout_bus),
-      .march      (march_bus),
-      .inject     (inject_bus),
-      .init_done_o(init_done),
-      .cam        (cam_bus),
-      .rowmap     (rowmap_bus),
-      .power      (power_bus),
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .role         (role_bus),
+      .accum        (accum_bus),
+      .readout      (readout_bus),
+      .march        (march_bus),
+      .inject       (inject_bus),
+      .init_done_o  (init_done),
+      .cam          (cam_bus),
+      .rowmap       (rowmap_bus),
+      .power        (power_bus),
       .clear_start_i(1'b1),
       .clear_skip_i ('0)
   );
@@ -131,6 +131,8 @@ module tb_repair;
   logic take_engine;
   bank_id_t take_bank;
   logic take_retest;
+  logic free;
+  bank_id_t free_bank;
 
   for (genvar engine = 0; engine < NumSpares; engine++) begin : g_engine
     assign test_bus[engine].start = 1'b0;
@@ -147,6 +149,8 @@ module tb_repair;
   assign repair_bus.take_engine = take_engine;
   assign repair_bus.take_bank = take_bank;
   assign repair_bus.take_retest = take_retest;
+  assign repair_bus.free = free;
+  assign repair_bus.free_bank = free_bank;
 
   // engines used here: the accumulate engine of channel 0 and both march engines
   logic accum_rd_en;
@@ -414,6 +418,28 @@ module tb_repair;
     check_view();
   endtask
 
+  // a bank retired outside the allocator, as for a power error: its entries are freed, the
+  // others kept, and no verdict or report follows
+  task automatic retire_outside(int for_bank, string label);
+    int verdicts_before;
+    verdicts_before = verdicts;
+    reports.delete();
+    @(posedge clk);
+    free <= 1'b1;
+    free_bank <= bank_id_t'(for_bank);
+    @(posedge clk);
+    free <= 1'b0;
+    free_bank <= bank_id_t'($urandom());
+    wait_cycles(2);
+    model_free_bank(for_bank);
+    m_retest[for_bank] = 0;
+    $display("%s: bank %0d freed, %0d entries free", label, for_bank, model_free());
+    if (verdicts != verdicts_before || reports.size() != 0) begin
+      fail($sformatf("%s: a free gave a verdict or a report", label));
+    end
+    check_view();
+  endtask
+
   // bank port traffic: one request per call, checked BankReadLatency cycles later
   task automatic bank_write(int for_bank, int addr, word_t data);
     if (for_bank == AccumBank) begin
@@ -492,6 +518,8 @@ module tb_repair;
     take_engine = 1'b0;
     take_bank = '0;
     take_retest = 1'b0;
+    free = 1'b0;
+    free_bank = '0;
     fail_count = '0;
     fail_overflow = '0;
     fail_word = '0;
@@ -622,6 +650,15 @@ module tb_repair;
     words = '{20, 21, 22};
     failing_test(0, FirstSpare, words, 1'b0, 1'b1, "reuse");
     write_read(FirstSpare, 21, 55'h55, 55'h55, "reused entry");
+
+    // a repaired bank retired outside the allocator loses its entries and the other bank keeps
+    // its own; a free of a bank without entries changes nothing
+    words = '{500, 501};
+    failing_test(1, AccumBank, words, 1'b0, 1'b1, "repair before a power error");
+    retire_outside(AccumBank, "power error retirement");
+    if (model_count(AccumBank) != 0 || model_count(FirstSpare) == 0) fail("wrong entries freed");
+    retire_outside(SecondSpare, "free without entries");
+    write_read(FirstSpare, 21, 55'h66, 55'h66, "entry kept over a free");
 
     // the last spare fails its retest: retired, every entry of it freed
     failing_test(0, FirstSpare, '{40}, 1'b0, 1'b0, "last spare");
