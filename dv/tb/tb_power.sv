@@ -103,7 +103,7 @@ module tb_power #(
   int phase_high_run[NumBanks];
   int phase_rises[NumBanks];
   bit phase_sync[NumBanks];
-  int phase_low_run;
+  int phase_low_run[NumBanks];
   bit in_phase;
 
   function automatic longint unsigned next_random();
@@ -239,10 +239,11 @@ module tb_power #(
     return settled;
   endfunction
 
-  // one cycle of the boot power phase: every bank that has not failed must show its acknowledge
-  // low for 1,024 cycles in a row; one that stays high that long or rises twice did not come up
+  // one cycle of the boot power phase: it ends once every bank that has not failed has shown its
+  // acknowledge low for 1,024 cycles in a row; a bank that shows it high that long, or rises twice,
+  // did not come up and no longer counts
   function automatic void phase_step(bit in_reset, bit was_reset);
-    bit any_high;
+    bit settled;
     if (in_reset) begin
       in_phase = 1'b0;
       phase_start = -1;
@@ -253,9 +254,9 @@ module tb_power #(
     if (was_reset) begin
       in_phase = 1'b1;
       phase_start = cycle;
-      phase_low_run = 0;
       for (int bank = 0; bank < NumBanks; bank++) begin
         phase_high_run[bank] = 0;
+        phase_low_run[bank] = 0;
         phase_rises[bank] = 0;
         phase_sync[bank] = 1'b0;
       end
@@ -263,7 +264,7 @@ module tb_power #(
     if (!in_phase) begin
       return;
     end
-    any_high = 1'b0;
+    settled = 1'b1;
     for (int bank = 0; bank < NumBanks; bank++) begin
       bit seen;
       if (phase_dead[bank]) begin
@@ -274,15 +275,15 @@ module tb_power #(
         phase_rises[bank]++;
       end
       phase_high_run[bank] = seen ? phase_high_run[bank] + 1 : 0;
+      phase_low_run[bank] = seen ? 0 : phase_low_run[bank] + 1;
       phase_sync[bank] = seen;
       if (phase_rises[bank] >= 2 || phase_high_run[bank] >= PhaseCycles) begin
         phase_dead[bank] = 1'b1;
-      end else if (seen) begin
-        any_high = 1'b1;
+      end else if (phase_low_run[bank] < PhaseCycles) begin
+        settled = 1'b0;
       end
     end
-    phase_low_run = any_high ? 0 : phase_low_run + 1;
-    if (phase_low_run >= PhaseCycles) begin
+    if (settled) begin
       phase_end = cycle;
       in_phase  = 1'b0;
     end

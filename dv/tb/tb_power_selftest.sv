@@ -369,14 +369,12 @@ module tb_power_selftest;
     wait_cycles(1);
     start = power.phase_start;
     wait_cycles(2200);
-    check(
-        power.phase_dead == 8 && power.phase_end >= start + 2046 && power.phase_end <= start + 2050,
-        $sformatf(
-        "held bank: phase from %0d ended at %0d, dead 0x%0x",
-        start,
-        power.phase_end,
-        power.phase_dead
-        ));
+    check(power.phase_dead == 8 && power.phase_end == start + 1023, $sformatf(
+          "held bank: phase from %0d ended at %0d, dead 0x%0x",
+          start,
+          power.phase_end,
+          power.phase_dead
+          ));
     power.high_at_reset[0] = 100;
     apply_reset(3);
     power.plan_spurious(0, cycle + 300, 50);
