@@ -382,6 +382,7 @@ task automatic check_boot_phases();
   longint power_end = boot_power_end();
   int last = BootPhasePower;
   bit fuse_seen = 1'b0;
+  longint widest_gap = 0;
   string trail = "";
   if (boot_samples.size() == 0) begin
     tb_error("BOOT_STATUS never read during boot");
@@ -440,6 +441,9 @@ task automatic check_boot_phases();
     if (sample.test_run && !boot_test) begin
       tb_error($sformatf("BOOT_STATUS.test_run set at %0d with the strap low", sample.done));
     end
+    if (index > 0 && sample.done - boot_samples[index-1].done > widest_gap) begin
+      widest_gap = sample.done - boot_samples[index-1].done;
+    end
     last = sample.phase;
   end
   $display("BOOT_STATUS phases (phase@cycles after reset):%s", trail);
@@ -447,7 +451,8 @@ task automatic check_boot_phases();
     tb_error($sformatf("BOOT_STATUS.phase %0d in the first cycles after reset",
                        boot_samples[0].phase));
   end
-  if (!fuse_seen && fuse.load_end - fuse.first_request >= 8) begin
+  // a fuse phase shorter than the polling gap may fall between two reads
+  if (!fuse_seen && fuse.load_end - fuse.first_request >= widest_gap + 8) begin
     tb_error("BOOT_STATUS never showed the fuse phase");
   end
 endtask
