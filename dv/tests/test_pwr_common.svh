@@ -224,12 +224,8 @@ task automatic pwr_check_counts(input string what, input int wake_fails = -1,
   int unsigned wakes;
   int unsigned fails;
   int unsigned power_errors;
-  int pin_gatings = 0;
-  int pin_wakes = 0;
-  for (int bank = 0; bank < NumBanks; bank++) begin
-    pin_gatings += power.gatings[bank];
-    pin_wakes += power.wakes[bank];
-  end
+  int pin_gatings = pwr_pin_rises;
+  int pin_wakes = pwr_pin_falls;
   read_power_counts(gatings, wakes, fails, power_errors);
   $display("%s: PWR_GATINGS %0d PWR_WAKES %0d PWR_WAKE_FAILS %0d PWR_ERRORS %0d, pins %0d rises %0d falls",
            what, gatings, wakes, fails, power_errors, pin_gatings, pin_wakes);
@@ -385,8 +381,11 @@ task automatic pwr_check_errors(input string what);
   end
 endtask
 
-// the power pins to the model at every change, sampled at the rising edge like its other inputs
+// the power pins to the model at every change, sampled at the rising edge like its other inputs;
+// request edges since the last reset are counted for the counter registers
 bit pwr_feed_on;
+int pwr_pin_rises;
+int pwr_pin_falls;
 task automatic pwr_feed_pins();
   if (pwr_feed_on) begin
     return;
@@ -399,6 +398,15 @@ task automatic pwr_feed_pins();
       logic [NumBanks-1:0] last_ack = 'x;
       forever begin
         @(posedge clk);
+        if (rst_n !== 1'b1) begin
+          pwr_pin_rises = 0;
+          pwr_pin_falls = 0;
+        end else if (bank_pwr_req !== last_req) begin
+          for (int bank = 0; bank < NumBanks; bank++) begin
+            pwr_pin_rises += bank_pwr_req[bank] === 1'b1 && last_req[bank] === 1'b0;
+            pwr_pin_falls += bank_pwr_req[bank] === 1'b0 && last_req[bank] === 1'b1;
+          end
+        end
         if (bank_pwr_req !== last_req || bank_pwr_ret !== last_ret || bank_pwr_ack !== last_ack) begin
           for (int bank = 0; bank < NumBanks; bank++) begin
             pcs_model_power_pin(bank, int'(bank_pwr_req[bank] === 1'b1),

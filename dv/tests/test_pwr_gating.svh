@@ -25,12 +25,10 @@ task automatic test_pwr_gating();
   end
   tests_done(done_before);
   power_clear_stats();
-  start_sampler(600);
   pwr_monitor_start(1'b1);
   stop_at = cycle + 240_000;
   wait_until(stop_at);
   tests_done(done_after);
-  stop_sampler();
   pwr_monitor_stop();
 
   // every spare in the run was put into retention between its test and its arming

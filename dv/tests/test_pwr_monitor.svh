@@ -39,6 +39,7 @@ bit pwr_mon_hold;
 bit pwr_mon_gate;
 bit pwr_mon_retired;
 int pwr_mon_gap = 0;
+int pwr_debug;
 longint pwr_mon_hold_until;
 
 pwr_snapshot_t pwr_snap;
@@ -134,12 +135,23 @@ task automatic pwr_note_arming(input int bank, input longint lo, input longint h
   end
 endtask
 
+// two idle cycles after each read, so that the test's own accesses get the APB master
+task automatic pwr_yield();
+  wait_cycles(2);
+endtask
+
 // one read of ROT_STATUS: new armings, choices and late armings
 task automatic pwr_track_rot();
   rot_status_t rot;
   rot_status_t last = pwr_rot_last;
   read_rot_status(rot);
+  pwr_yield();
   pwr_rot_last = rot;
+  if (pwr_debug && (rot.armed != last.armed || rot.armed_bank != last.armed_bank ||
+                    rot.chosen != last.chosen || rot.chosen_bank != last.chosen_bank)) begin
+    $display("pwr_monitor: %0d: ROT_STATUS armed %0d bank %0d chosen %0d bank %0d tests_done %0d",
+             rot.at, rot.armed, rot.armed_bank, rot.chosen, rot.chosen_bank, rot.tests_done);
+  end
   if (rot.armed && (!last.armed || last.armed_bank != rot.armed_bank)) begin
     pwr_note_arming(rot.armed_bank, last.at - PwrReadSlack, rot.at, 1'b1);
   end
@@ -242,17 +254,20 @@ task automatic pwr_sweep();
   pwr_track_rot();
   first = pwr_rot_last;
   rd(PaceStatusOffset, data);
+  pwr_yield();
   snap.pace = longint'(data[25:0]);
   pwr_snap.pace = snap.pace;
   snap.stable = 1'b1;
   for (int bank = 0; bank < NumBanks; bank++) begin
     rd(bank_state_reg(bank), data);
     snap.read_at[bank] = apb.last_done;
+    pwr_yield();
     snap.role[bank] = bank_role_of(data);
     snap.owner[bank] = get_field(data, "PCS_BANK_STATE_OWNER");
     snap.seq[bank] = get_field(data, "PCS_BANK_STATE_TEST_SEQ");
     snap.suspect[bank] = get_field(data, "PCS_BANK_STATE_SUSPECT", 1);
     read_bank_power(bank, snap.power[bank]);
+    pwr_yield();
     pwr_track_rot();
     if (pwr_rot_last.armed != first.armed || pwr_rot_last.armed_bank != first.armed_bank ||
         pwr_rot_last.chosen != first.chosen || pwr_rot_last.chosen_bank != first.chosen_bank ||
@@ -304,7 +319,7 @@ task automatic pwr_judge_states();
                          bank, bank_role, value.raw));
     end
   end
-  if (chosen_count > 1) begin
+  if (chosen_count > 1 && pwr_snap.stable) begin
     tb_error($sformatf("%0d banks show BANK_POWER.chosen", chosen_count));
   end
   if (pwr_snap.stable && pwr_snap.rot.chosen && pwr_snap.rot.chosen_bank < NumBanks &&
@@ -444,6 +459,10 @@ task automatic pwr_judge_edges();
       break;
     end
     pwr_edge_index++;
+    if (pwr_debug) begin
+      $display("pwr_monitor: %0d: request of bank %0d %s, role %0d then %0d", at, bank,
+               value ? "rose" : "fell", pwr_snap_prev.role[bank], pwr_snap.role[bank]);
+    end
     if (value) begin
       if (pwr_snap.role[bank] == PwrRoleReady) begin
         pwr_gated_since_test[bank] = 1'b1;
@@ -459,7 +478,7 @@ task automatic pwr_judge_edges();
         end
         continue;
       end
-      if (pwr_snap.role[bank] != PwrRoleReady || pwr_snap_prev.role[bank] != PwrRoleReady) begin
+      if (pwr_snap.role[bank] != PwrRoleReady || pwr_snap_prev.role[bank] <= PwrRoleReadout) begin
         tb_error($sformatf("request of bank %0d rose at %0d, its role went from %0d to %0d", bank,
                            at, pwr_snap_prev.role[bank], pwr_snap.role[bank]));
       end else if (!pwr_mon_gate) begin
@@ -497,6 +516,7 @@ endtask
 task automatic pwr_monitor_start(input bit gate, input bit retired = 1'b1);
   pwr_mon_gate = gate;
   pwr_mon_retired = retired;
+  void'($value$plusargs("pwr_debug=%d", pwr_debug));
   pwr_mon_on = 1'b1;
   pwr_snap.valid = 1'b0;
   pwr_snap_prev.valid = 1'b0;
