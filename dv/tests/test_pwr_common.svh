@@ -85,8 +85,9 @@ task automatic wait_pin_request(input int bank, input bit value, input longint l
   longint deadline = cycle + limit;
   at = -1;
   while (cycle < deadline) begin
+    // the request is a flop output, so the cycle in which it is first seen is its edge
     if (pin_request(bank) == value) begin
-      at = power.last_request_edge[bank];
+      at = cycle;
       return;
     end
     wait_cycles(1);
@@ -295,6 +296,8 @@ task automatic pwr_finish(input string what, input int unsigned classes = 32'h13
   int popped;
   stop_sampler();
   pwr_monitor_stop();
+  // before the last boundaries of the flush, which come as soon as the readout allows
+  pwr_check_no_loss(what);
   flush();
   check_counters();
   check_class_counts(classes);

@@ -122,17 +122,19 @@ task automatic pwr_place_round(input longint target, input longint pace_window,
     axis.low_until = 0;
     round.released = cycle;
     wait_cycles(round.offset);
+    watch = watch_word(round.spare, 1023, cycle);
+    first_watch = watch_word(round.spare, 0, cycle);
     power_silent(round.spare, EdgeFall, 1'b0);
   end else begin
     @(negedge clk);
+    watch = watch_word(round.spare, 1023, cycle);
+    first_watch = watch_word(round.spare, 0, cycle);
     power_silent(round.spare, EdgeFall, 1'b0);
     wait_cycles(-round.offset);
     axis.low_until = 0;
     round.released = cycle;
   end
   wait_pin_ack(round.spare, 1'b0, 200, round.answer);
-  watch = watch_word(round.spare, 1023, round.answer);
-  first_watch = watch_word(round.spare, 0, round.answer);
 
   // the exchange, from ROT_STATUS read back to back
   deadline = cycle + 6000;
@@ -225,7 +227,6 @@ task automatic test_pwr_wake_edge();
   pwr_edge_case(6, 4, PwrEdgeSlot, "pwr_wake_edge after", round);
   pwr_edge_case(20, 8, PwrEdgeSlot, "pwr_wake_edge well after", round);
   pwr_finish("pwr_wake_edge");
-  pwr_check_no_loss("pwr_wake_edge");
 endtask
 
 // PG-1: the chosen spare waits ready and on while backpressure stalls the exchange and the pace
@@ -246,5 +247,4 @@ task automatic test_pwr_pg1_stall();
                   "pwr_pg1_stall, check ending %0d cycles from the idle", target), round);
   end
   pwr_finish("pwr_pg1_stall");
-  pwr_check_no_loss("pwr_pg1_stall");
 endtask

@@ -56,5 +56,4 @@ task automatic test_pwr_gating();
   pwr_check_no_loss("pwr_gating");
   pwr_check_counts("pwr_gating", 0, 0);
   pwr_finish("pwr_gating");
-  pwr_check_no_loss("pwr_gating");
 endtask

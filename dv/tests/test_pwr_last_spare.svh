@@ -132,5 +132,4 @@ task automatic test_pwr_last_spare();
   expect_no_spare("pwr_last_spare");
   pwr_check_counts("pwr_last_spare", 0, 1);
   pwr_finish("pwr_last_spare", 32'h107f);
-  pwr_check_no_loss("pwr_last_spare");
 endtask

@@ -145,5 +145,4 @@ task automatic test_pwr_live_toggle();
     tb_error("a spare gated after gating was turned off");
   end
   pwr_finish("pwr_live_toggle");
-  pwr_check_no_loss("pwr_live_toggle");
 endtask

@@ -115,7 +115,8 @@ task automatic pwr_note_arming(input int bank, input longint lo, input longint h
   previous = pwr_last_arming();
   pwr_armings.push_back(arming);
   pwr_stat_armings++;
-  if (previous.bank < 0 || !seen || !pwr_judging() || arming.suspect ||
+  // an arming found only from its exchange may have come earlier than its lower bound
+  if (previous.bank < 0 || !seen || !previous.seen || !pwr_judging() || arming.suspect ||
       arming.pace != previous.pace || arming.pace == 0) begin
     return;
   end
@@ -528,6 +529,17 @@ task automatic pwr_monitor_start(input bit gate, input bit retired = 1'b1);
   end
   read_rot_status(pwr_rot_last);
   pwr_chosen_recent.delete();
+  // an arming already open when the monitor starts has no known start
+  if (pwr_rot_last.armed) begin
+    pwr_arming_t open_arming;
+    open_arming.bank = pwr_rot_last.armed_bank;
+    open_arming.lo = -1;
+    open_arming.hi = pwr_rot_last.at;
+    open_arming.seen = 1'b0;
+    open_arming.suspect = 1'b0;
+    open_arming.pace = -1;
+    pwr_armings.push_back(open_arming);
+  end
   fork
     begin
       logic [NumBanks-1:0] last_request = bank_pwr_req;

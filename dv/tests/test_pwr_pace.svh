@@ -121,7 +121,6 @@ task automatic test_pwr_pace_long();
   pwr_mon_hold = 1'b0;
   wait_cycles(2 * PwrSecondSlot);
   pwr_finish("pwr_pace_long");
-  pwr_check_no_loss("pwr_pace_long");
 endtask
 
 // the pace register at its maximum: the pace in force is the measured slot, and the rotation
@@ -178,5 +177,4 @@ task automatic test_pwr_pg5_pace();
                        pwr_stat_pace_judged, mean, PwrScaledSlot));
   end
   pwr_finish("pwr_pg5_pace");
-  pwr_check_no_loss("pwr_pg5_pace");
 endtask

@@ -48,7 +48,6 @@ task automatic test_pwr_pg2_fall();
   end
   pwr_check_counts("pwr_pg2_fall", 0, 1);
   pwr_finish("pwr_pg2_fall", 32'h107f);
-  pwr_check_no_loss("pwr_pg2_fall");
 endtask
 
 // counters of every channel against the model, except the poisoned hits of one channel, which
@@ -161,7 +160,7 @@ task automatic test_pwr_pg2_rise();
   bank = get_field(state, "PCS_CH_STATE_BANK");
   pwr_mon_hold = 1'b1;
   expect_power_retire(bank, PowerErrRiseOn);
-  power_spurious_at(bank, cycle + 1, 300);
+  power_spurious_at(bank, cycle + 1, -1);
   wait_pin_ack(bank, 1'b1, 100, rise);
   $display("pwr_pg2_rise: acknowledge of channel %0d's accumulate bank %0d rose at %0d", channel,
            bank, rise);
@@ -206,6 +205,7 @@ task automatic test_pwr_pg2_rise();
   expect_rotation_goes_on(3, 80_000, "pwr_pg2_rise with one spare");
 
   pwr_monitor_stop();
+  pwr_check_no_loss("pwr_pg2_rise");
   flush();
   check_counters_lost_bank(channel);
   check_class_counts(32'h13fc);
@@ -222,7 +222,6 @@ task automatic test_pwr_pg2_rise();
   pwr_check_counts("pwr_pg2_rise", 0, 1);
   pwr_check_errors("pwr_pg2_rise");
   pwr_monitor_report("pwr_pg2_rise");
-  pwr_check_no_loss("pwr_pg2_rise");
 endtask
 
 // power errors of two banks in one cycle: both logged and counted, the alarm within 16 cycles of
@@ -280,6 +279,5 @@ task automatic test_pwr_alarm();
                    banks[0] < banks[1] ? banks[1] : banks[0], "power errors of one cycle");
   pwr_check_counts("pwr_alarm", 0, 2);
   pwr_finish("pwr_alarm", 32'h107f);
-  pwr_check_no_loss("pwr_alarm");
   safety.alarm_summary("pwr_alarm");
 endtask

@@ -130,7 +130,6 @@ task automatic test_pwr_pg4_ue();
   end
   tdc.avoid_word[channel] = -1;
   pwr_finish("pwr_pg4_ue");
-  pwr_check_no_loss("pwr_pg4_ue");
 endtask
 
 task automatic test_pwr_pg4_off();
@@ -215,5 +214,4 @@ task automatic test_pwr_pg4_off();
   pwr_mon_hold = 1'b0;
   wait_cycles(2 * PwrEdgeSlot);
   pwr_finish("pwr_pg4_off");
-  pwr_check_no_loss("pwr_pg4_off");
 endtask

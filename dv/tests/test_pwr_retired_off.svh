@@ -142,5 +142,4 @@ task automatic test_pwr_retired_off();
   expect_power_state(victim, PowerOff, 1'b0, "pwr_retired_off in rotation");
   expect_rotation_goes_on(3, 60_000, "pwr_retired_off with one spare");
   pwr_finish("pwr_retired_off", 32'h13ff);
-  pwr_check_no_loss("pwr_retired_off");
 endtask

@@ -111,7 +111,6 @@ task automatic test_pwr_timeout();
   expect_no_spare("pwr_timeout");
   pwr_check_counts("pwr_timeout", 0, 2);
   pwr_finish("pwr_timeout", 32'h107f);
-  pwr_check_no_loss("pwr_timeout");
 endtask
 
 // an acknowledge that never comes: the wake of the chosen spare, then the gating of the last one
@@ -216,5 +215,4 @@ task automatic test_pwr_no_ack();
   expect_no_spare("pwr_no_ack");
   pwr_check_counts("pwr_no_ack", 0, 2);
   pwr_finish("pwr_no_ack", 32'h107f);
-  pwr_check_no_loss("pwr_no_ack");
 endtask

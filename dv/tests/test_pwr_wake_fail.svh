@@ -120,7 +120,6 @@ task automatic test_pwr_wake_fail_cam();
   pwr_check_alarms("pwr_wake_fail_cam", alarm_bit("PCS_ALARM_MARCH_FAIL"));
   expect_rotation_goes_on(4, 60_000, "pwr_wake_fail_cam");
   pwr_finish("pwr_wake_fail_cam", 32'h13ff);
-  pwr_check_no_loss("pwr_wake_fail_cam");
 endtask
 
 task automatic test_pwr_wake_fail_retire();
@@ -152,5 +151,4 @@ task automatic test_pwr_wake_fail_retire();
                    alarm_bit("PCS_ALARM_RETIRE"));
   expect_rotation_goes_on(4, 80_000, "pwr_wake_fail_retire with one spare");
   pwr_finish("pwr_wake_fail_retire", 32'h13ff);
-  pwr_check_no_loss("pwr_wake_fail_retire");
 endtask
