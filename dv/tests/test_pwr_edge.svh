@@ -190,9 +190,9 @@ task automatic pwr_place_round(input longint target, input longint pace_window,
   end
 endtask
 
-task automatic pwr_edge_setup();
+task automatic pwr_edge_setup(input int slot = PwrEdgeSlot, input int pace_units = PwrEdgePaceUnits);
   pwr_boot();
-  pwr_configure(pwr_ctrl(1'b1, 1'b1), PwrEdgePaceUnits, 4 * PwrEdgeSlot, PwrEdgeSlot);
+  pwr_configure(pwr_ctrl(1'b1, 1'b1), pace_units, 4 * PwrEdgeSlot, slot);
   pwr_wait_tests(2, 400_000);
   pwr_edge_correction = 0;
 endtask

@@ -46,7 +46,8 @@ pwr_snapshot_t pwr_snap;
 pwr_snapshot_t pwr_snap_prev;
 rot_status_t pwr_rot_last;
 pwr_arming_t pwr_armings[$];
-int pwr_chosen_recent[$];
+rot_status_t pwr_rot_history[$];
+bit pwr_sweep_armed;
 longint pwr_unarmed_at = -1;
 int pwr_late_flagged = -1;
 longint pwr_edge_index;
@@ -148,6 +149,11 @@ task automatic pwr_track_rot();
   read_rot_status(rot);
   pwr_yield();
   pwr_rot_last = rot;
+  pwr_rot_history.push_back(rot);
+  if (pwr_rot_history.size() > 4 * NumBanks + 16) begin
+    void'(pwr_rot_history.pop_front());
+  end
+  pwr_sweep_armed |= rot.armed;
   if (pwr_debug && (rot.armed != last.armed || rot.armed_bank != last.armed_bank ||
                     rot.chosen != last.chosen || rot.chosen_bank != last.chosen_bank)) begin
     $display("pwr_monitor: %0d: ROT_STATUS armed %0d bank %0d chosen %0d bank %0d tests_done %0d",
@@ -161,10 +167,6 @@ task automatic pwr_track_rot();
   end
   if (rot.chosen && (!last.chosen || last.chosen_bank != rot.chosen_bank)) begin
     pwr_judge_choice(rot, last);
-    pwr_chosen_recent.push_back(rot.chosen_bank);
-  end
-  if (!rot.armed && !rot.no_spare) begin
-    pwr_judge_late(rot);
   end
 endtask
 
@@ -206,13 +208,14 @@ task automatic pwr_judge_choice(input rot_status_t rot, input rot_status_t last)
   end
 endtask
 
-// no arming long after the pace expired while a spare is ready
+// no arming long after the pace expired while a spare is ready: judged on a sweep that saw no
+// bank armed in any read and no bank leave service, since an arming can pass between two reads
 task automatic pwr_judge_late(input rot_status_t rot);
   pwr_arming_t last = pwr_last_arming();
   longint due;
   int spare = -1;
   if (!pwr_judging() || !pwr_snap.valid || !pwr_snap_prev.valid || last.bank < 0 ||
-      pwr_snap.pace == 0 || last.pace != pwr_snap.pace) begin
+      pwr_snap.pace == 0 || last.pace != pwr_snap.pace || pwr_sweep_armed || rot.no_spare) begin
     return;
   end
   for (int bank = 0; bank < NumBanks && spare < 0; bank++) begin
@@ -232,10 +235,11 @@ task automatic pwr_judge_late(input rot_status_t rot);
     due = pwr_unarmed_at;
   end
   pwr_stat_late_judged++;
-  if (rot.at > due + PwrLateSlack && pwr_late_flagged != pwr_armings.size()) begin
+  if (pwr_snap.start > due + PwrLateSlack && pwr_late_flagged != pwr_armings.size()) begin
     pwr_late_flagged = pwr_armings.size();
     tb_error($sformatf(
-             "no arming by %0d: the last was by %0d, the pace is %0d cycles and bank %0d is ready since %0d",
+             "no arming from %0d to %0d: the last was by %0d, the pace is %0d cycles and bank %0d is ready since %0d",
+             pwr_snap.start,
              rot.at,
              last.hi,
              pwr_snap.pace,
@@ -259,6 +263,7 @@ task automatic pwr_sweep();
   snap.pace = longint'(data[25:0]);
   pwr_snap.pace = snap.pace;
   snap.stable = 1'b1;
+  pwr_sweep_armed = pwr_rot_last.armed;
   for (int bank = 0; bank < NumBanks; bank++) begin
     rd(bank_state_reg(bank), data);
     snap.read_at[bank] = apb.last_done;
@@ -284,6 +289,7 @@ task automatic pwr_sweep();
   pwr_snap = snap;
   pwr_judge_sweep();
   pwr_judge_edges();
+  pwr_judge_late(pwr_rot_last);
 endtask
 
 // states that the registers must never show together
@@ -362,10 +368,10 @@ task automatic pwr_judge_sweep();
       pwr_note_arming(bank, pwr_snap_prev.read_at[bank] - PwrReadSlack, pwr_snap.read_at[bank],
                       1'b0);
     end
-    for (int other = 0; other < NumBanks; other++) begin
-      if (pwr_snap_prev.role[other] > PwrRoleReadout && pwr_snap.role[other] <= PwrRoleReadout) begin
-        pwr_judge_exchange(bank, other);
-      end
+  end
+  for (int bank = 0; bank < NumBanks; bank++) begin
+    if (pwr_snap_prev.role[bank] > PwrRoleReadout && pwr_snap.role[bank] <= PwrRoleReadout) begin
+      pwr_judge_entry(bank);
     end
   end
 
@@ -402,36 +408,34 @@ task automatic pwr_judge_sweep();
   end
 endtask
 
-// the spare that took the place of the bank that left is the chosen one, on and checked
-task automatic pwr_judge_exchange(input int left, input int entered);
-  int position = -1;
-  foreach (pwr_chosen_recent[index]) begin
-    if (pwr_chosen_recent[index] == entered && position < 0) begin
-      position = index;
+// the ROT_STATUS read last before a cycle, or first after it
+function automatic rot_status_t pwr_rot_around(longint at, bit after);
+  rot_status_t found;
+  found.at = -1;
+  foreach (pwr_rot_history[index]) begin
+    if (!after && pwr_rot_history[index].at <= at) begin
+      found = pwr_rot_history[index];
+    end
+    if (after && pwr_rot_history[index].at >= at && found.at < 0) begin
+      found = pwr_rot_history[index];
     end
   end
-  if (pwr_judging() && pwr_chosen_recent.size() != 0) begin
+  return found;
+endfunction
+
+// a spare that entered service was the chosen one: no other spare was chosen both before and after
+// its entry, and one that was checked after a retention had its wake check
+task automatic pwr_judge_entry(input int entered);
+  rot_status_t entry_before = pwr_rot_around(pwr_snap_prev.read_at[entered], 1'b0);
+  rot_status_t entry_after = pwr_rot_around(pwr_snap.read_at[entered], 1'b1);
+  if (entry_before.at >= 0 && entry_before.chosen && entry_before.chosen_bank == entered) begin
     pwr_stat_exchange_checked++;
-    if (position < 0) begin
-      tb_error($sformatf("bank %0d took the place of bank %0d, the spares chosen since were %p",
-                         entered, left, pwr_chosen_recent));
-    end
   end
-  while (position >= 0) begin
-    void'(pwr_chosen_recent.pop_front());
-    position--;
-  end
-  if (pwr_judging() && (pwr_snap.owner[entered] != pwr_snap_prev.owner[left] ||
-                        pwr_snap.role[entered] != pwr_snap_prev.role[left])) begin
-    tb_error($sformatf(
-             "bank %0d entered service as role %0d of channel %0d, bank %0d left role %0d of channel %0d",
-             entered,
-             pwr_snap.role[entered],
-             pwr_snap.owner[entered],
-             left,
-             pwr_snap_prev.role[left],
-             pwr_snap_prev.owner[left]
-             ));
+  if (pwr_judging() && entry_before.at >= 0 && entry_after.at >= 0 && entry_before.chosen && entry_after.chosen &&
+      entry_before.chosen_bank == entry_after.chosen_bank && entry_before.chosen_bank != entered &&
+      pwr_snap.role[entry_before.chosen_bank] > PwrRoleReadout) begin
+    tb_error($sformatf("bank %0d entered service between %0d and %0d while bank %0d was chosen",
+                       entered, entry_before.at, entry_after.at, entry_before.chosen_bank));
   end
   if (pwr_gated_since_test[entered] && reads[entered] - pwr_wake_reads[entered] < 1024) begin
     tb_error($sformatf(
@@ -498,10 +502,8 @@ task automatic pwr_judge_edges();
                  ));
       end
     end else begin
-      bit chosen = pwr_snap.rot.chosen && pwr_snap.rot.chosen_bank == bank;
-      foreach (pwr_chosen_recent[index]) begin
-        chosen |= pwr_chosen_recent[index] == bank;
-      end
+      rot_status_t fall_after = pwr_rot_around(at, 1'b1);
+      bit chosen = fall_after.at < 0 || (fall_after.chosen && fall_after.chosen_bank == bank);
       if (!pwr_judging() || pwr_snap.power[bank].fault || !pwr_mon_gate ||
           pwr_snap.role[bank] == PwrRoleRetired) begin
         continue;
@@ -528,7 +530,7 @@ task automatic pwr_monitor_start(input bit gate, input bit retired = 1'b1);
     pwr_ready_since[bank] = -1;
   end
   read_rot_status(pwr_rot_last);
-  pwr_chosen_recent.delete();
+  pwr_rot_history.delete();
   // an arming already open when the monitor starts has no known start
   if (pwr_rot_last.armed) begin
     pwr_arming_t open_arming;

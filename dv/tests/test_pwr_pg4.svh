@@ -1,3 +1,5 @@
+localparam int PwrLongPaceSlot = 24_000;
+
 // PG-4: an arming for an uncorrectable error wakes the first-finished retained spare at once, and
 // spares woken because gating was turned off wait for the pace
 
@@ -143,32 +145,41 @@ task automatic test_pwr_pg4_off();
   longint expiry;
   longint deadline;
   int banks[2];
+  int mask_channel;
 
-  pwr_edge_setup();
+  // a pace of two slots of 12,000 cycles leaves room between the exchange and the expiry
+  pwr_edge_setup(PwrLongPaceSlot, PwrLongPaceSlot / PaceUnit + 1);
   pwr_monitor_start(1'b1);
 
-  // two spares retained, and channel 0's next boundary early enough in the pace for the wake
-  // checks to end before it expires
+  // two spares retained, and a channel's next boundary early enough in the pace for the wake
+  // checks to end before it expires; a commit on that channel alone lands there
   for (int attempt = 0; attempt < 8 && landing < 0; attempt++) begin
-    wait_both_retained(100_000, 4000, first, second, at, last);
+    wait_both_retained(200_000, 4000, first, second, at, last);
     if (first < 0) begin
       tb_error("never two spares retained while the pace ran");
       return;
     end
-    if (tdc.next_slot[0] - cycle > 100 && tdc.next_slot[0] + 2500 < last.lo + pwr_snap.pace) begin
-      landing = tdc.next_slot[0];
-    end else begin
-      wait_cycles(PwrEdgeSlot / 4);
+    for (int channel = 0; channel < NumChannels; channel++) begin
+      if (tdc.next_slot[channel] - cycle > 100 &&
+          tdc.next_slot[channel] + 2500 < last.lo + pwr_snap.pace &&
+          (landing < 0 || tdc.next_slot[channel] < landing)) begin
+        landing = tdc.next_slot[channel];
+        mask_channel = channel;
+      end
+    end
+    if (landing < 0) begin
+      wait_cycles(PwrLongPaceSlot / 4);
     end
   end
   if (landing < 0) begin
-    tb_error("channel 0's boundary never fell early enough in the pace");
+    tb_error("no boundary fell early enough in the pace");
     return;
   end
   expiry = last.lo + pwr_snap.pace;
   banks = '{first, second};
   pwr_mon_hold = 1'b1;
-  commit_power(pwr_ctrl(1'b0, 1'b1), PwrEdgePaceUnits, 4 * PwrEdgeSlot, 1);
+  commit_power(pwr_ctrl(1'b0, 1'b1), PwrLongPaceSlot / PaceUnit + 1, 4 * PwrEdgeSlot,
+               1 << mask_channel);
   wait_until(landing);
   pwr_mon_gate = 1'b0;
   wait_cycles(3000);
@@ -210,8 +221,8 @@ task automatic test_pwr_pg4_off();
   if (pwr_request_edges(1'b1, landing, cycle) != 0) begin
     tb_error("a spare gated after gating was turned off");
   end
-  pwr_mon_quiet(PwrEdgeSlot);
+  pwr_mon_quiet(PwrLongPaceSlot);
   pwr_mon_hold = 1'b0;
-  wait_cycles(2 * PwrEdgeSlot);
+  wait_cycles(2 * PwrLongPaceSlot);
   pwr_finish("pwr_pg4_off");
 endtask

@@ -51,20 +51,23 @@ task automatic pwr_reset_pulse(input string what);
   end
 endtask
 
-// boot after the pulse: the power phase lasts until every acknowledge that has not failed has been
-// low for 1,024 cycles after the late ones fell
+// boot after the pulse: the power phase lasts until every acknowledge of a bank that has not
+// failed has been low for 1,024 cycles after the last of the late ones fell, two or three cycles
+// after the pin
 task automatic pwr_reset_boot(input string what, input logic [63:0] dead);
   int unsigned data;
   longint last_fall = release_cycle;
+  longint in_phase = -1;
   longint phase_left = -1;
   fork
-    poll_boot_status(200);
+    poll_boot_status(0);
   join_none
   wait_init(-1);
   wait_cycles(400);
-  check_boot_phases();
   foreach (boot_samples[index]) begin
-    if (phase_left < 0 && boot_samples[index].phase != BootPhasePower) begin
+    if (boot_samples[index].phase == BootPhasePower) begin
+      in_phase = boot_samples[index].done;
+    end else if (phase_left < 0) begin
       phase_left = boot_samples[index].done;
     end
   end
@@ -74,11 +77,20 @@ task automatic pwr_reset_boot(input string what, input logic [63:0] dead);
       last_fall = fall;
     end
   end
-  $display("%s: last acknowledge fell at %0d, power phase left by %0d (model of the pins: %0d), boot_done_o at %0d",
-           what, last_fall, phase_left, boot_power_end(), boot_done_cycle);
-  if (phase_left < last_fall + BootPowerCycles) begin
-    tb_error($sformatf("%s: power phase left by %0d, the last acknowledge fell at %0d", what,
-                       phase_left, last_fall));
+  $display("%s: last acknowledge fell at %0d, power phase seen until %0d and left by %0d, boot_done_o at %0d",
+           what, last_fall, in_phase, phase_left, boot_done_cycle);
+  if (in_phase < last_fall + 2 + BootPowerCycles - PwrReadSlack ||
+      phase_left > last_fall + 3 + BootPowerCycles + 8 + PwrReadSlack) begin
+    tb_error($sformatf("%s: power phase seen until %0d and left by %0d, the last acknowledge fell at %0d",
+                       what, in_phase, phase_left, last_fall));
+  end
+  if (fuse.first_request < phase_left + PhysWordsPerBank - PwrReadSlack) begin
+    tb_error($sformatf("%s: fuse word 0 requested at %0d, before the power phase and the clear",
+                       what, fuse.first_request));
+  end
+  // the power controller model's own prediction of the phase holds while no bank fails
+  if (dead == 0) begin
+    check_boot_phases();
   end
   if (power.phase_dead != dead) begin
     tb_error($sformatf("%s: the pins leave banks 0x%0x dead, expected 0x%0x", what,
