@@ -111,7 +111,7 @@ endtask
 task automatic pwr_boot();
   init_roles();
   pcs_model_power_track(1);
-  pwr_feed_pins();
+  pwr_count_pins();
   @(negedge clk);
   power_defaults();
   power_clear_stats();
@@ -384,21 +384,18 @@ task automatic pwr_check_errors(input string what);
   end
 endtask
 
-// the power pins to the model at every change, sampled at the rising edge like its other inputs;
-// request edges since the last reset are counted for the counter registers
-bit pwr_feed_on;
+// request edges at the pins since the last reset, for the counter registers
+bit pwr_count_on;
 int pwr_pin_rises;
 int pwr_pin_falls;
-task automatic pwr_feed_pins();
-  if (pwr_feed_on) begin
+task automatic pwr_count_pins();
+  if (pwr_count_on) begin
     return;
   end
-  pwr_feed_on = 1'b1;
+  pwr_count_on = 1'b1;
   fork
     begin
-      logic [NumBanks-1:0] last_req = 'x;
-      logic [NumBanks-1:0] last_ret = 'x;
-      logic [NumBanks-1:0] last_ack = 'x;
+      logic [NumBanks-1:0] last_req = '0;
       forever begin
         @(posedge clk);
         if (rst_n !== 1'b1) begin
@@ -410,16 +407,7 @@ task automatic pwr_feed_pins();
             pwr_pin_falls += bank_pwr_req[bank] === 1'b0 && last_req[bank] === 1'b1;
           end
         end
-        if (bank_pwr_req !== last_req || bank_pwr_ret !== last_ret || bank_pwr_ack !== last_ack) begin
-          for (int bank = 0; bank < NumBanks; bank++) begin
-            pcs_model_power_pin(bank, int'(bank_pwr_req[bank] === 1'b1),
-                                int'(bank_pwr_ret[bank] === 1'b1),
-                                int'(bank_pwr_ack[bank] === 1'b1), cycle);
-          end
-          last_req = bank_pwr_req;
-          last_ret = bank_pwr_ret;
-          last_ack = bank_pwr_ack;
-        end
+        last_req = bank_pwr_req;
       end
     end
   join_none

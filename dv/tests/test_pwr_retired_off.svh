@@ -37,7 +37,7 @@ task automatic test_pwr_retired_off();
   // boot with the boot test: bank 6 fails on three rows and is retired, bank 3 does not come up
   init_roles();
   pcs_model_power_track(1);
-  pwr_feed_pins();
+  pwr_count_pins();
   @(negedge clk);
   power_defaults();
   power_clear_stats();
