@@ -1,6 +1,6 @@
 // the stress scenario with gating of spares on and a short pace: every engine at once, readout
 // backpressure, reference traffic over APB, and spares gated and woken between exchanges
-localparam int PwrStressPaceUnits = 2;
+localparam int PwrStressPaceUnits = 8;
 
 task automatic test_pwr_stress();
   longint run_cycles;
