@@ -440,9 +440,10 @@ next boundary, once its slot has been read out and cleared. In the exchange,
 the spare chosen for the arming (see Pace and spare choice) takes the armed
 bank's role and owner, is marked read out and cleared, and the armed bank
 goes to testing. Of two ready spares the one whose test passed first is
-therefore used first, so neither waits longer than the other. A bank that
-passes its test in cycle t can be exchanged from cycle t+1, and an exchange
-may take place in a boundary cycle of another channel. At most one exchange
+therefore used first, so neither waits longer than the other. The choice
+takes up to four cycles, so a bank that passes its test in cycle t is
+exchanged no earlier than cycle t+6. An exchange may take place in a boundary
+cycle of another channel. At most one exchange
 takes place per cycle.
 
 While rotation is off, no bank is armed and no test starts, a retest
@@ -1403,7 +1404,7 @@ acknowledged, or the cycle after the one in which the load times out (the
 first cycle with ``fuse_req_o`` low after it). Its value in any other cycle
 has no effect.
 
-A reset in any phase restarts boot from the clear, with the table, the CAM and
+A reset in any phase restarts boot from the power phase, with the table, the CAM and
 every boot register reset. ``BOOT_CYCLES`` counts the cycles from the first
 cycle after reset to the last cycle before ``boot_done_o`` rises.
 
@@ -1560,7 +1561,9 @@ cycles. The pace in force is:
   length, or ``1024 * PWR_PACE`` while no slot length has been measured.
 
 The slot length is measured on the lowest-numbered channel whose current slot
-is enabled. It is the number of cycles from one slot start of that channel to
+is enabled (``CH_STATE.enable``, the enable in force before the slot start).
+The slot start at which a channel's slot becomes enabled therefore does not
+count, and its first measure is taken at its third slot start. It is the number of cycles from one slot start of that channel to
 the next, taken at the second of them and held until the next one is taken.
 When the lowest enabled channel changes, measuring restarts at its next slot
 start, and the last measured length stays in force until then. The measure
@@ -1677,7 +1680,7 @@ acknowledge while it equals the request is a spurious change (reasons 3 and
      - retired instead of starting
    * - accumulate or readout
      - accesses go on, because the request is low; the bank becomes suspect
-       (``BANK_POWER.suspect``), every packet read from it has the
+       (``BANK_POWER.suspect``, set until reset), every packet read from it has the
        invalid-point flag set on its last beat (when the bank is suspect in
        any cycle from the cycle after its job is taken until its last beat is
        first presented, since a presented beat stays stable), it is armed at the next arming
@@ -1697,7 +1700,10 @@ Boot starts with a power phase (``BOOT_STATUS.phase`` 5) before the clear,
 with every request low. It ends in the first cycle in which the synchronized
 acknowledge of every bank that has not failed has been low for 1,024
 consecutive cycles (the reset value of ``PWR_TIMEOUT``). An acknowledge that
-rises restarts the count when it falls again. A bank whose synchronized
+rises restarts the count when it falls again. A bank found dead does not
+restart the count, which goes on over the remaining banks. The reference
+store clear starts in the first cycle after reset, in parallel with the power
+phase. A bank whose synchronized
 acknowledge stays high for 1,024 consecutive cycles, or rises a second time in
 the phase, did not come up: a power error with reason 5 is logged, its
 request stays low until reset, and it is left out of the clear and the boot
@@ -1722,9 +1728,11 @@ Outcomes that meet
      - that spare is chosen and woken, and the exchange waits for its check
    * - gating decision and exchange
      - never on one bank; the chosen spare is never gated
-   * - power error on the chosen spare in the cycle of its exchange
-     - the exchange takes place, the bank is then in service and becomes
-       suspect
+   * - power error on the chosen spare seen (``BANK_POWER.fault``) in or
+       before the cycle in which its exchange is due
+     - no exchange; the spare is retired and the next one chosen
+   * - power error on a spare seen after its exchange
+     - the bank is in service and becomes suspect
    * - wake asked for while entering
      - the request falls after the acknowledge has risen
    * - gating of spares turned off while a spare is entering or leaving
