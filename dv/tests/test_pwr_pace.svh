@@ -27,24 +27,13 @@ task automatic expect_pace(input longint pace, input longint slot, input bit mea
   end
 endtask
 
-// the first measure after channel 0's first boundary, at which it became the lowest enabled
-// channel. Whether that boundary starts the measure or only the next one does is left open, so
-// the second boundary may still show none; the third must show the slot.
+// the first measure after channel 0's first boundary, at which its slot became enabled: that
+// slot start does not count, the second starts the measure and the third takes it
 task automatic first_measure(input string what, input longint register_pace, input longint slot);
-  longint pace;
-  longint seen_slot;
-  bit measured;
   wait_until(tdc.next_slot[0] + 16);
-  read_pace(pace, seen_slot, measured);
-  $display("%s: at channel 0's second boundary PACE_STATUS %0d, PACE_SLOT %0d measured %0d", what,
-           pace, seen_slot, measured);
-  if (measured) begin
-    expect_pace(slot, slot, 1'b1, {what, " after channel 0's second boundary"});
-  end else begin
-    expect_pace(register_pace, 0, 1'b0, {what, " after channel 0's second boundary"});
-    wait_until(tdc.next_slot[0] + 16);
-    expect_pace(slot, slot, 1'b1, {what, " after channel 0's third boundary"});
-  end
+  expect_pace(register_pace, 0, 1'b0, {what, " after channel 0's second boundary"});
+  wait_until(tdc.next_slot[0] + 16);
+  expect_pace(slot, slot, 1'b1, {what, " after channel 0's third boundary"});
 endtask
 
 // share of the spares' time spent in retention or switched off
