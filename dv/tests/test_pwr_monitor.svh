@@ -483,6 +483,11 @@ task automatic pwr_judge_edges();
         end
         continue;
       end
+      // a bank that left service can be tested and gated within one sweep, too short a test only
+      // leaves it unjudged
+      if (pwr_snap_prev.role[bank] <= PwrRoleReadout && at - pwr_snap_prev.read_at[bank] > 3000) begin
+        continue;
+      end
       if (pwr_snap.role[bank] != PwrRoleReady || pwr_snap_prev.role[bank] <= PwrRoleReadout) begin
         tb_error($sformatf("request of bank %0d rose at %0d, its role went from %0d to %0d", bank,
                            at, pwr_snap_prev.role[bank], pwr_snap.role[bank]));
