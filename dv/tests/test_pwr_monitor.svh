@@ -483,8 +483,8 @@ task automatic pwr_judge_edges();
         end
         continue;
       end
-      // a bank that left service can be tested and gated within one sweep, too short a test only
-      // leaves it unjudged
+      // a bank seen in service can have been exchanged, tested and gated within one long sweep,
+      // which is left unjudged; a gating sooner than a test can take is judged
       if (pwr_snap_prev.role[bank] <= PwrRoleReadout && at - pwr_snap_prev.read_at[bank] > 3000) begin
         continue;
       end
