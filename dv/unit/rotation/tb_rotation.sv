@@ -7,6 +7,9 @@ module tb_rotation;
   localparam int unsigned RotationTarget = 40;
   localparam int unsigned DrainDelay = 8;
   localparam int unsigned ErrorLimit = 20;
+  localparam int unsigned PaceLimit = 65535;
+  localparam int unsigned AnswerSlack = 64;
+  localparam int unsigned MeasureSlack = 16;
 
   logic clk;
   logic rst_n;
@@ -23,8 +26,17 @@ module tb_rotation;
   int retire_bank;
   bit ready_spares;
 
+  // power gating in force, and the latency range of the acknowledge model in cycles
+  bit gate_spares;
+  bit gate_retired;
+  int unsigned pace_register;
+  int unsigned power_timeout;
+  int unsigned latency_min;
+  int unsigned latency_max;
+
+  // ten time units per cycle, so that the acknowledge can change between two edges
   initial clk = 1'b0;
-  always #1 clk = ~clk;
+  always #5 clk = ~clk;
 
   // units under test: the bank map, both march engines, the router with the banks, the allocator
   pcs_slot_if slot_bus[NumChannels] ();
@@ -42,6 +54,7 @@ module tb_rotation;
   pcs_test_if test_bus[NumSpares] ();
   pcs_repair_if #(.NumEngines(NumSpares)) repair_bus ();
   pcs_err_if map_err_bus ();
+  pcs_err_if power_err_bus ();
   pcs_err_if march_err_bus[NumSpares] ();
   pcs_err_if repair_err_bus ();
   pcs_bank_if accum_bank_bus[NumChannels] ();
@@ -77,16 +90,25 @@ module tb_rotation;
       .err        (map_err_bus)
   );
 
-  // every bank on, with no power error, and the power phase done at once
-  assign power_bus.state = '0;
-  assign power_bus.ret = '0;
-  assign power_bus.on = '1;
-  assign power_bus.fault = '0;
-  assign power_bus.boot_done = 1'b1;
-  assign power_bus.boot_dead = '0;
-  assign power_bus.gatings = '0;
-  assign power_bus.wakes = '0;
-  assign power_bus.errors = '0;
+  // bank power controller between the bank map's wants and the acknowledge model below
+  logic [NumBanks-1:0] bank_pwr_req;
+  logic [NumBanks-1:0] bank_pwr_ret;
+  logic [NumBanks-1:0] bank_pwr_ack;
+  logic power_alarm;
+
+  pcs_power #(
+      .NumBanks(NumBanks)
+  ) u_power (
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .cfg           (cfg_bus),
+      .power         (power_bus),
+      .bank_pwr_req_o(bank_pwr_req),
+      .bank_pwr_ret_o(bank_pwr_ret),
+      .bank_pwr_ack_i(bank_pwr_ack),
+      .err           (power_err_bus),
+      .alarm_o       (power_alarm)
+  );
 
   // role assignment, loaded once before init_done: the reset assignment, or with +ready_spares
   // the one after a boot test that every bank passed, whose spares are ready
@@ -122,7 +144,7 @@ module tb_rotation;
       .march        (march_bank_bus),
       .inject       (inject_bus),
       .power        (power_bus),
-      .clear_start_i(1'b1),
+      .clear_start_i(power_bus.boot_done),
       .clear_skip_i ('0),
       .init_done_o  (bank_init_done),
       .cam          (cam_bus),
@@ -182,11 +204,10 @@ module tb_rotation;
   assign cfg_bus.tte_program = '0;
   assign cfg_bus.tte_last = '0;
   assign cfg_bus.scrub_interval = '0;
-  // power gating off, so no spare is gated or woken
-  assign cfg_bus.gate_spares = 1'b0;
-  assign cfg_bus.gate_retired = 1'b0;
-  assign cfg_bus.pace = '0;
-  assign cfg_bus.power_timeout = PowerTimeoutReset;
+  assign cfg_bus.gate_spares = gate_spares;
+  assign cfg_bus.gate_retired = gate_retired;
+  assign cfg_bus.pace = PaceWidth'(pace_register);
+  assign cfg_bus.power_timeout = PowerTimeoutWidth'(power_timeout);
 
   for (genvar element = 0; element < MaxElements; element++) begin : g_program
     assign cfg_bus.march_program[element] = default_march_element(element);
@@ -296,6 +317,82 @@ module tb_rotation;
     end
   end
 
+  // power controller model: every request edge is answered after a random latency, at a point
+  // between two clock edges, and the bank memory follows the acknowledge
+  bit [NumBanks-1:0] answer_busy;
+  logic [NumBanks-1:0] req_last;
+  logic [NumBanks-1:0] ack_edge_1;
+  logic [NumBanks-1:0] ack_edge_2;
+  int unsigned ack_held[NumBanks];
+  int unsigned answers;
+  int unsigned answer_longest;
+
+  task automatic answer(int bank, logic value);
+    int unsigned latency;
+    int unsigned offset;
+    latency = $urandom_range(latency_max, latency_min);
+    if (latency > answer_longest) answer_longest = latency;
+    repeat (latency) @(posedge clk);
+    offset = $urandom_range(8, 1);
+    #(offset < 5 ? offset : offset + 1);
+    if (value) begin
+      sram_set_power(mem_id_t'(bank), bank_pwr_ret[bank] ? SramRetained : SramOff);
+    end else begin
+      sram_set_power(mem_id_t'(bank), SramOn);
+    end
+    bank_pwr_ack[bank] = value;
+    ack_held[bank] = 0;
+    answers++;
+    answer_busy[bank] = 1'b0;
+  endtask
+
+  task automatic start_answer(int bank, logic value);
+    answer_busy[bank] = 1'b1;
+    fork
+      answer(bank, value);
+    join_none
+  endtask
+
+  // the request may change only once the block has seen the acknowledge equal to it, which
+  // takes two edges of the synchronizer
+  always @(posedge clk) begin
+    for (int bank = 0; bank < NumBanks; bank++) begin
+      if (rst_n === 1'b1) begin
+        if ($isunknown(bank_pwr_req[bank]) || $isunknown(bank_pwr_ret[bank])) begin
+          fail($sformatf(
+               "bank %0d: power request %b mode %b", bank, bank_pwr_req[bank], bank_pwr_ret[bank]));
+        end else if (bank_pwr_req[bank] != req_last[bank]
+            && (answer_busy[bank] || bank_pwr_ack[bank] != req_last[bank] || ack_held[bank] < 2))
+        begin
+          fail($sformatf(
+               "bank %0d: power request %s before the acknowledge settled",
+               bank,
+               bank_pwr_req[bank] ? "rose" : "fell"
+               ));
+        end
+        if (!answer_busy[bank] && bank_pwr_req[bank] != bank_pwr_ack[bank]) begin
+          start_answer(bank, bank_pwr_req[bank]);
+        end
+      end
+      if (ack_held[bank] < 2) ack_held[bank]++;
+    end
+    req_last   <= bank_pwr_req;
+    ack_edge_2 <= ack_edge_1;
+    ack_edge_1 <= bank_pwr_ack;
+  end
+
+  // a bank memory is closed while its request is high and until the block can have seen its
+  // acknowledge fall
+  always @(negedge clk) begin
+    if (rst_n === 1'b1) begin
+      for (int bank = 0; bank < NumBanks; bank++) begin
+        sram_close(
+            mem_id_t'(bank),
+            bank_pwr_req[bank] || bank_pwr_ack[bank] || ack_edge_1[bank] || ack_edge_2[bank]);
+      end
+    end
+  end
+
   // completed tests of each bank, and the longest interval between two of them
   longint last_pass[NumBanks];
   int unsigned passes[NumBanks];
@@ -313,10 +410,35 @@ module tb_rotation;
   int unsigned retire_reports;
   int unsigned two_tests_after;
 
+  // power gating: per bank the cycles as a spare (testing or ready), ready, and off or retained
+  // while a spare, summed over the spare periods that ended in an exchange, and those of the
+  // period in progress; gated spares owe a wake check before they enter service
+  longint spare_cycles[NumBanks];
+  longint ready_cycles[NumBanks];
+  longint off_cycles[NumBanks];
+  int unsigned spare_periods[NumBanks];
+  longint period_spare[NumBanks];
+  longint period_ready[NumBanks];
+  longint period_off[NumBanks];
+  bit check_owed[NumBanks];
+  bank_role_e role_last[NumBanks];
+  logic [NumBanks-1:0] req_seen;
+  logic [NumSpares-1:0] engine_wake;
+  int unsigned wake_checks;
+  int unsigned armings;
+  longint arming_last;
+  longint arming_shortest;
+  logic armed_last;
+  logic chosen_last;
+  longint pace_expected;
+
   logic [NumSpares-1:0] engine_done;
   logic [NumSpares-1:0] engine_pass;
   bank_id_t [NumSpares-1:0] engine_bank;
   logic [NumSpares-1:0] engine_report;
+  logic [NumSpares-1:0] engine_start;
+  logic [NumSpares-1:0] engine_busy;
+  logic [NumSpares-1:0] engine_start_wake;
   mem_id_t [NumSpares-1:0] engine_report_mem;
 
   for (genvar engine = 0; engine < NumSpares; engine++) begin : g_engine_view
@@ -324,6 +446,9 @@ module tb_rotation;
     assign engine_pass[engine] = test_bus[engine].pass;
     assign engine_bank[engine] = test_bus[engine].bank;
     assign engine_report[engine] = march_err_bus[engine].valid;
+    assign engine_start[engine] = test_bus[engine].start;
+    assign engine_busy[engine] = test_bus[engine].busy;
+    assign engine_start_wake[engine] = test_bus[engine].wake;
     assign engine_report_mem[engine] = march_err_bus[engine].mem;
   end
 
@@ -336,10 +461,109 @@ module tb_rotation;
     end
   endfunction
 
+  function automatic void clear_power_counts();
+    for (int bank = 0; bank < NumBanks; bank++) begin
+      spare_cycles[bank] = 0;
+      ready_cycles[bank] = 0;
+      off_cycles[bank] = 0;
+      spare_periods[bank] = 0;
+      period_spare[bank] = 0;
+      period_ready[bank] = 0;
+      period_off[bank] = 0;
+    end
+  endfunction
+
+  function automatic bit in_service(bank_role_e role);
+    return role == RoleAccum || role == RoleReadout;
+  endfunction
+
+  // power states at the pins, the time each spare spends off, and the wake checks owed
+  function automatic void watch_power();
+    while (power_errors.size() > 0) fail(power_errors.pop_front());
+    for (int bank = 0; bank < NumBanks; bank++) begin
+      bank_role_e role;
+      bit spare;
+      role  = role_bus.role[bank];
+      spare = role == RoleTesting || role == RoleReady;
+      if ((bank_pwr_req[bank] || bank_pwr_ack[bank]) && role != RoleReady && role != RoleRetired)
+      begin
+        fail($sformatf(
+             "bank %0d: power request %b acknowledge %b while %s",
+             bank,
+             bank_pwr_req[bank],
+             bank_pwr_ack[bank],
+             role.name()
+             ));
+      end
+      if (bank_pwr_req[bank] && !req_seen[bank] && role == RoleReady) begin
+        check_owed[bank] = 1'b1;
+        if (trace) $display("trace %0d: spare %0d gated", now, bank);
+      end
+      if (!bank_pwr_req[bank] && req_seen[bank] && trace) begin
+        $display("trace %0d: bank %0d woken", now, bank);
+      end
+      if (in_service(role) && role_last[bank] == RoleReady) begin
+        if (check_owed[bank])
+          fail($sformatf("spare %0d entered service without a wake check", bank));
+        if (sram_power(mem_id_t'(bank)) != SramOn) begin
+          fail($sformatf("spare %0d entered service without power", bank));
+        end
+        if (period_spare[bank] > 0) begin
+          spare_periods[bank]++;
+          spare_cycles[bank] += period_spare[bank];
+          ready_cycles[bank] += period_ready[bank];
+          off_cycles[bank] += period_off[bank];
+        end
+        period_spare[bank] = 0;
+        period_ready[bank] = 0;
+        period_off[bank]   = 0;
+      end
+      if (first_boundary >= 0) begin
+        if (spare) period_spare[bank]++;
+        if (role == RoleReady) period_ready[bank]++;
+        if (spare && bank_pwr_req[bank] && bank_pwr_ack[bank]) period_off[bank]++;
+      end
+      role_last[bank] = role;
+      req_seen[bank]  = bank_pwr_req[bank];
+    end
+
+    // armings, no closer than the pace in force once the slot has been measured
+    if (role_bus.armed_valid && !armed_last) begin
+      if (arming_last >= 0) begin
+        if (arming_shortest < 0 || now - arming_last < arming_shortest) begin
+          arming_shortest = now - arming_last;
+        end
+        if (pace_expected > 0 && role_bus.slot_measured && now - arming_last < pace_expected) begin
+          fail($sformatf(
+               "armings %0d cycles apart, pace %0d cycles", now - arming_last, pace_expected));
+        end
+      end
+      if (first_boundary >= 0) armings++;
+      arming_last = now;
+      if (trace) $display("trace %0d: bank %0d armed", now, role_bus.armed_bank);
+    end
+    if (trace && role_bus.chosen_valid && !chosen_last) begin
+      $display("trace %0d: spare %0d chosen", now, role_bus.chosen_bank);
+    end
+    armed_last  = role_bus.armed_valid;
+    chosen_last = role_bus.chosen_valid;
+  endfunction
+
   always @(negedge clk) begin
     if (rst_n) begin
+      watch_power();
       for (int engine = 0; engine < NumSpares; engine++) begin
-        if (engine_done[engine]) begin
+        if (engine_done[engine] && engine_wake[engine]) begin
+          int bank;
+          bank = int'(engine_bank[engine]);
+          if (!engine_pass[engine]) begin
+            fail($sformatf("wake check of bank %0d failed on engine %0d", bank, engine));
+          end else begin
+            wake_checks++;
+            check_owed[bank] = 1'b0;
+            if (trace) $display("trace %0d: bank %0d passed its wake check", now, bank);
+          end
+        end else if (engine_done[engine]) begin
           int bank;
           bank = int'(engine_bank[engine]);
           if (!engine_pass[engine] && bank == retire_bank && retired_at < 0) begin
@@ -363,6 +587,11 @@ module tb_rotation;
           end
         end
       end
+      for (int engine = 0; engine < NumSpares; engine++) begin
+        if (engine_start[engine] && !engine_busy[engine]) begin
+          engine_wake[engine] = engine_start_wake[engine];
+        end
+      end
       if (u_map.exchange) begin
         exchanges++;
         if (tests_total == 0 && failed_tests == 0) exchanges_untested++;
@@ -383,6 +612,10 @@ module tb_rotation;
              map_err_bus.valid ? map_err_bus.err_class : repair_err_bus.err_class
              ));
       end
+      if (power_err_bus.valid) begin
+        fail($sformatf(
+             "power error of bank %0d, reason %0d", power_err_bus.mem, power_err_bus.syndrome));
+      end
       for (int engine = 0; engine < NumSpares; engine++) begin
         if (engine_report[engine] && int'(engine_report_mem[engine]) == retire_bank) begin
           fail_reports++;
@@ -401,6 +634,7 @@ module tb_rotation;
           last_pass[bank] = -1;
           passes[bank] = 0;
         end
+        clear_power_counts();
         if (trace) $display("trace %0d: bank %0d retired", now, retire_bank);
       end
       if (retired_at >= 0) begin
@@ -422,6 +656,86 @@ module tb_rotation;
   endfunction
 
   always @(posedge clk) now <= now + 1;
+
+  function automatic string gating_text();
+    if (!gate_spares && pace_register == 0) return "";
+    return $sformatf(" with spares %s at pace %0d", gate_spares ? "gated" : "on", pace_register);
+  endfunction
+
+  // pace in force and time off of every spare
+  function automatic void report_power();
+    longint spare_total;
+    longint off_total;
+    real least;
+    real most;
+    int least_bank;
+    int most_bank;
+    longint pace_now;
+    spare_total = 0;
+    off_total = 0;
+    least = 2.0;
+    most = -1.0;
+    least_bank = -1;
+    most_bank = -1;
+    $display(
+        "rotation: pace register %0d, slot measured %0d cycles, pace in force %0d cycles (%0.2f slots)",
+        pace_register, role_bus.slot_measured ? role_bus.slot_cycles : 0, role_bus.pace_cycles,
+        real'(role_bus.pace_cycles) / real'(slot_cycles));
+    if (armings > 1) begin
+      $display("rotation: %0d armings, at least %0d cycles (%0.2f slots) apart", armings,
+               arming_shortest, real'(arming_shortest) / real'(slot_cycles));
+    end
+    // the slot is measured from the second slot start of channel 0, since the channel counts as
+    // disabled before its first boundary; until then the register alone sets the pace
+    if (now > first_boundary + 2 * longint'(slot_cycles) + MeasureSlack
+        && (!role_bus.slot_measured || role_bus.slot_cycles != slot_cycles)) begin
+      fail($sformatf(
+           "slot measured %0d (%0d cycles), expected %0d cycles",
+           role_bus.slot_measured,
+           role_bus.slot_cycles,
+           slot_cycles
+           ));
+    end
+    pace_now = longint'(pace_register) << PaceUnitShift;
+    if (role_bus.slot_measured) pace_now = pace_expected;
+    if (longint'(role_bus.pace_cycles) != pace_now) begin
+      fail($sformatf("pace in force %0d, expected %0d", role_bus.pace_cycles, pace_now));
+    end
+    if (!gate_spares && !gate_retired) begin
+      if (power_bus.gatings != 0) fail($sformatf("%0d gatings with gating off", power_bus.gatings));
+      return;
+    end
+    for (int bank = 0; bank < NumBanks; bank++) begin
+      real fraction;
+      if (spare_cycles[bank] == 0) continue;
+      fraction = real'(off_cycles[bank]) / real'(spare_cycles[bank]);
+      spare_total += spare_cycles[bank];
+      off_total += off_cycles[bank];
+      if (fraction < least) begin
+        least = fraction;
+        least_bank = bank;
+      end
+      if (fraction > most) begin
+        most = fraction;
+        most_bank = bank;
+      end
+      $display(
+          "rotation: bank %0d spare %0d cycles (%0.2f slots) in %0d periods, ready %0d, off or retained %0d, %0.1f%% of its spare time",
+          bank, spare_cycles[bank], real'(spare_cycles[bank]) / real'(slot_cycles),
+          spare_periods[bank], ready_cycles[bank], off_cycles[bank], 100.0 * fraction);
+    end
+    if (spare_total > 0) begin
+      $display(
+          "rotation: spares off or retained %0.1f%% of the time of all spare periods that ended in an exchange, least %0.1f%% (bank %0d), most %0.1f%% (bank %0d)",
+          100.0 * real'(off_total) / real'(spare_total), 100.0 * least, least_bank, 100.0 * most,
+          most_bank);
+    end
+    $display(
+        "rotation: %0d gatings, %0d wakes, %0d wake checks passed, %0d failed, %0d acknowledges, latency up to %0d cycles",
+        power_bus.gatings, power_bus.wakes, wake_checks, role_bus.wake_fails, answers,
+        answer_longest);
+    if (gate_spares && pace_register != 0 && wake_checks == 0) fail("no spare gated and checked");
+  endfunction
 
   initial begin
     real slots;
@@ -448,7 +762,21 @@ module tb_rotation;
     for (int bank = 0; bank < NumBanks; bank++) begin
       last_pass[bank] = -1;
       passes[bank] = 0;
+      check_owed[bank] = 1'b0;
+      role_last[bank] = RoleTesting;
     end
+    clear_power_counts();
+    bank_pwr_ack = '0;
+    req_seen = '0;
+    engine_wake = '0;
+    answers = 0;
+    answer_longest = 0;
+    wake_checks = 0;
+    armings = 0;
+    arming_last = -1;
+    arming_shortest = -1;
+    armed_last = 1'b0;
+    chosen_last = 1'b0;
     if (!$value$plusargs("name=%s", test_name)) test_name = "tb_rotation";
     trace = $test$plusargs("trace");
     if (!$value$plusargs("slot_cycles=%d", slot_cycles)) slot_cycles = 85_000;
@@ -456,7 +784,26 @@ module tb_rotation;
     if (!$value$plusargs("exchanges=%d", exchanges_wanted)) exchanges_wanted = 0;
     if (!$value$plusargs("retire_bank=%d", retire_bank)) retire_bank = -1;
     ready_spares = $test$plusargs("ready_spares");
-    cycle_limit  = longint'(slot_cycles) * 200;
+    gate_spares  = $test$plusargs("gate_spares");
+    gate_retired = $test$plusargs("gate_retired");
+    if (!$value$plusargs("pace=%d", pace_register)) pace_register = 0;
+    if (!$value$plusargs("power_timeout=%d", power_timeout)) power_timeout = PowerTimeoutReset;
+    if (!$value$plusargs("ack_latency_min=%d", latency_min)) latency_min = 4;
+    if (!$value$plusargs("ack_latency_max=%d", latency_max)) latency_max = 200;
+    if (pace_register > PaceLimit) $fatal(1, "pace %0d beyond %0d", pace_register, PaceLimit);
+    if (power_timeout < PowerTimeoutMin || power_timeout >= 2 ** PowerTimeoutWidth) begin
+      $fatal(1, "power timeout %0d out of range", power_timeout);
+    end
+    if (latency_min < 1 || latency_min > latency_max
+        || latency_max + AnswerSlack > power_timeout) begin
+      $fatal(1, "acknowledge latency %0d to %0d cycles does not fit the %0d-cycle timeout",
+             latency_min, latency_max, power_timeout);
+    end
+    // the pace in force once the slot is measured: the register in units of 1,024 cycles, held to
+    // one slot
+    pace_expected = longint'(pace_register) << PaceUnitShift;
+    if (pace_expected > longint'(slot_cycles)) pace_expected = longint'(slot_cycles);
+    cycle_limit = longint'(slot_cycles) * 200;
     if (retire_bank >= 0) cycle_limit = longint'(slot_cycles) * 400;
     if (exchanges_wanted != 0) cycle_limit = 800_000;
 
@@ -529,11 +876,14 @@ module tb_rotation;
       if (retire_reports != 1) fail($sformatf("%0d retire reports", retire_reports));
       if (two_tests_after != 0) fail("two tests in flight with one spare");
     end
+    report_power();
     if (u_map.u_checker.failures != 0)
       fail($sformatf("%0d bank map assertions failed", u_map.u_checker.failures));
     if (u_router.u_checker.failures != 0)
       fail($sformatf("%0d router assertions failed", u_router.u_checker.failures));
-    if (both_under_test == 0) fail("never two tests in flight");
+
+    // a pace longer than a test leaves one test in flight at a time
+    if (pace_register == 0 && both_under_test == 0) fail("never two tests in flight");
 
     // ready spares go into service without a test of their own, testing spares only after one
     if (ready_spares && exchanges_untested != NumSpares) begin
@@ -557,15 +907,15 @@ module tb_rotation;
       if (retire_bank >= 0) begin
         // a miss with one spare is a figure, not a failure of the bench
         $display(
-            "rotation period with one spare %0.2f slots at %0d-cycle slots: %s against %0d slots",
-            slots, slot_cycles, over_target ? "MISS" : "MET", RotationTarget);
+            "rotation period with one spare %0.2f slots at %0d-cycle slots%s: %s against %0d slots",
+            slots, slot_cycles, gating_text(), over_target ? "MISS" : "MET", RotationTarget);
       end else if (over_target) begin
-        $display("rotation period %0.2f slots at %0d-cycle slots: FAIL against %0d slots", slots,
-                 slot_cycles, RotationTarget);
+        $display("rotation period %0.2f slots at %0d-cycle slots%s: FAIL against %0d slots", slots,
+                 slot_cycles, gating_text(), RotationTarget);
         fail("rotation period over the target");
       end else begin
-        $display("rotation period %0.2f slots at %0d-cycle slots: PASS against %0d slots", slots,
-                 slot_cycles, RotationTarget);
+        $display("rotation period %0.2f slots at %0d-cycle slots%s: PASS against %0d slots", slots,
+                 slot_cycles, gating_text(), RotationTarget);
       end
     end
 
