@@ -47,6 +47,18 @@ module pcs_tte
     return index;
   endfunction
 
+  // word of a step: fast row visits 0, 32, 1, 33 and so on in the segment
+  function automatic offset_t word_offset(element_t element, offset_t step);
+    offset_t ordered;
+    ordered = element[ElemDownBit] ? ~step : step;
+    return element[ElemFastRowBit] ? {ordered[0], ordered[SegmentAddrWidth-1:1]} : ordered;
+  endfunction
+
+  // the first step of an element is the first or the last word in either addressing
+  function automatic offset_t first_offset(element_t element);
+    return element[ElemDownBit] ? offset_t'(SegmentWords - 1) : '0;
+  endfunction
+
   function automatic word_t misr_step(word_t signature, word_t data);
     return ({signature[WordWidth-2:0], 1'b0} ^ (signature[WordWidth-1] ? MisrTaps : '0)) ^ data;
   endfunction
@@ -81,15 +93,19 @@ module pcs_tte
   logic       [       PauseWidth-1:0] pause_q;
   logic                               walk_done_q;
 
+  // word, copy flag and operation of the current step, registered with the walk
+  // pointer so that the store requests and their grants start from registers
+  offset_t                            offset_q;
+  logic                               word_skip_q;
+  march_op_t                          op_q;
+  offset_t                            step_offset;
+  element_t                           next_element;
+
   // current operation
   logic                               element_runs;
   logic                               element_pause;
   logic                               element_skip;
   logic       [     OpCountWidth-1:0] op_count;
-  march_op_t                          op;
-  offset_t                            ordered;
-  offset_t                            offset;
-  logic                               word_skip;
   word_t                              expected;
   logic                               walk_active;
   logic                               pause_active;
@@ -125,18 +141,12 @@ module pcs_tte
       op_count = OpCountWidth'(MaxOps);
     end
   end
-  assign op = element_op(element_q, 32'(op_index_q));
-
-  // fast row visits 0, 32, 1, 33 and so on in the segment
-  assign ordered = element_q[ElemDownBit] ? ~step_q : step_q;
-  assign offset = element_q[ElemFastRowBit] ? {ordered[0], ordered[SegmentAddrWidth-1:1]} : ordered;
-  assign word_skip = skip_q[offset];
-  assign expected = original_q[offset] ^ (op.invert ? inverse_q : background_q);
+  assign expected = original_q[offset_q] ^ (op_q.invert ? inverse_q : background_q);
 
   // pauses take time in the test pass alone, a word with a bad copy is passed over
   assign walk_active = (state_q == StPredict || state_q == StTest) && !walk_done_q;
   assign pause_active = state_q == StTest && walk_active && element_runs && element_pause;
-  assign access = state_q == StTest && walk_active && !element_skip && !word_skip;
+  assign access = state_q == StTest && walk_active && !element_skip && !word_skip_q;
 
   always_comb begin
     op_fire = 1'b0;
@@ -144,14 +154,14 @@ module pcs_tte
       if (pause_active) begin
         op_fire = (pause_q == element_q[ElemPauseLsb+:PauseWidth]);
       end else if (access) begin
-        op_fire = op.write ? ref_port.wr_gnt : ref_port.rd_gnt;
+        op_fire = op_q.write ? ref_port.wr_gnt : ref_port.rd_gnt;
       end else begin
         op_fire = 1'b1;
       end
     end
   end
 
-  assign op_last = element_skip || word_skip || (op_index_q == op_count - 1'b1);
+  assign op_last = element_skip || word_skip_q || (op_index_q == op_count - 1'b1);
   assign element_last = element_skip || (step_q == offset_t'(SegmentWords - 1));
 
   always_comb begin
@@ -163,12 +173,12 @@ module pcs_tte
 
   // reference requests
   assign ref_port.rd_req = (state_q == StCopy && !issued_q[SegmentAddrWidth]) ||
-      (access && !op.write);
+      (access && !op_q.write);
   assign ref_port.rd_addr = {
-    segment_q, (state_q == StCopy) ? issued_q[SegmentAddrWidth-1:0] : offset
+    segment_q, (state_q == StCopy) ? issued_q[SegmentAddrWidth-1:0] : offset_q
   };
-  assign ref_port.wr_req = access && op.write;
-  assign ref_port.wr_addr = {segment_q, offset};
+  assign ref_port.wr_req = access && op_q.write;
+  assign ref_port.wr_addr = {segment_q, offset_q};
   assign ref_port.wr_word = expected;
   assign ref_port.wr_cond = 1'b0;
 
@@ -277,7 +287,9 @@ module pcs_tte
   end
 
   // program walk, run once per pass over every enabled background
-  assign walk_start = state_q == StCopy || (state_q == StPredict && walk_done_q);
+  assign walk_start   = state_q == StCopy || (state_q == StPredict && walk_done_q);
+  assign step_offset  = word_offset(element_q, step_q + 1'b1);
+  assign next_element = program_q[element_index_q+1'b1];
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -291,8 +303,14 @@ module pcs_tte
       op_index_q <= '0;
       pause_q <= '0;
       walk_done_q <= 1'b0;
+      offset_q <= '0;
+      word_skip_q <= 1'b0;
+      op_q <= '0;
     end else if (walk_start) begin
       element_q <= program_q[0];
+      offset_q <= first_offset(program_q[0]);
+      word_skip_q <= skip_q[first_offset(program_q[0])];
+      op_q <= element_op(program_q[0], 0);
       element_index_q <= '0;
       bg_q <= lowest_bg(bg_mask_q);
       background_q <= TteBgTable[lowest_bg(bg_mask_q)];
@@ -310,20 +328,33 @@ module pcs_tte
         pause_q <= '0;
         if (!op_last) begin
           op_index_q <= op_index_q + 1'b1;
+          op_q <= element_op(element_q, 32'(op_index_q) + 1);
         end else begin
           op_index_q <= '0;
           if (!element_last) begin
             step_q <= step_q + 1'b1;
+            offset_q <= step_offset;
+            word_skip_q <= skip_q[step_offset];
+            op_q <= element_op(element_q, 0);
           end else begin
             step_q <= '0;
             if (element_index_q != last_q) begin
               element_index_q <= element_index_q + 1'b1;
-              element_q <= program_q[element_index_q+1'b1];
+              element_q <= next_element;
+              offset_q <= first_offset(next_element);
+              word_skip_q <= skip_q[first_offset(next_element)];
+              op_q <= element_op(next_element, 0);
             end else if (bg_above == '0) begin
               walk_done_q <= 1'b1;
+              offset_q <= first_offset(element_q);
+              word_skip_q <= skip_q[first_offset(element_q)];
+              op_q <= element_op(element_q, 0);
             end else begin
               element_index_q <= '0;
               element_q <= program_q[0];
+              offset_q <= first_offset(program_q[0]);
+              word_skip_q <= skip_q[first_offset(program_q[0])];
+              op_q <= element_op(program_q[0], 0);
               bg_q <= next_bg;
               background_q <= TteBgTable[next_bg];
               inverse_q <= TteInverseTable[next_bg];
@@ -348,7 +379,7 @@ module pcs_tte
       reads_issued_q <= '0;
       reads_back_q <= '0;
     end else begin
-      if (state_q == StPredict && walk_active && !element_skip && !word_skip && !op.write) begin
+      if (state_q == StPredict && walk_active && !element_skip && !word_skip_q && !op_q.write) begin
         predicted_q <= misr_step(predicted_q, expected);
       end
       if (state_q == StTest && ref_port.rd_gnt) begin

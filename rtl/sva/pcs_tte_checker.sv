@@ -1,25 +1,33 @@
 module pcs_tte_checker
   import pcs_pkg::*;
 (
-    input logic                             clk_i,
-    input logic                             rst_ni,
-    input logic                             lock,
-    input logic        [SegmentIdWidth-1:0] segment,
-    input logic                             copy,
-    input logic                             predict_pass,
-    input logic                             test_pass,
-    input logic                             pause_active,
-    input logic                             pause_end,
-    input logic        [    PauseWidth-1:0] pause_length,
-    input logic                             rd_req,
-    input ref_addr_t                        rd_addr,
-    input logic                             rd_gnt,
-    input logic                             wr_req,
-    input ref_addr_t                        wr_addr,
-    input logic                             wr_gnt,
-    input word_t                            wr_word,
-    input logic                             rsp_valid,
-    input word_state_e                      rsp_state
+    input logic                               clk_i,
+    input logic                               rst_ni,
+    input logic                               lock,
+    input logic        [  SegmentIdWidth-1:0] segment,
+    input logic                               copy,
+    input logic                               predict_pass,
+    input logic                               test_pass,
+    input logic                               pause_active,
+    input logic                               pause_end,
+    input logic        [      PauseWidth-1:0] pause_length,
+    input logic                               rd_req,
+    input ref_addr_t                          rd_addr,
+    input logic                               rd_gnt,
+    input logic                               wr_req,
+    input ref_addr_t                          wr_addr,
+    input logic                               wr_gnt,
+    input word_t                              wr_word,
+    input logic                               rsp_valid,
+    input word_state_e                        rsp_state,
+    input logic                               walk_active,
+    input element_t                           element,
+    input logic        [SegmentAddrWidth-1:0] step,
+    input logic        [                 2:0] op_index,
+    input logic        [SegmentAddrWidth-1:0] offset,
+    input logic                               word_skip,
+    input march_op_t                          op,
+    input logic        [    SegmentWords-1:0] skip
 );
 
   localparam int unsigned QuietWidth = PauseWidth + 1;
@@ -65,6 +73,23 @@ module pcs_tte_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       rd_gnt && !copy |-> !bad_q[rd_addr[SegmentAddrWidth-1:0]])
   else $error("test read of word %0d whose copy did not read clean", $sampled(rd_addr));
+
+  // the registered step position matches the element and step it was derived from
+  logic [SegmentAddrWidth-1:0] ordered;
+  logic [SegmentAddrWidth-1:0] step_offset;
+
+  assign ordered = element[ElemDownBit] ? ~step : step;
+  assign step_offset = element[ElemFastRowBit] ? {ordered[0], ordered[SegmentAddrWidth-1:1]} :
+      ordered;
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) offset == step_offset)
+  else $error("registered offset %0d differs from its step", $sampled(offset));
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) op == element_op(element, 32'(op_index)))
+  else $error("registered operation differs from operation %0d of the element", $sampled(op_index));
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) walk_active |-> word_skip == skip[offset])
+  else $error("registered copy flag of word %0d differs from the copy pass", $sampled(offset));
 
   // a test state is the content itself or decodes uncorrectable at its own address
   // and through every one-bit address difference
@@ -137,5 +162,13 @@ bind pcs_tte pcs_tte_checker u_pcs_tte_checker (
     .wr_gnt      (ref_port.wr_gnt),
     .wr_word     (ref_port.wr_word),
     .rsp_valid   (ref_port.rsp_valid),
-    .rsp_state   (ref_port.rsp_state)
+    .rsp_state   (ref_port.rsp_state),
+    .walk_active (walk_active),
+    .element     (element_q),
+    .step        (step_q),
+    .op_index    (op_index_q),
+    .offset      (offset_q),
+    .word_skip   (word_skip_q),
+    .op          (op_q),
+    .skip        (skip_q)
 );
