@@ -123,17 +123,16 @@ module pcs_regs
   logic mapped;
   logic read_only;
   logic write_invalid;
-  // writes take a channel, element or class from the low bits
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [WordIndexWidth-1:0] read_index;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic [31:0] read_value;
   logic [31:0] old_value;
   logic [31:0] merged_value;
   logic [31:0] command_value;
   logic ref_command_error;
   logic ref_command;
+  logic ref_command_valid;
   logic commit_write;
+  logic [31:0] check_old;
+  logic [31:0] check_merged;
 
   logic [ChannelIndexWidth-1:0] channel_index;
   logic [ElementIndexWidth-1:0] element_index;
@@ -142,9 +141,9 @@ module pcs_regs
   assign access_done = psel_i && penable_i && pready_q;
   assign index_capture = apb_state_q == ApbIdle && psel_i;
   assign word_index = word_index_q;
-  assign channel_index = ChannelIndexWidth'(read_index[3:0]);
-  assign element_index = read_index[ElementIndexWidth-1:0];
-  assign class_index = read_index[ErrClassWidth-1:0];
+  assign channel_index = ChannelIndexWidth'(word_index[3:0]);
+  assign element_index = word_index[ElementIndexWidth-1:0];
+  assign class_index = word_index[ErrClassWidth-1:0];
 
   always_comb begin
     for (int lane = 0; lane < 4; lane++) begin
@@ -155,19 +154,38 @@ module pcs_regs
   // write-only and command registers read as zero but merge against zero
   assign old_value = read_value;
 
-  // logger commands act from the decode cycle so that the access can wait for their effect
-  assign log_command = apb_state_q == ApbDecode && pwrite_i && mapped && !read_only
-      && !write_invalid && (word_index == WordIndexWidth'(AddrAlarmStatus)
+  // logger commands act from the decode cycle so that the access can wait for their effect; their
+  // words are mapped, writable and never invalid
+  assign log_command = apb_state_q == ApbDecode && pwrite_i
+      && (word_index == WordIndexWidth'(AddrAlarmStatus)
       || word_index == WordIndexWidth'(AddrIrqStatus) || word_index == WordIndexWidth'(AddrFifoPop)
       || word_index == WordIndexWidth'(AddrCountClear));
 
   assign merged_value = (old_value & ~byte_mask) | (pwdata_i & byte_mask);
   assign command_value = pwdata_i & byte_mask;
   assign ref_command = word_index == WordIndexWidth'(AddrRefCmd);
+  assign ref_command_valid = pwrite_i && ref_command && !ref_command_error;
   assign fi_bank_fired = {inject.bank_rd_fired, inject.bank_wr_fired};
   assign fi_ref_fired = {inject.ref_rd_fired, inject.ref_wr_fired};
 
   assign commit_write = access_done && write_q && word_index == WordIndexWidth'(AddrCommit);
+
+  // the checked fields merge with their own registers rather than with the read view, which
+  // keeps the wide read mux off the response; the index bits part the three checked ranges
+  always_comb begin
+    check_old = '0;
+    if (!word_index[6]) begin
+      check_old[2:1] = ch_length_q[channel_index];
+    end else if (!word_index[4]) begin
+      check_old[ElemPauseBit] = shadow_q.march_program[element_index][ElemPauseBit];
+      check_old[ElemOpCountLsb+:3] = shadow_q.march_program[element_index][ElemOpCountLsb+:3];
+    end else begin
+      check_old[ElemPauseBit] = shadow_q.tte_program[element_index][ElemPauseBit];
+      check_old[ElemOpCountLsb+:3] = shadow_q.tte_program[element_index][ElemOpCountLsb+:3];
+    end
+  end
+
+  assign check_merged = (check_old & ~byte_mask) | (pwdata_i & byte_mask);
 
   always_comb begin
     ref_command_error = !ref_init_done_i || (command_value[1:0] == 2'b00)
@@ -176,11 +194,11 @@ module pcs_regs
     write_invalid = 1'b0;
     if (word_index >= WordIndexWidth'(AddrChCfg)
         && word_index < WordIndexWidth'(AddrChCfg + NumChannels)) begin
-      write_invalid = merged_value[2:1] == 2'd3;
+      write_invalid = check_merged[2:1] == 2'd3;
     end else if (word_index >= WordIndexWidth'(AddrMarchElem)
                  && word_index < WordIndexWidth'(AddrTteElem + MaxElements)) begin
-      write_invalid = !merged_value[ElemPauseBit]
-          && (merged_value[ElemOpCountLsb+:3] == 3'd0 || merged_value[ElemOpCountLsb+:3] == 3'd7);
+      write_invalid = !check_merged[ElemPauseBit]
+          && (check_merged[ElemOpCountLsb+:3] == 3'd0 || check_merged[ElemOpCountLsb+:3] == 3'd7);
     end else if (ref_command) begin
       write_invalid = ref_command_error;
     end
@@ -199,8 +217,6 @@ module pcs_regs
       .boot_retired_i  (boot_retired_i),
       .capture_i       (index_capture),
       .capture_index_i (paddr_i[11:2]),
-      .word_index_i    (word_index),
-      .read_index_o    (read_index),
       .mapped_o        (mapped),
       .read_only_o     (read_only),
       .read_value_o    (read_value),
@@ -271,10 +287,13 @@ module pcs_regs
             apb_state_q  <= ApbDecode;
           end
         end
+        // read data is taken in every decode, as writes respond with zero; the reference
+        // command word is mapped and writable
         ApbDecode: begin
           merged_q  <= merged_value;
           command_q <= command_value;
-          if (pwrite_i && mapped && !read_only && !write_invalid && ref_command) begin
+          prdata_q  <= pwrite_i ? '0 : read_value;
+          if (ref_command_valid) begin
             apb_state_q <= command_value[0] ? ApbRefWrite : ApbRefReadRequest;
           end else if (log_command) begin
             apb_state_q <= ApbSettle;
@@ -283,7 +302,6 @@ module pcs_regs
             apb_state_q <= ApbRespond;
             pready_q <= 1'b1;
             pslverr_q <= !mapped || (pwrite_i && (read_only || write_invalid));
-            prdata_q <= pwrite_i ? '0 : read_value;
             write_q <= pwrite_i && mapped && !read_only && !write_invalid;
           end
         end

@@ -17,11 +17,6 @@ module pcs_regs_view
     // word index, taken with the setup phase
     input logic capture_i,
     input logic [WordIndexWidth-1:0] capture_index_i,
-    // the region is decoded already, so only the offset within it is used
-    /* verilator lint_off UNUSEDSIGNAL */
-    input logic [WordIndexWidth-1:0] word_index_i,
-    /* verilator lint_on UNUSEDSIGNAL */
-    output logic [WordIndexWidth-1:0] read_index_o,
 
     // decode of the registered index
     output logic mapped_o,
@@ -96,9 +91,15 @@ module pcs_regs_view
   localparam logic [31:0] IdValue = 32'h5043_5331;
   localparam logic [7:0] VersionValue = 8'h10;
 
-  // the read view selects by its own copy of the index, which keeps the wide read muxes off the
-  // write and command decode; kept, or synthesis joins the two
-  (* keep *) logic [WordIndexWidth-1:0] read_index_q;
+  // the read view selects by its own copies of the index, which keep the wide read muxes off the
+  // write and command decode and split the fan-out of the select bits between the large tables;
+  // kept, or synthesis joins them
+  localparam int unsigned OffsetWidth = 6;
+  localparam int unsigned StatOffsetWidth = 7;
+
+  (* keep *) logic [OffsetWidth-1:0] read_index_q;
+  (* keep *) logic [OffsetWidth-1:0] table_index_q;
+  (* keep *) logic [StatOffsetWidth-1:0] stat_index_q;
 
   // bank counts for status
   logic [3:0] ready_count_q;
@@ -169,8 +170,9 @@ module pcs_regs_view
     RegionRowMap
   } region_e;
 
-  region_e region;
-  region_e region_q;
+  localparam int unsigned NumRegions = int'(RegionRowMap) + 1;
+
+  logic [NumRegions-1:0] region_hit_q;
   logic [31:0] global_value;
   logic global_mapped;
   logic global_read_only;
@@ -188,6 +190,7 @@ module pcs_regs_view
   logic [31:0] rot_value;
   logic rot_mapped;
   logic [2**BankIndexWidth-1:0][31:0] bank_power_table;
+  logic [BankIndexWidth-1:0] power_bank_q;
 
   // the region is decoded from the address as it is registered, so that the decode cycle
   // starts from it; the regions are disjoint, so the order of these compares does not matter
@@ -214,16 +217,20 @@ module pcs_regs_view
     return found;
   endfunction
 
-  assign region = region_q;
-
-  // index registers
+  // index registers, with the region one-hot and the bank of a power word
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      read_index_q <= '0;
-      region_q <= region_of('0);
+      read_index_q  <= '0;
+      table_index_q <= '0;
+      stat_index_q  <= '0;
+      region_hit_q  <= NumRegions'(1) << region_of('0);
+      power_bank_q  <= '0;
     end else if (capture_i) begin
-      read_index_q <= capture_index_i;
-      region_q <= region_of(capture_index_i);
+      read_index_q  <= capture_index_i[OffsetWidth-1:0];
+      table_index_q <= capture_index_i[OffsetWidth-1:0];
+      stat_index_q  <= capture_index_i[StatOffsetWidth-1:0];
+      region_hit_q  <= NumRegions'(1) << region_of(capture_index_i);
+      power_bank_q  <= BankIndexWidth'(capture_index_i[5:0] - 6'(AddrBankPower - AddrRotStatus));
     end
   end
 
@@ -232,7 +239,7 @@ module pcs_regs_view
     global_mapped = 1'b1;
     global_read_only = 1'b1;
     global_value = '0;
-    case (word_index_i[3:0])
+    case (read_index_q[3:0])
       4'(AddrId): global_value = IdValue;
       4'(AddrBuild): global_value = {VersionValue, 8'(NumSpares), 8'(NumBanks), 8'(NumChannels)};
       4'(AddrStatus): begin
@@ -300,7 +307,7 @@ module pcs_regs_view
     ref_mapped = 1'b1;
     ref_read_only = 1'b0;
     ref_value = '0;
-    case (word_index_i[2:0])
+    case (read_index_q[2:0])
       3'(AddrRefAddr - AddrRefAddr): ref_value = 32'(ref_addr_i);
       3'(AddrRefWdata0 - AddrRefAddr): ref_value = ref_wdata_i[31:0];
       3'(AddrRefWdata1 - AddrRefAddr): ref_value = {16'b0, ref_wdata_i[47:32]};
@@ -325,7 +332,7 @@ module pcs_regs_view
   always_comb begin
     boot_mapped = 1'b1;
     boot_value  = '0;
-    case (word_index_i[2:0])
+    case (read_index_q[2:0])
       3'(AddrBootCycles - AddrBootCycles): boot_value = boot_status_i.cycles;
       3'(AddrBootRetired0 - AddrBootCycles): boot_value = retired_word(0);
       3'(AddrBootRetired1 - AddrBootCycles): boot_value = retired_word(1);
@@ -338,7 +345,7 @@ module pcs_regs_view
     log_mapped = 1'b1;
     log_read_only = 1'b0;
     log_value = '0;
-    case (word_index_i[3:0])
+    case (read_index_q[3:0])
       4'(AddrAlarmStatus - AddrAlarmStatus): log_value = 32'(alarm_status_i);
       4'(AddrAlarmEnable - AddrAlarmStatus): log_value = 32'(alarm_enable_i);
       4'(AddrIrqStatus - AddrAlarmStatus): log_value = 32'(irq_status_i);
@@ -364,7 +371,7 @@ module pcs_regs_view
   // power gating controls, shadows and the control word in force
   always_comb begin
     power_read_only = 1'b0;
-    case (word_index_i[1:0])
+    case (read_index_q[1:0])
       2'(AddrPwrCtrl - AddrPwrCtrl): begin
         power_value = {30'b0, shadow_i.gate_retired, shadow_i.gate_spares};
       end
@@ -381,14 +388,10 @@ module pcs_regs_view
   end
 
   // rotation, pace and power status, all read-only
-  logic [BankIndexWidth-1:0] power_bank;
-
-  assign power_bank = BankIndexWidth'(read_index_q[5:0] - 6'(AddrBankPower - AddrRotStatus));
-
   always_comb begin
     rot_mapped = 1'b1;
     rot_value  = '0;
-    case (word_index_i[5:0])
+    case (read_index_q[5:0])
       6'(AddrRotStatus - AddrRotStatus): begin
         rot_value = {
           role.tests_done,
@@ -409,16 +412,16 @@ module pcs_regs_view
       6'(AddrPwrWakeFails - AddrRotStatus): rot_value = role.wake_fails;
       6'(AddrPwrErrors - AddrRotStatus): rot_value = power.errors;
       default: begin
-        rot_mapped = (word_index_i[5:0] >= 6'(AddrBankPower - AddrRotStatus)) &&
-            (32'(word_index_i[5:0]) < AddrBankPower - AddrRotStatus + NumBanks);
-        rot_value = bank_power_table[power_bank];
+        rot_mapped = (read_index_q[5:0] >= 6'(AddrBankPower - AddrRotStatus)) &&
+            (32'(read_index_q[5:0]) < AddrBankPower - AddrRotStatus + NumBanks);
+        rot_value = bank_power_table[power_bank_q];
       end
     endcase
   end
 
   // fault injection
   always_comb begin
-    case (word_index_i[2:0])
+    case (read_index_q[2:0])
       3'(AddrFiBankSel - AddrFiBankSel): inject_value = {6'b0, fi_bank_word_i, 10'b0, fi_bank_i};
       3'(AddrFiBankMask0 - AddrFiBankSel): inject_value = fi_bank_mask_i[31:0];
       3'(AddrFiBankMask1 - AddrFiBankSel): inject_value = 32'(fi_bank_mask_i[WordWidth-1:32]);
@@ -430,80 +433,93 @@ module pcs_regs_view
     endcase
   end
 
-  // region select
+  // region select, an or of the regions, of which exactly one is hit
+  logic [31:0] chcfg_value;
+  logic [31:0] cam_value;
+
+  assign chcfg_value = {29'b0, ch_length_i[channel_index], ch_enable_i[channel_index]};
+  assign cam_value = {
+    6'b0, cam_word_i[cam_index], 9'b0, cam_bank_i[cam_index], cam_valid_i[cam_index]
+  };
+
+  logic [NumRegions-1:0] region_mapped;
+  logic [NumRegions-1:0] region_read_only;
+  logic [NumRegions-1:0][31:0] region_value;
+
   always_comb begin
-    mapped = 1'b1;
-    read_only = 1'b0;
+    region_mapped = '0;
+    region_read_only = '0;
+    region_value = '0;
+
+    region_mapped[RegionGlobal] = global_mapped;
+    region_read_only[RegionGlobal] = global_read_only;
+    region_value[RegionGlobal] = global_value;
+
+    region_mapped[RegionChCfg] = 32'(read_index_q[3:0]) < NumChannels;
+    region_value[RegionChCfg] = chcfg_value;
+
+    region_mapped[RegionMarchElem] = 1'b1;
+    region_value[RegionMarchElem] = shadow_i.march_program[element_index];
+
+    region_mapped[RegionTteElem] = 1'b1;
+    region_value[RegionTteElem] = shadow_i.tte_program[element_index];
+
+    region_mapped[RegionRef] = ref_mapped;
+    region_read_only[RegionRef] = ref_read_only;
+    region_value[RegionRef] = ref_value;
+
+    region_mapped[RegionBoot] = boot_mapped;
+    region_read_only[RegionBoot] = 1'b1;
+    region_value[RegionBoot] = boot_value;
+
+    region_mapped[RegionBankState] = 32'(table_index_q[5:0]) < NumBanks;
+    region_read_only[RegionBankState] = 1'b1;
+    region_value[RegionBankState] = bank_state(BankIndexWidth'(table_index_q[5:0]));
+
+    region_mapped[RegionPower] = 1'b1;
+    region_read_only[RegionPower] = power_read_only;
+    region_value[RegionPower] = power_value;
+
+    region_mapped[RegionRot] = rot_mapped;
+    region_read_only[RegionRot] = 1'b1;
+    region_value[RegionRot] = rot_value;
+
+    region_mapped[RegionChannel] = 32'(stat_index_q[6:3]) < NumChannels;
+    region_read_only[RegionChannel] = 1'b1;
+    region_value[RegionChannel] = channel_register(stat_index_q);
+
+    region_mapped[RegionLog] = log_mapped;
+    region_read_only[RegionLog] = log_read_only;
+    region_value[RegionLog] = log_value;
+
+    region_mapped[RegionErrCount] = 1'b1;
+    region_read_only[RegionErrCount] = 1'b1;
+    region_value[RegionErrCount] = count_i[class_index];
+
+    region_mapped[RegionErrThresh] = 1'b1;
+    region_value[RegionErrThresh] = 32'(threshold_i[class_index]);
+
+    region_mapped[RegionInject] = 1'b1;
+    region_value[RegionInject] = inject_value;
+
+    region_mapped[RegionCam] = 1'b1;
+    region_read_only[RegionCam] = 1'b1;
+    region_value[RegionCam] = cam_value;
+
+    region_mapped[RegionCamStatus] = 1'b1;
+    region_read_only[RegionCamStatus] = 1'b1;
+    region_value[RegionCamStatus] = 32'(CamEntries - $countones(cam_valid_i));
+
+    region_mapped[RegionRowMap] = 32'(table_index_q[4:0]) < RowMapWords;
+    region_read_only[RegionRowMap] = 1'b1;
+    region_value[RegionRowMap] = row_map_table[RowMapIndexWidth'(table_index_q[4:0])];
+
+    mapped = |(region_hit_q & region_mapped);
+    read_only = |(region_hit_q & region_read_only);
     read_value = '0;
-    case (region)
-      RegionGlobal: begin
-        mapped = global_mapped;
-        read_only = global_read_only;
-        read_value = global_value;
-      end
-      RegionChCfg: begin
-        mapped = 32'(word_index_i[3:0]) < NumChannels;
-        read_value = {29'b0, ch_length_i[channel_index], ch_enable_i[channel_index]};
-      end
-      RegionMarchElem: read_value = shadow_i.march_program[element_index];
-      RegionTteElem: read_value = shadow_i.tte_program[element_index];
-      RegionRef: begin
-        mapped = ref_mapped;
-        read_only = ref_read_only;
-        read_value = ref_value;
-      end
-      RegionBoot: begin
-        mapped = boot_mapped;
-        read_only = 1'b1;
-        read_value = boot_value;
-      end
-      RegionBankState: begin
-        mapped = 32'(word_index_i[5:0]) < NumBanks;
-        read_only = 1'b1;
-        read_value = bank_state(BankIndexWidth'(read_index_q[5:0]));
-      end
-      RegionPower: begin
-        read_only  = power_read_only;
-        read_value = power_value;
-      end
-      RegionRot: begin
-        mapped = rot_mapped;
-        read_only = 1'b1;
-        read_value = rot_value;
-      end
-      RegionChannel: begin
-        mapped = 32'(word_index_i[6:3]) < NumChannels;
-        read_only = 1'b1;
-        read_value = channel_register(read_index_q);
-      end
-      RegionLog: begin
-        mapped = log_mapped;
-        read_only = log_read_only;
-        read_value = log_value;
-      end
-      RegionErrCount: begin
-        read_only  = 1'b1;
-        read_value = count_i[class_index];
-      end
-      RegionErrThresh: read_value = 32'(threshold_i[class_index]);
-      RegionInject: read_value = inject_value;
-      RegionCam: begin
-        read_only = 1'b1;
-        read_value = {
-          6'b0, cam_word_i[cam_index], 9'b0, cam_bank_i[cam_index], cam_valid_i[cam_index]
-        };
-      end
-      RegionCamStatus: begin
-        read_only  = 1'b1;
-        read_value = 32'(CamEntries - $countones(cam_valid_i));
-      end
-      RegionRowMap: begin
-        mapped = 32'(word_index_i[4:0]) < RowMapWords;
-        read_only = 1'b1;
-        read_value = row_map_table[RowMapIndexWidth'(read_index_q[4:0])];
-      end
-      default: mapped = 1'b0;
-    endcase
+    for (int region = 0; region < NumRegions; region++) begin
+      read_value |= region_hit_q[region] ? region_value[region] : '0;
+    end
   end
 
   // bank state words, padded to a power of two so that every index is defined
@@ -565,7 +581,7 @@ module pcs_regs_view
     return value;
   endfunction
 
-  function automatic logic [31:0] channel_register(logic [WordIndexWidth-1:0] offset);
+  function automatic logic [31:0] channel_register(logic [StatOffsetWidth-1:0] offset);
     logic [ChannelIndexWidth-1:0] channel;
     logic [2:0] register_index;
     logic [31:0] value;
@@ -618,7 +634,6 @@ module pcs_regs_view
     return count;
   endfunction
 
-  assign read_index_o = read_index_q;
   assign mapped_o = mapped;
   assign read_only_o = read_only;
   assign read_value_o = read_value;
