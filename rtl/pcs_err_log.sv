@@ -152,18 +152,30 @@ module pcs_err_log
     end
   end
 
-  // saturating counters, a clear restarts from the increments of its own cycle
+  // saturating counters, a clear restarts from the increments of its own cycle. the add is split
+  // at the width of the increment, so the upper part only takes a carry: its increment is built
+  // beside the lower add, and the counter saturates when a carry meets an upper part of all ones
+  localparam int unsigned UpperWidth = CounterWidth - IncWidth;
+
   logic [NumErrClasses-1:0][CounterWidth-1:0] count_q;
-  logic [NumErrClasses-1:0][  CounterWidth:0] count_sum;
+  logic [NumErrClasses-1:0][      IncWidth:0] lower_sum;
+  logic [NumErrClasses-1:0][  UpperWidth-1:0] upper_plus_one;
+  logic [NumErrClasses-1:0]                   upper_full;
   logic [NumErrClasses-1:0][CounterWidth-1:0] count_next;
 
   always_comb begin
     for (int k = 0; k < NumErrClasses; k++) begin
-      count_sum[k] = {1'b0, count_q[k]} + (CounterWidth + 1)'(increment_q[k]);
+      lower_sum[k] = {1'b0, count_q[k][IncWidth-1:0]} + (IncWidth + 1)'(increment_q[k]);
+      upper_plus_one[k] = count_q[k][CounterWidth-1:IncWidth] + 1'b1;
+      upper_full[k] = &count_q[k][CounterWidth-1:IncWidth];
       if (count_clear_q2[k]) begin
         count_next[k] = CounterWidth'(increment_q[k]);
+      end else if (!lower_sum[k][IncWidth]) begin
+        count_next[k] = {count_q[k][CounterWidth-1:IncWidth], lower_sum[k][IncWidth-1:0]};
+      end else if (upper_full[k]) begin
+        count_next[k] = CounterMax;
       end else begin
-        count_next[k] = count_sum[k][CounterWidth] ? CounterMax : count_sum[k][CounterWidth-1:0];
+        count_next[k] = {upper_plus_one[k], lower_sum[k][IncWidth-1:0]};
       end
     end
   end
