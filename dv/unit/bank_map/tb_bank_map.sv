@@ -850,8 +850,20 @@ module tb_bank_map #(
     end
   endfunction
 
-  // error reports
+  // error reports; every retirement frees the bank's entries at the allocator as it is reported
   function automatic void check_reports();
+    bit retire_report;
+    retire_report = err_bus.valid && err_bus.err_class == ErrRetire;
+    if (repair_bus.free !== retire_report
+        || (retire_report && int'(repair_bus.free_bank) != int'(err_bus.mem))) begin
+      fail($sformatf(
+           "allocator free %0b of bank %0d with retire report %0b of bank %0d",
+           repair_bus.free,
+           repair_bus.free_bank,
+           retire_report,
+           err_bus.mem
+           ));
+    end
     if (err_bus.valid) begin
       int found;
       found = -1;
