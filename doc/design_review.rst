@@ -6,7 +6,8 @@ any RTL was written. A second reading of the plan against the requirements
 added three cases (SR-1 to SR-3). The change to two bank tests in flight with
 retention pauses was reviewed the same way before its RTL was merged, and
 added TR-1 to TR-6. The transparent-test campaign added TR-7, and the review
-of the changes after the first release candidate added RR-1 and TR-8. Each row gives the failing case,
+of the changes after the first release candidate added RR-1 and TR-8, and the
+review of power gating of idle spares added PG-1 to PG-5. Each row gives the failing case,
 its severity, the fix, and the test or run that covers it. A covering test
 marked "not in the suite" is planned and does not exist yet.
 
@@ -268,3 +269,68 @@ marked "not in the suite" is planned and does not exist yet.
        use marks that spare bad.
      - ``boot_bad_spare`` (two banks with good fused spares keep them),
        ``tb_march`` (skipped rows), ``tb_boot``
+   * - PG-1
+     - The spare woken for an arming was gated again at once, because the
+       pace timer restarts at the arming. Under readout backpressure each
+       exchange cost two paces (about 74 slots at 1 ms), and an exchange in
+       the cycle of a gating decision put a bank that was going off into
+       service.
+     - serious
+     - Only a ready spare that is not chosen for the next exchange is gated,
+       no gating is decided while an armed bank waits for its choice, and the
+       exchange needs the chosen spare ready and on, so a gating decision and
+       an exchange never take the same bank in one cycle.
+     - ``pwr_pg1_stall`` (exchange held by backpressure for 3,000 cycles
+       while the pace runs, exchange placed at 13 offsets around the cycle
+       in which a gating falls due), ``tb_bank_map_gate``, bank map checker
+       (chosen spare never gated, on at its exchange)
+   * - PG-2
+     - An acknowledge that changed without a request left the bank
+       unusable: on a bank in service, events could be lost or reach an
+       unpowered bank without an invalid flag; on a retained spare, a
+       spurious fall left the wake waiting for a rise that never came, with
+       no timeout and no alarm, and rotation stopped silently.
+     - serious
+     - The timeout counts from request edges only. A spurious acknowledge is
+       a power error that freezes the request. A spare with it is retired and
+       the next one chosen. A bank in service keeps being accessed, becomes
+       suspect, flags every packet read from it invalid, is armed first and
+       is retired when it leaves service.
+     - ``pwr_pg2_rise`` (spurious rise on an accumulate bank under full
+       traffic), ``pwr_pg2_fall`` (spurious fall on a retained spare),
+       ``tb_power``, ``tb_bank_map_faults_service``,
+       ``tb_bank_map_faults_spare``
+   * - PG-3
+     - After a reset during entering, the power controller finished the
+       handshake it had seen. Boot found every acknowledge low, cleared the
+       bank, and the bank then went off under it and came back with random
+       contents in a channel role.
+     - serious
+     - Boot starts with a power phase that waits until every synchronized
+       acknowledge has stayed low for 1,024 cycles, following any late rise
+       until it falls. A bank that does not come up is left out of the clear
+       and the boot test and retired at boot.
+     - ``pwr_reset`` (reset in each handshake state with late answers, a
+       bank that never comes up, accesses in the first cycle after reset),
+       ``tb_power``, ``tb_boot``, ``boot_reset``
+   * - PG-4
+     - An arming for an uncorrectable error did not wake a spare, so the bad
+       bank stayed in service until the pace expired, and a spare woken
+       because gating was turned off armed at once, breaking the pace.
+     - minor
+     - A suspect bank is armed without waiting for the pace, and its arming
+       chooses and wakes the first-finished spare at once. A spare woken for
+       another reason waits for the pace.
+     - ``pwr_pg4_ue`` (uncorrectable error with both spares retained),
+       ``pwr_pg4_off`` (gating turned off with both spares retained),
+       ``tb_bank_map_pace``
+   * - PG-5
+     - A pace in cycles broke the 40-slot target at short slots: 34 paces of
+       460,800 cycles are 184 slots of 200 us.
+     - minor
+     - The pace in force is the smaller of the register and the last
+       complete slot of the lowest-numbered enabled channel, so 34 paces take
+       about 34 slots at any slot length.
+     - ``pwr_pg5_pace`` (register at its largest, scaled slots),
+       ``pwr_pace_long`` (200 us slots), ``make rotation-period`` (gated
+       runs at 200 us and 1 ms slots with the register at its largest)
