@@ -74,8 +74,12 @@ Units
      - counters, fail-address FIFO, alarms, ``fault_o``, ``irq_o``
    * - boot controller
      - ``pcs_boot``
-     - fuse load, boot test on both march engines, soft repair, role
-       assignment, ``boot_done_o``
+     - boot power phase, fuse load, boot test on both march engines, soft
+       repair, role assignment, ``boot_done_o``
+   * - bank power controller
+     - ``pcs_power``
+     - per-bank power handshake, acknowledge synchronizers, timeouts,
+       spurious acknowledges, power errors, boot power phase
 
 Shared leaf modules are the SECDED encoder, syndrome and correction stages
 (``pcs_secded_*``), the RAM wrapper ``pcs_ram_1r1w``, which places arrays
@@ -336,10 +340,52 @@ bank of a disabled channel), idle (not draining, read out and cleared, no job
 waiting or running) and its channel must have no boundary in that cycle. An
 armed readout bank that finishes its clear in its channel's boundary cycle
 becomes the accumulate bank in that boundary, so it is not exchanged then and
-is not exchangeable afterwards until it is a readout bank again. The lowest
-ready bank takes its role and owner, the channel's pointers are renamed to
+is not exchangeable afterwards until it is a readout bank again. The spare
+chosen for the arming (see Power gating) takes its role and owner, the channel's pointers are renamed to
 it, and the armed bank joins the test queue. Turning rotation off drops the
 arming and holds new test starts, and a test in flight runs to its end.
+
+Power gating
+------------
+
+Each bank's power request, mode and synchronized acknowledge belong to
+``pcs_power``. The request changes only in a cycle in which the synchronized
+acknowledge equals it, and never after a power error. One 16-bit counter per
+bank first times the 1,024-cycle window of the boot power phase and then
+counts each handshake's timeout down from its request edge. A spurious
+acknowledge is a change of the synchronized acknowledge while it equalled the
+request. Errors wait as pending bits with their reasons and leave on the
+controller's own report port, lowest bank first, two cycles after detection.
+The controller's ``alarm_o`` is high from the cycle after a detection until
+the last pending report has left, and the logger sets alarm bit 8 from it, so
+the alarm does not wait behind the 34 reports of a worst cycle. The
+controller gives every unit the registered state of each bank, with ``on``
+falling in the cycle in which the request rises.
+
+The bank map decides what each bank should be. ``pcs_bank_map_power`` holds
+the slot measure of the lowest enabled channel, the pace in force and its
+timer with a registered expiry flag, the arming, the spare choice, the power
+wants, the wake scheduling and the suspect flags of banks that lost power in
+service. The choice compares the ages of the ready spares from a table up to
+four cycles old and is checked against the current roles, as the arming
+search is. A ready spare is asked to retain after a four-cycle settle
+counter, so the router's last write to it has landed before the request
+rises. A spare whose request rose since its last test enters the test queue
+of ``pcs_bank_map_tests`` with a wake flag once it is on again, and its
+engine runs the wake check instead of the program. Banks with a power error
+are retired by the test unit at the end of a held test, at a queue start or
+at a retest, with the verdict ignored, and their CAM entries are freed as for
+any retirement. Retirements of several banks in one cycle wait as pending
+bits in ``pcs_bank_map_report`` and are reported one per cycle.
+
+The router applies the access rule twice: at the request select, which also
+covers the boot connections and the clear, and again at the stage next to
+the bank, where a request whose bank lost power in between is dropped before
+it reaches the memory or a repair entry. A bank in service is never blocked.
+The boot controller holds the initialization clear until the power phase
+ends and leaves out the banks that did not come up. The readout engine ORs
+the suspect flag of its bank into the packet's invalid-point flag from the
+cycle after the job is taken until the last beat is first presented.
 
 Repair CAM
 ----------
