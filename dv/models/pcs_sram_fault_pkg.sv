@@ -90,7 +90,6 @@ package pcs_sram_fault_pkg;
     sram_power_e      power;
     bit               closed;
     sram_flip_t       retention_flips[$ ];
-    longint unsigned  power_cycles;
 
     function new(int unsigned depth, int unsigned bits, pcs_pkg::mem_id_t identifier);
       words = depth;
@@ -105,7 +104,6 @@ package pcs_sram_fault_pkg;
       cycle = 0;
       power = SramOn;
       closed = 1'b0;
-      power_cycles = 0;
       for (int unsigned addr = 0; addr < words; addr++) begin
         cells[addr] = random_word_urandom();
         written_at[addr] = 0;
@@ -299,7 +297,6 @@ package pcs_sram_fault_pkg;
         retention_flips.delete();
       end
       power = state;
-      power_cycles++;
     endfunction
 
     function void add_retention_flip(int unsigned addr, sram_word_t mask);
