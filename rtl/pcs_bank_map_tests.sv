@@ -5,6 +5,7 @@ module pcs_bank_map_tests
     parameter  int unsigned NumEngines      = 2,
     parameter  int unsigned FirstSpare      = 32,
     localparam int unsigned EngineIdWidth   = (NumEngines > 1) ? $clog2(NumEngines) : 1,
+    localparam int unsigned BankIndexWidth  = (NumBanks > 1) ? $clog2(NumBanks) : 1,
     localparam int unsigned QueueCountWidth = $clog2(NumEngines + 1),
     localparam int unsigned PassCountWidth  = $clog2(NumEngines + 1)
 ) (
@@ -56,6 +57,13 @@ module pcs_bank_map_tests
   typedef logic [EngineIdWidth-1:0] engine_id_t;
   typedef logic [QueueCountWidth-1:0] count_t;
   typedef logic [TestSeqWidth-1:0] test_seq_t;
+  typedef logic [BankIndexWidth-1:0] bank_index_t;
+
+  function automatic logic bank_flag(logic [NumBanks-1:0] set, bank_id_t bank);
+    bank_index_t index;
+    index = bank_index_t'(bank);
+    return (32'(bank) < NumBanks) && set[index];
+  endfunction
 
   // banks in testing that wait for an engine, oldest first, and which of them wait for a wake check
   bank_id_t [NumEngines-1:0] queue_q;
@@ -110,8 +118,8 @@ module pcs_bank_map_tests
   bank_id_t [NumEngines-1:0] load_queue;
   count_t load_count;
 
-  // free engines take the queue head in engine order; a bank with a power error is retired
-  // instead of starting, and its engine stays free
+  // free engines take the queue head in engine order. A bank with a power error is retired
+  // instead of starting, and its engine stays free.
   always_comb begin
     start_count = '0;
     for (int unsigned engine = 0; engine < NumEngines; engine++) begin
@@ -127,8 +135,8 @@ module pcs_bank_map_tests
         end
       end
       if (free[engine] && run_i && (start_count < count_q)) begin
-        start[engine] = !fault_i[start_bank[engine]];
-        drop[engine]  = fault_i[start_bank[engine]];
+        start[engine] = !bank_flag(fault_i, start_bank[engine]);
+        drop[engine]  = bank_flag(fault_i, start_bank[engine]);
         start_count   = start_count + 1'b1;
       end
     end
@@ -177,7 +185,7 @@ module pcs_bank_map_tests
   // retires it at the end of its test, whatever the result, and in place of its retest.
   always_comb begin
     for (int unsigned engine = 0; engine < NumEngines; engine++) begin
-      held_fault[engine] = fault_i[bank_q[engine]];
+      held_fault[engine] = bank_flag(fault_i, bank_q[engine]);
       test_end[engine] = done_i[engine] && held_q[engine] && !wait_q[engine] && !again_q[engine];
       end_drop[engine] = test_end[engine] && held_fault[engine];
       pass[engine] = test_end[engine] && pass_i[engine] && !held_fault[engine];
@@ -207,7 +215,7 @@ module pcs_bank_map_tests
         alloc_bank = bank_q[engine];
       end
     end
-    head_fault = fault_i[head_bank];
+    head_fault = bank_flag(fault_i, head_bank);
   end
 
   // failure order: the allocator takes the head, failures of one cycle join in engine order
@@ -332,23 +340,23 @@ module pcs_bank_map_tests
   end
 
   // test counter: two passes in one cycle are counted lower bank first
-  logic [NumEngines-1:0] counted;
+  logic [NumEngines-1:0] engine_pass;
   test_seq_t [NumEngines-1:0] pass_seq;
   logic [PassCountWidth-1:0] pass_count;
   test_seq_t tests_done_q;
 
-  assign counted = pass & ~wake_q;
+  assign engine_pass = pass & ~wake_q;
 
   always_comb begin
     pass_count = '0;
     for (int unsigned engine = 0; engine < NumEngines; engine++) begin
       pass_seq[engine] = tests_done_q + 1'b1;
       for (int unsigned other = 0; other < NumEngines; other++) begin
-        if (other != engine && counted[other] && bank_q[other] < bank_q[engine]) begin
+        if (other != engine && engine_pass[other] && bank_q[other] < bank_q[engine]) begin
           pass_seq[engine] = pass_seq[engine] + 1'b1;
         end
       end
-      pass_count = pass_count + PassCountWidth'(counted[engine]);
+      pass_count = pass_count + PassCountWidth'(engine_pass[engine]);
     end
   end
 
@@ -372,7 +380,7 @@ module pcs_bank_map_tests
     for (int unsigned engine = 0; engine < NumEngines; engine++) begin
       for (int unsigned bank = 0; bank < NumBanks; bank++) begin
         if (bank_q[engine] == bank_id_t'(bank)) begin
-          if (counted[engine]) begin
+          if (engine_pass[engine]) begin
             pass_set_o[bank] = 1'b1;
             pass_seq_o[bank] = pass_seq[engine];
           end
@@ -393,7 +401,7 @@ module pcs_bank_map_tests
   assign held_o            = held_q;
   assign bank_o            = bank_q;
   assign wake_o            = wake_q;
-  assign pass_o            = counted;
+  assign pass_o            = engine_pass;
   assign tests_done_o      = tests_done_q;
   assign wake_fail_count_o = count_t'($countones(fail & wake_q));
   assign retire_o          = retire;

@@ -85,8 +85,9 @@ task automatic wait_pin_request(input int bank, input bit value, input longint l
   longint deadline = cycle + limit;
   at = -1;
   while (cycle < deadline) begin
+    // the request is a flop output, so the cycle in which it is first seen is its edge
     if (pin_request(bank) == value) begin
-      at = power.last_request_edge[bank];
+      at = cycle;
       return;
     end
     wait_cycles(1);
@@ -110,7 +111,7 @@ endtask
 task automatic pwr_boot();
   init_roles();
   pcs_model_power_track(1);
-  pwr_feed_pins();
+  pwr_count_pins();
   @(negedge clk);
   power_defaults();
   power_clear_stats();
@@ -224,12 +225,8 @@ task automatic pwr_check_counts(input string what, input int wake_fails = -1,
   int unsigned wakes;
   int unsigned fails;
   int unsigned power_errors;
-  int pin_gatings = 0;
-  int pin_wakes = 0;
-  for (int bank = 0; bank < NumBanks; bank++) begin
-    pin_gatings += power.gatings[bank];
-    pin_wakes += power.wakes[bank];
-  end
+  int pin_gatings = pwr_pin_rises;
+  int pin_wakes = pwr_pin_falls;
   read_power_counts(gatings, wakes, fails, power_errors);
   $display("%s: PWR_GATINGS %0d PWR_WAKES %0d PWR_WAKE_FAILS %0d PWR_ERRORS %0d, pins %0d rises %0d falls",
            what, gatings, wakes, fails, power_errors, pin_gatings, pin_wakes);
@@ -299,6 +296,8 @@ task automatic pwr_finish(input string what, input int unsigned classes = 32'h13
   int popped;
   stop_sampler();
   pwr_monitor_stop();
+  // before the last boundaries of the flush, which come as soon as the readout allows
+  pwr_check_no_loss(what);
   flush();
   check_counters();
   check_class_counts(classes);
@@ -385,30 +384,30 @@ task automatic pwr_check_errors(input string what);
   end
 endtask
 
-// the power pins to the model at every change, sampled at the rising edge like its other inputs
-bit pwr_feed_on;
-task automatic pwr_feed_pins();
-  if (pwr_feed_on) begin
+// request edges at the pins since the last reset, for the counter registers
+bit pwr_count_on;
+int pwr_pin_rises;
+int pwr_pin_falls;
+task automatic pwr_count_pins();
+  if (pwr_count_on) begin
     return;
   end
-  pwr_feed_on = 1'b1;
+  pwr_count_on = 1'b1;
   fork
     begin
-      logic [NumBanks-1:0] last_req = 'x;
-      logic [NumBanks-1:0] last_ret = 'x;
-      logic [NumBanks-1:0] last_ack = 'x;
+      logic [NumBanks-1:0] last_req = '0;
       forever begin
         @(posedge clk);
-        if (bank_pwr_req !== last_req || bank_pwr_ret !== last_ret || bank_pwr_ack !== last_ack) begin
+        if (rst_n !== 1'b1) begin
+          pwr_pin_rises = 0;
+          pwr_pin_falls = 0;
+        end else if (bank_pwr_req !== last_req) begin
           for (int bank = 0; bank < NumBanks; bank++) begin
-            pcs_model_power_pin(bank, int'(bank_pwr_req[bank] === 1'b1),
-                                int'(bank_pwr_ret[bank] === 1'b1),
-                                int'(bank_pwr_ack[bank] === 1'b1), cycle);
+            pwr_pin_rises += bank_pwr_req[bank] === 1'b1 && last_req[bank] === 1'b0;
+            pwr_pin_falls += bank_pwr_req[bank] === 1'b0 && last_req[bank] === 1'b1;
           end
-          last_req = bank_pwr_req;
-          last_ret = bank_pwr_ret;
-          last_ack = bank_pwr_ack;
         end
+        last_req = bank_pwr_req;
       end
     end
   join_none
