@@ -1075,8 +1075,8 @@ endtask
 // range of both answers), power_answer_after (exact latency of the next rising or falling request's
 // answer, also past the timeout), power_silent (never answer that edge until cleared),
 // power_finish_after_reset, power_spurious_at and power_spurious_random (spontaneous acknowledge
-// changes), power_high_at_reset; power_retention_flip changes a bank memory alone, power_fault
-// changes it and tells the model; expect_power_error tells the model of a power report; sample_power adds
+// changes), power_high_at_reset; power_retention_flip and power_fault change a bank memory and
+// tell the model; expect_power_error tells the model of a power report; sample_power adds
 // BANK_POWER to the role sweeps. The monitor hands the pins to the model, which judges them once
 // pcs_model_power_track(1) is called. boot_power_end and power.phase_dead give the boot power phase
 // that the acknowledges call for.
@@ -1309,11 +1309,14 @@ function automatic void power_high_at_reset(input int bank, input int hold);
   end
 endfunction
 
-// bits of physical word addr that flip during the bank's next retention, in the memory only; the
-// test tells the model with pcs_model_power_retention_flip
+// bits of physical word addr that flip during the bank's next retention, in the memory and the
+// model's prediction of the wake check
 function automatic void power_retention_flip(input int bank, input int addr, input longint mask);
   pcs_sram_fault_pkg::sram_add_retention_flip(pcs_pkg::mem_id_t'(bank), addr,
                                               pcs_sram_fault_pkg::sram_word_t'(mask));
+  if (!pcs_model_power_retention_flip(bank, addr, mask)) begin
+    tb_error($sformatf("model refused a retention flip of bank %0d word %0d", bank, addr));
+  end
 endfunction
 
 // a fault added after boot, in the memory and the model's prediction of the wake checks
