@@ -7,7 +7,6 @@ task automatic plant_retention_flips(input int bank, input int words[$], output 
   foreach (words[index]) begin
     longint mask = longint'(1) << ((7 * index + 3) % 55);
     power_retention_flip(bank, words[index], mask);
-    pcs_model_power_retention_flip(bank, words[index], mask);
     if (words[index] < first_word) begin
       first_word = words[index];
     end
