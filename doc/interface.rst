@@ -1700,7 +1700,8 @@ Boot starts with a power phase (``BOOT_STATUS.phase`` 5) before the clear,
 with every request low. It ends in the first cycle in which the synchronized
 acknowledge of every bank that has not failed has been low for 1,024
 consecutive cycles (the reset value of ``PWR_TIMEOUT``). An acknowledge that
-rises restarts the count when it falls again. A bank found dead does not
+rises restarts the count when it falls again. An acknowledge already high at reset is seen as a rise two or three cycles
+after it, and counts as its bank's one rise. A bank found dead does not
 restart the count, which goes on over the remaining banks. The reference
 store clear starts in the first cycle after reset, in parallel with the power
 phase. A bank whose synchronized
