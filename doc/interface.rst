@@ -1690,7 +1690,8 @@ acknowledge while it equals the request is a spurious change (reasons 3 and
      - nothing more
 
 Each retirement logs ``retire`` and raises the retire alarm within 16 cycles
-of the decision. The last spare lost this way stops rotation and raises the
+of the decision. Like every retirement, a retirement for a power error frees
+the bank's CAM entries, within four cycles of its ``retire`` report. The last spare lost this way stops rotation and raises the
 no-spare alarm as under Bank rotation.
 
 Boot power phase
