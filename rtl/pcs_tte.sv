@@ -70,7 +70,8 @@ module pcs_tte
   logic       [ElementIndexWidth-1:0] last_q;
   logic       [   NumBackgrounds-1:0] bg_mask_q;
 
-  // copy pass
+  // copy pass, with its own flag beside the state for the read address select
+  logic                               copy_q;
   count_t                             issued_q;
   count_t                             copied_q;
   offset_t                            copy_offset;
@@ -172,11 +173,8 @@ module pcs_tte
   assign next_bg = lowest_bg(bg_above);
 
   // reference requests
-  assign ref_port.rd_req = (state_q == StCopy && !issued_q[SegmentAddrWidth]) ||
-      (access && !op_q.write);
-  assign ref_port.rd_addr = {
-    segment_q, (state_q == StCopy) ? issued_q[SegmentAddrWidth-1:0] : offset_q
-  };
+  assign ref_port.rd_req = (copy_q && !issued_q[SegmentAddrWidth]) || (access && !op_q.write);
+  assign ref_port.rd_addr = {segment_q, copy_q ? issued_q[SegmentAddrWidth-1:0] : offset_q};
   assign ref_port.wr_req = access && op_q.write;
   assign ref_port.wr_addr = {segment_q, offset_q};
   assign ref_port.wr_word = expected;
@@ -191,6 +189,7 @@ module pcs_tte
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       state_q   <= StIdle;
+      copy_q    <= 1'b0;
       segment_q <= '0;
       sweeps_q  <= '0;
       last_q    <= '0;
@@ -206,6 +205,7 @@ module pcs_tte
             last_q    <= cfg.tte_last;
             bg_mask_q <= cfg.tte_backgrounds;
             state_q   <= StCopy;
+            copy_q    <= 1'b1;
           end
         end
         StCopy: begin
@@ -217,6 +217,7 @@ module pcs_tte
           end
           if (copied_q == count_t'(SegmentWords)) begin
             state_q <= StPredict;
+            copy_q  <= 1'b0;
           end
         end
         StPredict: begin

@@ -6,6 +6,7 @@ module pcs_tte_checker
     input logic                               lock,
     input logic        [  SegmentIdWidth-1:0] segment,
     input logic                               copy,
+    input logic                               copy_flag,
     input logic                               predict_pass,
     input logic                               test_pass,
     input logic                               pause_active,
@@ -73,6 +74,9 @@ module pcs_tte_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       rd_gnt && !copy |-> !bad_q[rd_addr[SegmentAddrWidth-1:0]])
   else $error("test read of word %0d whose copy did not read clean", $sampled(rd_addr));
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) copy_flag == copy)
+  else $error("copy flag differs from the copy state");
 
   // the registered step position matches the element and step it was derived from
   logic [SegmentAddrWidth-1:0] ordered;
@@ -149,6 +153,7 @@ bind pcs_tte pcs_tte_checker u_pcs_tte_checker (
     .lock        (seg.lock),
     .segment     (seg.segment),
     .copy        (seg.copy),
+    .copy_flag   (copy_q),
     .predict_pass(state_q == StPredict),
     .test_pass   (state_q == StTest),
     .pause_active(pause_active),
