@@ -326,21 +326,22 @@ module pcs_err_log
   assign log.head_addr = fifo_empty ? '0 : fifo_head.addr;
   assign log.head_syndrome = fifo_empty ? '0 : fifo_head.syndrome;
 
-  // lost reports, counted a cycle later
-  logic [NumSources:0] lost_q;
+  // lost reports, counted a cycle later; they are added up before the register, so that the
+  // counter add starts from it
+  logic [LostIncWidth-1:0] lost_increment_q;
   logic [LostIncWidth-1:0] lost_increment;
-  logic [CounterWidth:0] lost_sum;
+  logic [  CounterWidth:0] lost_sum;
   logic [CounterWidth-1:0] lost_count_q;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      lost_q <= '0;
+      lost_increment_q <= '0;
     end else begin
-      lost_q <= {push_lost, arrive_lost};
+      lost_increment_q <= LostIncWidth'($countones({push_lost, arrive_lost}));
     end
   end
 
-  assign lost_increment = LostIncWidth'($countones(lost_q));
+  assign lost_increment = lost_increment_q;
   assign lost_sum = {1'b0, lost_count_q} + (CounterWidth + 1)'(lost_increment);
 
   always_ff @(posedge clk_i) begin
@@ -364,7 +365,7 @@ module pcs_err_log
     irq_set[IrqOverrun] = |class_hit[ErrOverrun];
     irq_set[IrqThreshold] = |count_cross_q;
     irq_set[IrqFifo] = fifo_push;
-    irq_set[IrqLost] = |lost_q;
+    irq_set[IrqLost] = lost_increment != '0;
   end
 
   always_ff @(posedge clk_i) begin
