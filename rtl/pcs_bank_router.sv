@@ -121,6 +121,8 @@ module pcs_bank_router
   logic [NumBanks-1:0] port_rd_inject;
   logic [NumBanks-1:0] wr_inject_arm;
   logic [NumBanks-1:0] rd_inject_arm;
+  logic [NumBanks-1:0] wr_inject_hit;
+  logic [NumBanks-1:0] rd_inject_hit;
   logic [NumBanks-1:0] port_rd_taken;
   logic [NumBanks-1:0] port_wr_taken;
 
@@ -140,6 +142,8 @@ module pcs_bank_router
   logic [NumBanks-1:0] clear_skip_q;
 
   // injection
+  logic [NumSources-1:0] src_wr_inject;
+  logic [NumSources-1:0] src_rd_inject;
   logic wr_spent_q;
   logic rd_spent_q;
   logic wr_fired_q;
@@ -278,6 +282,18 @@ module pcs_bank_router
     end
   end
 
+  // injection select against each engine request, carried to the bank with the request, so
+  // that the select register reaches one compare per engine and none of the bank ports; a
+  // test-row address never matches the ten-bit word
+  always_comb begin
+    for (int unsigned source = 0; source < NumSources; source++) begin
+      src_wr_inject[source] = (src_wr_bank[source] == inject.bank_sel)
+          && (src_wr_addr[source] == phys_addr_t'(inject.bank_addr));
+      src_rd_inject[source] = (src_rd_bank[source] == inject.bank_sel)
+          && (src_rd_addr[source] == phys_addr_t'(inject.bank_addr));
+    end
+  end
+
   // request select
   always_comb begin
     for (int unsigned bank = 0; bank < NumBanks; bank++) begin
@@ -294,6 +310,8 @@ module pcs_bank_router
         bank_wr_data[bank] |= {WordWidth{wr_hit[bank][source]}} & src_wr_data[source];
       end
       bank_wr_en[bank] = (clear_write[bank] && powered[bank]) || (|wr_hit[bank]);
+      wr_inject_hit[bank] = |(wr_hit[bank] & src_wr_inject);
+      rd_inject_hit[bank] = |(rd_hit[bank] & src_rd_inject);
       if (clear_write[bank]) begin
         bank_wr_addr[bank] = clear_addr_q;
         bank_wr_data[bank] = '0;
@@ -302,14 +320,8 @@ module pcs_bank_router
   end
 
   // injection arms, spent until the register block drops the arm
-  always_comb begin
-    for (int unsigned bank = 0; bank < NumBanks; bank++) begin
-      wr_inject_arm[bank] = inject.bank_wr_arm && !wr_spent_q
-          && (inject.bank_sel == bank_id_t'(bank));
-      rd_inject_arm[bank] = inject.bank_rd_arm && !rd_spent_q
-          && (inject.bank_sel == bank_id_t'(bank));
-    end
-  end
+  assign wr_inject_arm = {NumBanks{inject.bank_wr_arm && !wr_spent_q}};
+  assign rd_inject_arm = {NumBanks{inject.bank_rd_arm && !rd_spent_q}};
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -352,7 +364,8 @@ module pcs_bank_router
         .rd_inject_arm_i (rd_inject_arm[bank]),
         .power_ok_i      (powered[bank]),
         .rows_i          (row_table_q[bank]),
-        .inject_addr_i   (inject.bank_addr),
+        .wr_inject_hit_i (wr_inject_hit[bank]),
+        .rd_inject_hit_i (rd_inject_hit[bank]),
         .wr_inject_mask_i(inject.bank_mask),
         .rd_inject_mask_i(rd_mask_q),
         .cam_match_i     (cam_match[bank]),

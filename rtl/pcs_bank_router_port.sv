@@ -17,7 +17,8 @@ module pcs_bank_router_port
     input  logic                        wr_inject_arm_i,
     input  logic                        rd_inject_arm_i,
     input  logic                        power_ok_i,
-    input  bank_addr_t                  inject_addr_i,
+    input  logic                        wr_inject_hit_i,
+    input  logic                        rd_inject_hit_i,
     input  word_t                       wr_inject_mask_i,
     input  word_t                       rd_inject_mask_i,
     input  logic       [CamEntries-1:0] cam_match_i,
@@ -73,6 +74,14 @@ module pcs_bank_router_port
   logic [NumSources-1:0] rd_source_mem_q;
   logic rd_inject_q;
 
+  // injection: the word compare is registered with the request, and the repair entry takes
+  // the write data through a decision and a flip of its own, so the wide net to the memory
+  // pins carries no other load; kept, so that synthesis never merges the two copies
+  logic rd_inject_hit_q;
+  (* keep *) logic wr_inject_hit_q;
+  (* keep *) logic cam_inject_hit_q;
+  logic cam_inject;
+
   // repair lookup
   logic [CamEntries-1:0] cam_rd_hit;
   word_t cam_rd_data;
@@ -94,6 +103,9 @@ module pcs_bank_router_port
       rd_source_mem_q <= '0;
       rd_inject_q <= 1'b0;
       cam_rd_hit_q <= 1'b0;
+      rd_inject_hit_q <= 1'b0;
+      wr_inject_hit_q <= 1'b0;
+      cam_inject_hit_q <= 1'b0;
     end else begin
       rd_source_q <= rd_source_i;
       wr_en_q <= wr_en_i;
@@ -101,6 +113,9 @@ module pcs_bank_router_port
       rd_source_mem_q <= rd_taken ? rd_source_q : '0;
       rd_inject_q <= rd_inject_o;
       cam_rd_hit_q <= |cam_rd_hit;
+      rd_inject_hit_q <= rd_inject_hit_i;
+      wr_inject_hit_q <= wr_inject_hit_i;
+      cam_inject_hit_q <= wr_inject_hit_i;
     end
   end
 
@@ -123,10 +138,11 @@ module pcs_bank_router_port
   assign wr_engine_taken = wr_engine_q && power_ok_i;
 
   // fault injection on the logical address, ahead of the repair substitution so that a repaired
-  // word carries it too; a test-row address never matches the ten-bit word
-  assign wr_inject_o = wr_inject_arm_i && wr_engine_taken
-      && (wr_addr_q == phys_addr_t'(inject_addr_i));
-  assign rd_inject_o = rd_inject_arm_i && rd_taken && (rd_addr_q == phys_addr_t'(inject_addr_i));
+  // word carries it too; the hit comes from an engine request, and the arm and the power are
+  // checked in the cycle that the bank takes it
+  assign wr_inject_o = wr_inject_arm_i && power_ok_i && wr_inject_hit_q;
+  assign cam_inject = wr_inject_arm_i && power_ok_i && cam_inject_hit_q;
+  assign rd_inject_o = rd_inject_arm_i && power_ok_i && rd_inject_hit_q;
 
   // repair lookup: a repaired word is read from and written to its entry, never the memory;
   // the clear writes the memory alone
@@ -145,7 +161,7 @@ module pcs_bank_router_port
     cam_rd_data_q <= cam_rd_data;
   end
 
-  assign cam_wr_data_o = store_wr_data;
+  assign cam_wr_data_o = wr_data_q ^ (cam_inject ? wr_inject_mask_i : '0);
   assign store_rd_en   = rd_taken && !(|cam_rd_hit);
   assign store_rd_addr = macro_rd_addr_q;
   assign store_wr_en   = wr_taken && !(|cam_wr_hit_o);
