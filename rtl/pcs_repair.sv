@@ -48,15 +48,17 @@ module pcs_repair
   bank_id_t report_bank_q;
   bank_addr_t report_word_q;
 
-  logic [FreeWidth-1:0] free_count;
+  // free entries, registered: the count after the cycle's changes is made for both verdicts
+  // ahead of the retirement, which only selects one
+  logic [FreeWidth-1:0] free_count_q;
+  entry_set_t kept;
+  entry_set_t kept_retire;
   entry_set_t free_pick;
   entry_set_t bank_entries;
   entry_set_t free_entries;
   logic fits;
   logic retire;
   logic alloc_last;
-
-  assign free_count = FreeWidth'(CamEntries) - FreeWidth'($countones(valid_q));
 
   // lowest free entry
   always_comb begin
@@ -96,28 +98,33 @@ module pcs_repair
   end
 
   // verdict on a failed test: repair if the words fit, retire on overflow, misfit or failed retest
-  assign fits = !fail_overflow && (fail_count != '0) && (FreeWidth'(fail_count) <= free_count);
+  assign fits = !fail_overflow && (fail_count != '0) && (FreeWidth'(fail_count) <= free_count_q);
   assign retire = map.take && (map.take_retest || !fits);
   assign alloc_last = alloc_q && (alloc_left_q == FailCountWidth'(1));
 
   always_comb begin
-    valid_d = valid_q;
+    kept = valid_q;
     if (alloc_q) begin
-      valid_d = valid_d | free_pick;
-    end
-    if (retire) begin
-      valid_d = valid_d & ~bank_entries;
+      kept = kept | free_pick;
     end
     if (map.free) begin
-      valid_d = valid_d & ~free_entries;
+      kept = kept & ~free_entries;
     end
+    kept_retire = kept & ~bank_entries;
+    valid_d = retire ? kept_retire : kept;
   end
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       valid_q <= '0;
+      free_count_q <= FreeWidth'(CamEntries);
     end else begin
       valid_q <= valid_d;
+      if (retire) begin
+        free_count_q <= FreeWidth'(CamEntries) - FreeWidth'($countones(kept_retire));
+      end else begin
+        free_count_q <= FreeWidth'(CamEntries) - FreeWidth'($countones(kept));
+      end
     end
   end
 

@@ -1,6 +1,8 @@
 module pcs_repair_checker
   import pcs_pkg::*;
-(
+#(
+    parameter int unsigned FreeWidth = $clog2(CamEntries + 1)
+) (
     input logic                        clk_i,
     input logic                        rst_ni,
     input logic                        take,
@@ -12,6 +14,7 @@ module pcs_repair_checker
     input bank_id_t   [CamEntries-1:0] bank_q,
     input bank_addr_t [CamEntries-1:0] word_q,
     input logic       [CamEntries-1:0] free_pick,
+    input logic       [ FreeWidth-1:0] free_count_q,
     input logic                        alloc_q,
     input bank_id_t                    alloc_bank_q,
     input logic                        verdict_q,
@@ -145,13 +148,23 @@ module pcs_repair_checker
     else flag($sformatf("repaired bank %0d lost its entries", bank));
   end
 
+  // the registered free count follows the entries
+  logic [FreeWidth-1:0] free_expected;
+
+  assign free_expected = FreeWidth'(CamEntries - $countones(valid_q));
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) free_count_q == free_expected)
+  else flag($sformatf("free count %0d, expected %0d", free_count_q, free_expected));
+
   // reset empties the cam
   assert property (@(posedge clk_i) rst_ni && $past(!rst_ni) |-> valid_q == '0)
   else flag("entries valid after reset");
 
 endmodule
 
-bind pcs_repair pcs_repair_checker u_checker (
+bind pcs_repair pcs_repair_checker #(
+    .FreeWidth(FreeWidth)
+) u_checker (
     .clk_i         (clk_i),
     .rst_ni        (rst_ni),
     .take          (map.take),
@@ -163,6 +176,7 @@ bind pcs_repair pcs_repair_checker u_checker (
     .bank_q        (bank_q),
     .word_q        (word_q),
     .free_pick     (free_pick),
+    .free_count_q  (free_count_q),
     .alloc_q       (alloc_q),
     .alloc_bank_q  (alloc_bank_q),
     .verdict_q     (verdict_q),
