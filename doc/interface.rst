@@ -1763,7 +1763,8 @@ entry. ``FI_BANK_ARM[1]`` arms a read injection: the data of the next read of
 that word is delivered with the mask flipped, and the stored word is
 unchanged. The ``FI_REF_*`` registers do the same for reference word
 ``FI_REF_SEL``. An access that starts within two cycles of the APB write
-that arms may or may not be the one that is injected.
+that arms, or that changes the select register while armed, may or may not be
+the one that is injected.
 
 Errors, alarms and interrupts
 -----------------------------
