@@ -3,7 +3,8 @@
 
 Candidate lines of the unit files are split into control and data lines, half of
 the draw is taken from each with shuf and a fixed random source, and each line
-gets one fault from a fixed list of operators. Rows already in the table are
+gets one fault from a fixed list of operators. A draw can be confined to files, to the
+lines changed since a git revision, or to one kind. Rows already in the table are
 kept as they are; a later draw only appends.
 """
 
@@ -131,12 +132,31 @@ def kind_of(text):
     return None
 
 
-def candidates(root, units=None):
+def changed_lines(root, relative, since):
+    """Line numbers of the file that differ from its text at the revision since, blanks aside."""
+    result = subprocess.run(
+        ["git", "-C", str(root), "diff", "--ignore-all-space", "--unified=0", since, "--", relative],
+        capture_output=True,
+        text=True,
+        check=True,
+    )
+    numbers = set()
+    for match in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", result.stdout, re.MULTILINE):
+        start = int(match.group(1))
+        count = 1 if match.group(2) is None else int(match.group(2))
+        numbers.update(range(start, start + count))
+    return numbers
+
+
+def candidates(root, units=None, since=None, files=None):
     control, data = [], []
     for path in unit_files(root):
         if units and unit_of(path, root) not in units:
             continue
         relative = path.relative_to(root).as_posix()
+        if files and relative not in files:
+            continue
+        changed = changed_lines(root, relative, since) if since else None
         in_block = False
         for number, line in enumerate(path.read_text().splitlines(), 1):
             if re.match(r"\s*(always_ff|always_comb|always_latch|assign)\b", line):
@@ -145,6 +165,8 @@ def candidates(root, units=None):
             if SKIP_PATTERN.match(line) or not strip_comment(line).strip() or "rst_ni" in line:
                 continue
             if not in_block and not re.match(r"\s*assign\b", line):
+                continue
+            if changed is not None and number not in changed:
                 continue
             kind = kind_of(line)
             if kind is None:
@@ -206,6 +228,12 @@ def main():
     parser.add_argument("--count", type=int, default=30, help="rows to add")
     parser.add_argument("--seed", default="pocosin-mutants")
     parser.add_argument("--unit", action="append", help="draw from this unit only, repeatable")
+    parser.add_argument("--file", action="append", help="draw from this file only, repeatable")
+    parser.add_argument("--since", help="draw only from lines changed since this git revision")
+    parser.add_argument(
+        "--kind", choices=["both", "control", "data"], default="both",
+        help="half of the draw from each kind, or all of it from one",
+    )
     args = parser.parse_args()
 
     table = Path(args.table)
@@ -218,7 +246,7 @@ def main():
     taken = {(row[2], row[3]) for row in rows}
     next_id = 1 + max([int(row[0][1:]) for row in rows] or [0])
 
-    control, data = candidates(args.root, args.unit)
+    control, data = candidates(args.root, args.unit, args.since, args.file)
     control = [key for key in control if tuple(key.split("\t")) not in taken]
     data = [key for key in data if tuple(key.split("\t")) not in taken]
     print(f"candidate lines: {len(control)} control, {len(data)} data")
@@ -226,7 +254,7 @@ def main():
     with tempfile.TemporaryDirectory() as folder:
         source = Path(folder, "random.bin")
         random_source(source, f"{args.seed}-{len(rows)}")
-        control_count = args.count // 2
+        control_count = {"both": args.count // 2, "control": args.count, "data": 0}[args.kind]
         drawn = [(key, "control") for key in shuffle(control, control_count, source)]
         drawn += [(key, "data") for key in shuffle(data, args.count - control_count, source)]
     if len(drawn) < args.count:
