@@ -119,7 +119,7 @@ model-check:
 MUTANT_BASELINE ?=
 MUTANTS = python3 dv/mutants/run.py --table dv/mutants/table.tsv --tests dv/tests.list \
   --sim "$(SIM_CMD)" --check "$(SIM_CHECK_CMD)" --build $(BUILD)/mutants --jobs $(JOBS) \
-  --timeout $(TEST_TIMEOUT) $(if $(MUTANT_BASELINE),--baseline $(MUTANT_BASELINE))
+  --timeout $(TEST_TIMEOUT) --known dv/known_issues.list $(if $(MUTANT_BASELINE),--baseline $(MUTANT_BASELINE))
 
 mutants:
 	$(MUTANTS)

@@ -123,6 +123,7 @@ def main():
     parser.add_argument("--root", default=".")
     parser.add_argument("--enabled", help="file listing the units whose mutants run")
     parser.add_argument("--ids", default="", help="comma-separated rows to run")
+    parser.add_argument("--known", help="known issues list; a row named there may survive and is reported")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
     parser.add_argument("--timeout", type=int, default=600)
     args = parser.parse_args()
@@ -158,6 +159,11 @@ def main():
     if len(waivers) > 2:
         print(f"mutants: {len(waivers)} waived rows, at most two are allowed")
         return 1
+
+    known = {}
+    if args.known and Path(args.known).is_file():
+        for fields in run_tests.read_list(args.known, 2):
+            known[fields[0]] = " ".join(fields[1:])
 
     tests = {}
     for fields in run_tests.read_list(args.tests, 4):
@@ -201,6 +207,11 @@ def main():
         if outcome == "survived" and row["waiver"].strip():
             outcome = "survived, waived"
             note = row["waiver"].strip()
+        elif outcome == "survived" and row["id"] in known:
+            outcome = "survived, known issue"
+            note = known[row["id"]]
+        elif outcome == "killed" and row["id"] in known:
+            note = f"listed as a known issue but killed, remove it from {args.known}"
         elif outcome != "killed":
             failing += 1
         counts[outcome] = counts.get(outcome, 0) + 1
