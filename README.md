@@ -9,8 +9,8 @@ errors are corrected in line, uncorrectable words are poisoned and flag the
 point as invalid, and every error reaches a logger, a dual-rail fault output
 and an interrupt. The design is SystemVerilog for one clock of 425 MHz.
 This is version 1.0, which the version field of the `BUILD` register reads
-as 0x10, with row repair from fuses and soft repair at boot added after the
-release.
+as 0x10, with row repair from fuses, soft repair at boot and power gating of
+idle spares with a retention handshake added after the release.
 
 ```
  evt_*_i ──► pcs_accum x16 ──┐                     ┌──► 34 banks
@@ -28,6 +28,7 @@ release.
                   │
    every unit ──► pcs_err_log ──► fault_o (dual rail), irq_o
    fuse_*, boot_test_i ──► pcs_boot ──► row table, roles, boot_done_o
+   bank_pwr_ack_i ──► pcs_power ◄─want─ pcs_bank_map ──► bank_pwr_req_o, bank_pwr_ret_o
 ```
 
 ## Features
@@ -41,7 +42,17 @@ release.
   from fuse records whose check bits fold in the fuse word address, so a
   stuck fuse line or an unpowered fuse block gives fuse errors; a fuse port
   with variable latency and a timeout.
-- Boot: the clear of every physical word, the fuse load, an optional boot
+- Power gating of idle spares: a four-phase request and acknowledge
+  handshake per bank (`bank_pwr_req_o`, `bank_pwr_ret_o`,
+  `bank_pwr_ack_i`) with a two-flop synchronizer, timeouts and detection of
+  spurious acknowledges; a pace register that spaces the armings, held to
+  the measured slot length; of two ready spares the one tested first is used
+  first; spares that wait for the pace are retained and get a wake check of
+  1,024 reads before they serve; retired banks are switched off; power
+  errors retire spares or flag a bank in service as suspect, with their own
+  logger class and alarm; a boot power phase that waits for every
+  acknowledge to settle after a reset.
+- Boot: a power phase, the clear of every physical word, the fuse load, an optional boot
   test of every bank on both march engines (strap `boot_test_i`) with the
   reset-value program, soft repair of failing rows into free spare rows or
   of failing words into the CAM, retirement, and role assignment from the
@@ -137,36 +148,41 @@ names the make target that printed it.
 
 | figure | target | measured | result | make target |
 |---|---|---|---|---|
-| events lost or miscounted, 16 channels at one event per cycle with same-word bursts, rotation, scrubber at its shortest interval, transparent test, APB reference traffic and backpressure | none | 0 of 16,577,645 accepted events in 643 packets over 1,000,000 cycles | met | `make test TESTS=stress` |
+| events lost or miscounted, 16 channels at one event per cycle with same-word bursts, rotation, scrubber at its shortest interval, transparent test, APB reference traffic and backpressure | none | 0 of 16,373,656 accepted events in 635 packets over 1,000,000 cycles | met | `make test TESTS=stress` |
 | accept cycles lost at boundaries and exchanges, same run | none | 0, with 12 exchanges | met | `make test TESTS=stress` |
-| longest APB reference read wait, same run | 64 cycles | 8 cycles | met | `make test TESTS=stress` |
-| reference bins wrong or in a transparent test state in any packet, same run | none | 0 of 329,472 beats (422 beats read a word that the memory held in its inverse state) | met | `make test TESTS=stress` |
+| longest APB reference read wait, same run | 64 cycles | 9 cycles | met | `make test TESTS=stress` |
+| reference bins wrong or in a transparent test state in any packet, same run | none | 0 of 325,120 beats (291 beats read a word that the memory held in its inverse state) | met | `make test TESTS=stress` |
 | reference store against the model after the run | every word equal | 16,384 of 16,384 | met | `make test TESTS=stress` |
 | events lost or miscounted, full rate with rotation only | none | none in 240 packets (16 channels) | met | `make test TESTS=full_rate` |
 | default march program with clear, one bank | | 157,714 cycles (1.86 slots of 200 us), two 42,500-cycle pauses included |  | `make test TESTS=tb_march` |
 | boot test of one bank, reset-value program without pauses, with clear | | 77,258 cycles over 34 rows, 72,714 over 32 rows (retest) |  | `make test TESTS=tb_march` |
-| boot time at full size with the boot test, 34 banks without faults | | 1,314,867 cycles (3.09 ms at 425 MHz); the architecture plan estimates 2.9 ms |  | `make boot-time` |
-| boot time at four channels with the boot test | | 387,503 cycles with three banks retired, 459,148 with one retest |  | `make test TESTS=boot_retire_many,boot_soft_row` |
-| longest interval between two completed tests of one bank, real bank map, two march engines, router and 34 banks, default program | 40 slots | 34.81 slots at 200 us slots, 19.26 slots at 400 us slots | met | `make rotation-period` |
+| boot time at full size with the boot test, 34 banks without faults | | 1,315,893 cycles (3.10 ms at 425 MHz), the 1,024-cycle power phase included; the architecture plan estimates 2.9 ms |  | `make boot-time` |
+| boot time at four channels with the boot test | | 388,529 cycles with three banks retired, 460,174 with one retest |  | `make test TESTS=boot_retire_many,boot_soft_row` |
+| longest interval between two completed tests of one bank, real bank map, two march engines, power controller, router and 34 banks, default program, gating off | 40 slots | 34.81 slots at 200 us slots, 18.74 slots at 400 us slots | met | `make rotation-period` |
 | the same with one spare left, counted from the retirement of bank 33 at its first test (17 stuck words) | 40 slots | 67.06 slots at 200 us slots (missed), 33.87 slots at 400 us slots | missed at 200 us, met at 400 us | `make rotation-period` |
-| the same on the bank map bench, 0.85-slot tests | 40 slots | 34.55 slots | met | `make test TESTS=tb_bank_map` |
-| detection of the default program, 2,000 single faults | 99% | 100% (2,000 of 2,000) | met | `make campaign-march` |
-| detection of the transparent test, 2,000 single faults | 95% | 99.5% (1,990 of 2,000), every reader and store check passed, no read of test data without an uncorrectable flag; run on the release RTL; since then the transparent test engine is unchanged and the reference store changed only by keeping the segment buffer's write-back flag in a register, which an assertion checks against the old lookup in every test, and `campaign-tte-ci` passed on the final RTL | met | `make campaign-tte` |
+| the same with spares gated and the pace register at its largest (65,535), which the slot measure holds to one slot | 40 slots | 36.81 slots at 200 us slots (spares off or retained 3.8% of their spare time); 1 ms: PENDING1MS | PENDING1MSRESULT | `make rotation-period` |
+| the same on the bank map bench, 0.85-slot tests | 40 slots | 34.82 slots | met | `make test TESTS=tb_bank_map` |
+| detection of the default program, 2,000 single faults | 99% | 100% (2,000 of 2,000), run before the wake check was added to the march engine and not rerun since; `campaign-march-ci` gave the same per-fault results before and after that change and passed on the final RTL | met before the change | `make campaign-march` |
+| detection of the transparent test, 2,000 single faults | 95% | 99.5% (1,990 of 2,000), every reader and store check passed, no read of test data without an uncorrectable flag; run on the release RTL and not rerun since. The transparent test engine has since been restructured for timing (word offset, copy flag and operation held in registers), with every test log unchanged cycle for cycle, and `campaign-tte-ci` passed on the final RTL | met on the release RTL | `make campaign-tte` |
 | longest APB reference read wait under continuous readout | 64 cycles | 7 cycles | met | `make test TESTS=dr8_ref_wait` |
 | longest read wait of any arbiter client, all clients saturating | 64 cycles | 33 cycles | met | `make test TESTS=ref_store` |
 | longest read wait of a word written in every cycle by every writer | 64 cycles | 32 cycles | met | `make test TESTS=ref_store` |
 | alarm latency, uncorrectable bank word under a burst | 16 cycles | 6 cycles | met | `make test TESTS=dr5_poison` |
 | alarm latency, march failure | 16 cycles | 5 cycles | met | `make test TESTS=rotation` |
 | alarm latency, transparent test signature mismatch | 16 cycles from the compare | 8 cycles from the last test read | met | `make test TESTS=tte` |
+| alarm latency, power timeout and synchronized acknowledge change (rise in service, fall in retention, two banks in one cycle) | 16 cycles | 3 cycles in each of 8 measurements | met | `make test TESTS=pwr_timeout,pwr_no_ack,pwr_pg2_rise,pwr_pg2_fall,pwr_alarm` |
+| alarm latency of boot-time causes at `fault_o`, measured with the fault code of boot lifted as BOOTALARMHOW | 16 cycles | fuse check failure 4 cycles, fuse timeout 3, boot-test compare failure 5, retirement at boot 12 | met | `make test TESTS=boot_alarm` |
+| wake check of one bank | | 1,033 cycles from start to end (1,024 reads) |  | `make test TESTS=tb_march` |
+| events lost or miscounted with spares gated at a pace of 8,192 cycles, 16 channels, stress traffic | none | 0 in 352 packets over 400,000 cycles, 31 gatings | met | `make test TESTS=pwr_stress` |
 | readout throughput, 1,024-word packet with `tready` high | one beat per cycle | 1,024 cycles | met | `make test TESTS=readout` |
 | transparent test, one segment with the default program | | 45,297 cycles locked, 42,500 of them the pause (a sweep of 256 segments takes about 11.6 million cycles) |  | `make test TESTS=tb_tte` |
-| full-size synthesis at the slow corner | 425 MHz | 316,535 cells (54,319 registers), 834 macros, +67.1 ps setup with ideal clocks, +130 ps by the layout estimate, +1.9 ps hold at the fast corner before hold repair | met | `make synth` |
-| layout-size synthesis at the slow corner | 425 MHz | 133,506 cells (28,677 registers), 234 macros, 73,181 um2 with the macros, +70 ps by the estimate | met by the estimate | `make pnr` |
-| layout at four channels and two spares | every net routed, no router DRC violation, no negative slack at WC and BC | 0 router DRC violations, 0 unrouted nets, setup +446.0 and +1,206.6 ps, hold +42.7 and +13.0 ps at WC and BC on parasitics extracted from the routed layout; 176,166 cells and 234 macros at 31.4% of the core | met | `make pnr` |
+| full-size synthesis at the slow corner | 425 MHz, at least 100 ps setup slack with ideal clocks | 336,097 cells (56,898 registers), 834 macros, +242.1 ps setup with ideal clocks, +158 ps by the layout estimate, +0.3 ps hold at the fast corner before hold repair | met | `make synth` |
+| layout-size synthesis at the slow corner | 425 MHz | 140,600 cells (29,762 registers), 234 macros, 74,072 um2 with the macros, +166 ps by the estimate | met by the estimate | `make pnr` |
+| layout at four channels and two spares | every net routed, no router DRC violation, no negative slack at WC and BC | 0 router DRC violations, 0 unrouted nets, setup +409.4 and +1,201.3 ps, hold +43.9 and +10.9 ps at WC and BC on parasitics extracted from the routed layout; 195,115 cells and 234 macros at 31.8% of the core | met | `make pnr` |
 | equivalence of the routed netlist with the RTL | proved | proved (same run) | met | `make pnr` |
 | synthesized layout-size netlist | passes `smoke`, control outputs known after reset from X | both pass on the netlist of the same run | met | `make gate-smoke`, `make gate-reset` |
-| mutants killed | 30 drawn, at most two waived; later draws add rows | 46 killed of 48 (30 of the first draw, 18 drawn for row repair and boot), 2 equivalent and waived | met | `make mutants-enabled` |
-| formal proofs (bank roles, two-engine exclusivity and exchange, forwarding window, arbiter bound without assumptions) | proved | three unbounded proofs pass | met | `make formal` |
+| mutants killed | 30 drawn, at most two waived; later draws add rows | 63 killed of 66 (30 of the first draw, 18 drawn for row repair and boot, 18 for power gating), 2 equivalent and waived, 1 equivalent and listed as a known issue (no waiver left) | met but for the listed row | `make mutants-enabled` |
+| formal proofs (bank roles, two-engine exclusivity and exchange, forwarding window, arbiter bound without assumptions, power handshake rules, no access to a bank that is neither on nor in service) | proved | five unbounded proofs pass | met | `make formal` |
 | Murphi models of the bank handover and the accumulate pipeline | no error; the naive exchange rule fails | no error in 49,450 and 3,710,085 states; the naive rule gives its counterexample | met | `make model` |
 | line and branch coverage of the RTL, every test of the list | 90% each | 99.5% lines, 99.7% branches, every cover point of the test plan hit | met | `make coverage` |
 
@@ -177,10 +193,12 @@ names the make target that printed it.
 | the 40-slot rotation target with one spare left | measured 67.06 slots at 200 us slots (33.87 at 400 us). With one spare, tests run one at a time, and 33 tests of 157,716 cycles take 61.2 slots of 200 us before any exchange waits, so only a shorter program could meet the target, and shorter retention pauses would miss retention faults |
 | ten transparent-test campaign misses | eight intra-word coupling faults between neighbouring check bits and a retention fault in check bit 49, left masked because the even-weight patterns keep bit 54 equal to bit 53 in background 1 and leave one check bit uninverted in each inverse, and a retention fault in segment 0 that leaks the content's own value after the copy read; the 95% target is met (99.5%) |
 | reads through a two-cell decoder fault | a decoder fault that reads two cells at once returns their AND or OR, which the code does not always flag, whether one of the cells holds a transparent test state or live data, so such a read can return wrong data as clean or corrected; the specification states this limit, and the last `make campaign-tte` saw it in 38 of its 333 decoder faults. A read that reaches one cell through a one-bit address difference decodes uncorrectable, also in a test state (`secded`, `tte_read_through`, and the transparent campaign, which fails on any unflagged read of test data) |
-| synthesis margin | +67.1 ps with ideal clocks at full size, on the bank map's next-slot bank path; results move by up to about 150 ps between runs after small edits: the run before the last change of the row-repair work missed by 61 ps on the segment buffer's write-back request, which now comes from a register, and the one before met with +61.2 ps; hold is +1.9 ps before hold repair |
+| hold margin before hold repair | +0.3 ps at the fast corner with ideal clocks at full size; the layout at four channels repairs hold and meets it (+43.9 and +10.9 ps at WC and BC) |
 | the campaigns run only under the simulator | they are not built under Verilator, so they add no coverage |
 | fast-row order inside a transparent-test segment | the element format defines fast row over 1,024 words; the segment order (0, 32, 1, 33, ...) is the engine's reading |
 | aliasing reference addresses in other segments are not checked by the transparent test | only addresses that differ in one to three bits are guaranteed to decode uncorrectable |
 | router ownership changes other than testing are enforced one cycle after the role table changes | the testing guard uses the live table, and the checker flags any request to a bank the engine does not own |
 | Verilator's gate optimization is off for the top-level testbench | it cut the build from over 30 minutes to about 6, and Verilator warns that it may cause ordering problems; every test gives the same result under both simulators |
-| a ready spare can wait untested | the lowest-numbered ready bank takes every exchange, so with a program much shorter than a slot the other spare can stay ready, without a new test, for longer than 40 slots; a probe of `rotation` at seed 37 (6,000-cycle slots, a short program) showed it. The default program at 200 us slots or longer keeps every bank within the target (`make rotation-period` counts every bank, spares included) |
+| mutant m055 survives | an equivalent mutant of the power controller's boot rise flag: it differs only on an acknowledge fall before any rise after reset, which the reset-low synchronizer makes unreachable; shown with SymbiYosys, not with eqy or mcy, and the table's two waivers are already used, so it is listed in `dv/known_issues.list`, which the mutant run reads |
+| CAM entries of a bank retired for a power error in the reference model | the design frees them as for every retirement; the C model keeps them, and no test reaches a later allocation that would show the difference |
+| a bank in testing with a power error waits for the next test start to be retired | while rotation is off no test starts, so such a bank stays in testing until rotation is on again; the specification states it |
