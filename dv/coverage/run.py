@@ -75,6 +75,13 @@ COVER_COUNTS = [
     ("fuse request without an answer", "fuse_timeout", r"^fuse_timeout round \d+: word \d+ (requested)"),
     ("banks competing for the CAM at boot", "boot_cam_order", r"^boot_cam_order: (\d+) outcomes of the CAM order seen"),
     ("boot-test strap changed in its sampling cycle", "boot_strap_edge", r"^boot_strap_edge: \d+ boots, (\d+) changed in the sampling cycle"),
+    ("spares gated and woken at the pace", "pwr_gating", r"^pwr_gating: \d+ tests, \d+ exchanges, (\d+) banks gated"),
+    ("exchange placed around a gating decision", "pwr_pg1_stall", r"^pwr_pg1_stall, check ending -?\d+ cycles from the idle: (placed)"),
+    ("failing wake check", "pwr_wake_fail_cam", r"PWR_WAKE_FAILS (\d+)"),
+    ("power timeout", "pwr_timeout", r"alarm latency at fault_o, power (timeout) of a"),
+    ("spurious acknowledge in service", "pwr_pg2_rise", r"synchronized acknowledge (rise) in service"),
+    ("reset in a handshake state", "pwr_reset", r"^pwr_reset \w+: reset (released)"),
+    ("gating turned off while entering", "pwr_live_toggle", r"^pwr_live_toggle: spare \d+ (entering) from \d+, gating off"),
 ]
 
 
