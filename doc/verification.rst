@@ -50,12 +50,21 @@ components:
        given word, a stuck address bit, an all-zero block and acknowledges
        while the request is low; asserts the fuse handshake and checks that
        the words are read once each, in order, and none after a timeout
+   * - ``tb_power``
+     - the SoC's power controller for every bank: answers each request edge
+       after a seeded random latency (4 to 200 cycles) between clock edges;
+       per bank it can answer past the timeout, never answer, finish a
+       handshake that a reset cut short, raise the acknowledge at reset or
+       change it spontaneously; it checks the handshake at the pins and keeps
+       per-bank times off and an edge log
    * - ``dv/model``
      - C model: SECDED in both variants, acceptance, histograms with
        saturation and poison, sequence numbers, expected packets, reference
        store, register reads and ``pslverr``, expected reports, expected march
        outcome for every fault kind of the memory model through the row table
-       and the CAM, and the boot outcome
+       and the CAM, the boot outcome, and the power gating rules judged from
+       the power pins and ``BANK_POWER`` and ``ROT_STATUS`` reads (pace,
+       spare choice, gating, wakes, wake check outcomes, power errors by role)
 
 Where the specification allows two outcomes (a reference write seen or not
 by a packet in flight, an overrun when the readout finishes near a
@@ -534,6 +543,58 @@ they reach soft repair, with their engines and model cycles, which
 failing verdicts and two retests, took 458,088 cycles against the model's
 458,032.
 
+Power gating tests
+~~~~~~~~~~~~~~~~~~
+
+The memory model keeps a power state per bank that ``tb_power`` sets: a
+retained bank keeps its contents apart from cells a test chose to flip, a
+bank switched off comes back with random contents, and any access to a bank
+that is not on fails the test, except to a bank in service whose power a
+test dropped on purpose. The power tests share a monitor
+(``dv/tests/test_pwr_monitor.svh``) that reads ``ROT_STATUS`` between every
+two bank registers and judges every request edge: no gating of a bank in
+service, of the chosen spare or outside the pace, wakes only of the chosen
+spare, the choice is the spare tested first, a gated spare reads all 1,024
+words before it serves, and armings are at least the pace apart.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - what it drives
+   * - ``pwr_gating``
+     - full traffic at 6,000-cycle slots and a pace of 4,096 cycles, 40
+       exchanges
+   * - ``pwr_stress``
+     - the stress scenario at 16 channels with gating at a pace of 8,192
+       cycles for 400,000 cycles
+   * - ``pwr_wake_edge``, ``pwr_pg1_stall``
+     - a wake check ending just before and after the armed bank turns idle,
+       and the exchange placed at 13 offsets around a gating decision with
+       3,000 cycles of backpressure
+   * - ``pwr_wake_fail_cam``, ``pwr_wake_fail_retire``
+     - retention flips that fail the wake check, repaired from the CAM and
+       retested, or overflowing the fail log and retired
+   * - ``pwr_timeout``, ``pwr_no_ack``, ``pwr_last_spare``, ``pwr_alarm``
+     - late and missing acknowledges, the last spare lost, two power errors
+       in one cycle, alarm latency at ``fault_o``
+   * - ``pwr_live_toggle``, ``pwr_pg4_off``
+     - gating turned off and on while a spare is entering or leaving
+   * - ``pwr_pace_long``, ``pwr_pg5_pace``
+     - the pace register above the slot at real 200 us slots, and at its
+       largest with scaled slots
+   * - ``pwr_reset``
+     - reset in each handshake state with late answers, a bank that never
+       comes up, accesses in the first cycle after reset
+   * - ``pwr_retired_off``
+     - retired banks switched off at boot and at runtime
+   * - ``pwr_pg2_rise``, ``pwr_pg2_fall``, ``pwr_pg4_ue``
+     - a spurious rise on an accumulate bank under traffic, a spurious fall
+       on a retained spare, an uncorrectable error with both spares retained
+
+The boot alarm test ``boot_alarm`` measures the alarm latency of fuse
+errors, boot-test failures and retirements at boot at ``fault_o``.
+
 Cover points
 ------------
 
@@ -579,6 +640,20 @@ Each point is counted by the test named and printed in its log.
    * - boot-test strap changed in its sampling cycle
      - ``boot_strap_edge`` (4, both ways, after an acknowledged and a timed-out
        fuse load)
+   * - spares gated and woken at the pace
+     - ``pwr_gating`` (10 banks gated)
+   * - exchange placed around a gating decision
+     - ``pwr_pg1_stall`` (13 placements)
+   * - failing wake check
+     - ``pwr_wake_fail_cam``
+   * - power timeout of a rising and of a falling request
+     - ``pwr_timeout``
+   * - spurious acknowledge on a bank in service
+     - ``pwr_pg2_rise``
+   * - reset in a handshake state, then an access in the first cycle after it
+     - ``pwr_reset``
+   * - gating turned off while a spare is entering
+     - ``pwr_live_toggle``
 
 Coverage and formal proofs
 --------------------------
@@ -629,7 +704,9 @@ engine. The run took about 15 minutes on 8 cores shared with other jobs.
 
 ``make formal`` proves with SymbiYosys, without a depth bound, the bank map's
 role invariants, the exclusivity of the two march engines and the exchange
-rule at two channels, the accumulate engine's write tagging and forwarding
+rule at two channels, the power controller's handshake rules at three banks,
+the router's rule that no access reaches a bank that is neither on nor in
+service at four banks, the accumulate engine's write tagging and forwarding
 window, and the reference arbiter's grant rules and read bound without an
 assumption on the writers (``formal/README.rst``).
 
@@ -887,7 +964,7 @@ clean.
 Mutants
 -------
 
-``dv/mutants/table.tsv`` holds 30 one-line faults drawn by
+``dv/mutants/table.tsv`` holds 66 one-line faults drawn by
 ``dv/mutants/draw.py`` across the units, half in control logic. They are
 deliberate test bugs, applied to a copy of ``rtl/`` by ``dv/mutants/run.py``,
 and each names the test that must catch it. The units listed in
@@ -917,13 +994,31 @@ Not verified
   first test and one seed. It misses the 40-slot target at 200 us slots
   (67.06 slots) and meets it at 400 us slots (33.87 slots), as listed in the
   known issues. No top-level test measures it.
-* The spare that takes an exchange is the lowest-numbered ready bank. With a
-  program much shorter than a slot, tests end before exchanges fall due, and
-  the other spare can stay ready without a new test for longer than 40
-  slots. A run of ``rotation`` at seed 37 with its 6,000-cycle slots showed
-  bank 9 ready through about 55 slots. No test in the list covers it, and
-  the default program at 200 us slots or longer meets the period with every
-  bank counted (``make rotation-period``).
+* The spare that takes an exchange is now the one tested first, which closes
+  the case of a spare left ready and untested with a short program;
+  ``tb_bank_map_gate`` uses both spares alternately with such a program. The
+  case is not rerun at the top level at seed 37 of ``rotation``.
+* The power tests judge the pace and the spare choice from register reads,
+  so an arming or choice that begins and ends between two reads is judged
+  only by the model at the end. The cycle in which a timeout expires is not
+  checked to the cycle, only the alarm within 16 cycles of the request edge
+  plus the timeout.
+* Not driven at the top level: a power error in the cycle of a test end, a
+  wake check failure and a power error on one bank, a ``PWR_*`` commit in
+  the cycle of a gating decision, a power error on the chosen spare at its
+  exchange, ``gate_retired`` toggled during a handshake, and a second reset
+  during the boot power phase. ``tb_bank_map`` covers the first and fourth
+  against stand-in engines and a stand-in power controller.
+* ``tb_power`` and the power controller were written from one reading of
+  the specification, so the cycle-level choices they share (the timeout
+  boundary, the first cycle of the boot phase, a spurious change in the
+  cycle after a request edge) are not checked independently; the top-level
+  tests check them only within their tolerances.
+* The C model keeps the CAM entries of a bank retired for a power error,
+  while the design frees them; no test reaches a later allocation that
+  would tell.
+* The acknowledge in ``tb_power`` never changes near a clock edge, so the
+  synchronizer's metastability is not exercised.
 * The arming entry window (no arming within five cycles of an exchange into
   service) is checked in the bank map checker, proof and testbench, but the
   search already sees roles and ages of one cycle, so those checks cannot
