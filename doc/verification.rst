@@ -1007,8 +1007,10 @@ Not verified
   wake check failure and a power error on one bank, a ``PWR_*`` commit in
   the cycle of a gating decision, a power error on the chosen spare at its
   exchange, ``gate_retired`` toggled during a handshake, and a second reset
-  during the boot power phase. ``tb_bank_map`` covers the first and fourth
-  against stand-in engines and a stand-in power controller.
+  during the boot power phase. The bank map's unit rows
+  ``tb_bank_map_faults_end`` and ``tb_bank_map_faults_spare`` drive power
+  errors at test ends and on spares against stand-in engines and a stand-in
+  power controller.
 * ``tb_power`` and the power controller were written from one reading of
   the specification, so the cycle-level choices they share (the timeout
   boundary, the first cycle of the boot phase, a spurious change in the
