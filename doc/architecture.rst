@@ -552,34 +552,50 @@ ideal clocks. The last runs gave:
      - full size (16 channels)
      - layout size (4 channels)
    * - cells
-     - 316,535
-     - 133,506
+     - 336,097
+     - 140,600
    * - registers
-     - 54,319
-     - 28,677
+     - 56,898
+     - 29,762
    * - macros
      - 834
      - 234
    * - worst setup slack, ideal clocks, slow corner
-     - +67.1 ps, on the bank map's next-slot bank path
+     - +242.1 ps, from the reference window address to the segment buffer
      - not reported by the layout's synthesis step
    * - worst setup slack, layout estimate, slow corner
-     - +130 ps
-     - +70 ps
+     - +158 ps
+     - +166 ps
    * - worst hold slack, ideal clocks, fast corner
-     - +2.1 ps, before any hold repair
-     - +2.1 ps, before any hold repair
+     - +0.3 ps, before any hold repair
+     - not reported
 
 Synthesis trades spare time for area, so the thinnest paths are long but not
 deep in logic, and small edits of the text move single paths by 200 ps and
-more. In the last full-size run the 20 worst endpoints with ideal clocks are
-all on one path, the error logger's lost-entry flags to its lost count
-(+147 ps), a population count of the flags followed by the 32-bit saturating
-add. The report of the run lists no other path, so the slack of the next
-thinnest groups is not known from it. Earlier runs had the transparent test
-engine's element register to itself as their thinnest path, at +67 ps.
+more. The requirement is therefore at least 100 ps with ideal clocks, a
+margin that such moves do not use up. In the last full-size run the worst
+endpoints with ideal clocks are the segment buffer's write-back and valid
+flags from the reference window address (+242.1 ps), and the 200 worst
+endpoints lie in the bank map, reference store, power controller and repair
+allocator. Runs during the power gating work showed the transparent test
+engine's element register (+62 ps), the register read multiplexer (+70 ps),
+the error counters and the bank injection path into the CAM copy (+5 to
++113 ps) as their thinnest paths, and each was restructured as below.
 
 Longer paths were shortened as follows:
+
+* The next-slot bank of each channel comes from registered idle flags of the
+  channel's two readout banks, updated from the events that can change them,
+  instead of from the role table update of the same cycle.
+* The transparent test engine keeps its word offset, copy flag and current
+  operation in registers, updated with the walk pointer from candidates
+  worked out a cycle ahead.
+* The bank injection select is compared with each engine's request in the
+  request cycle and travels with the request to the bank, and the CAM copy of
+  the write data has its own registered injection decision.
+* The repair allocator keeps a registered count of free entries.
+* The pace expiry of the bank map is a registered flag, with the pace in
+  force one stage earlier.
 
 * The register read view (``pcs_regs_view``) decodes its region in parallel
   behind a registered address. The region itself is decoded as the address is
