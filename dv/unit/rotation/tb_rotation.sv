@@ -10,6 +10,7 @@ module tb_rotation;
   localparam int unsigned PaceLimit = 65535;
   localparam int unsigned AnswerSlack = 64;
   localparam int unsigned MeasureSlack = 16;
+  localparam int unsigned SettleCycles = 64;
 
   logic clk;
   logic rst_n;
@@ -805,7 +806,7 @@ module tb_rotation;
     if (pace_expected > longint'(slot_cycles)) pace_expected = longint'(slot_cycles);
     cycle_limit = longint'(slot_cycles) * 200;
     if (retire_bank >= 0) cycle_limit = longint'(slot_cycles) * 400;
-    if (exchanges_wanted != 0) cycle_limit = 800_000;
+    if (exchanges_wanted != 0) cycle_limit = 800_000 + longint'(slot_cycles) * 4;
 
     // one more stuck word than the fail log holds, so the bank cannot be repaired
     @(posedge clk);
@@ -840,6 +841,9 @@ module tb_rotation;
       if (exchanges_wanted != 0 && exchanges >= exchanges_wanted && tests_total >= NumSpares) break;
       if (exchanges_wanted == 0 && fewest_passes() >= tests_wanted) break;
     end
+
+    // a short run ends at an exchange, so the checks see the new spare in service for a while
+    if (exchanges_wanted != 0) repeat (SettleCycles) @(posedge clk);
 
     // a bank whose next test is still outstanding counts with its open interval
     open_max  = 0;
