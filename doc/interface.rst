@@ -1561,7 +1561,9 @@ cycles. The pace in force is:
   length, or ``1024 * PWR_PACE`` while no slot length has been measured.
 
 The slot length is measured on the lowest-numbered channel whose current slot
-is enabled. It is the number of cycles from one slot start of that channel to
+is enabled (``CH_STATE.enable``, the enable in force before the slot start).
+The slot start at which a channel's slot becomes enabled therefore does not
+count, and its first measure is taken at its third slot start. It is the number of cycles from one slot start of that channel to
 the next, taken at the second of them and held until the next one is taken.
 When the lowest enabled channel changes, measuring restarts at its next slot
 start, and the last measured length stays in force until then. The measure
@@ -1688,7 +1690,8 @@ acknowledge while it equals the request is a spurious change (reasons 3 and
      - nothing more
 
 Each retirement logs ``retire`` and raises the retire alarm within 16 cycles
-of the decision. The last spare lost this way stops rotation and raises the
+of the decision. Like every retirement, a retirement for a power error frees
+the bank's CAM entries, within four cycles of its ``retire`` report. The last spare lost this way stops rotation and raises the
 no-spare alarm as under Bank rotation.
 
 Boot power phase
@@ -1698,7 +1701,11 @@ Boot starts with a power phase (``BOOT_STATUS.phase`` 5) before the clear,
 with every request low. It ends in the first cycle in which the synchronized
 acknowledge of every bank that has not failed has been low for 1,024
 consecutive cycles (the reset value of ``PWR_TIMEOUT``). An acknowledge that
-rises restarts the count when it falls again. A bank whose synchronized
+rises restarts the count when it falls again. An acknowledge already high at reset is seen as a rise two or three cycles
+after it, and counts as its bank's one rise. A bank found dead does not
+restart the count, which goes on over the remaining banks. The reference
+store clear starts in the first cycle after reset, in parallel with the power
+phase. A bank whose synchronized
 acknowledge stays high for 1,024 consecutive cycles, or rises a second time in
 the phase, did not come up: a power error with reason 5 is logged, its
 request stays low until reset, and it is left out of the clear and the boot
@@ -1756,7 +1763,8 @@ entry. ``FI_BANK_ARM[1]`` arms a read injection: the data of the next read of
 that word is delivered with the mask flipped, and the stored word is
 unchanged. The ``FI_REF_*`` registers do the same for reference word
 ``FI_REF_SEL``. An access that starts within two cycles of the APB write
-that arms may or may not be the one that is injected.
+that arms, or that changes the select register while armed, may or may not be
+the one that is injected.
 
 Errors, alarms and interrupts
 -----------------------------
