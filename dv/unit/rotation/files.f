@@ -31,6 +31,7 @@ rtl/pcs_bank_router.sv
 rtl/pcs_march.sv
 rtl/pcs_repair.sv
 rtl/sva/pcs_bank_map_checker.sv
+rtl/sva/pcs_bank_map_spare_checker.sv
 rtl/sva/pcs_power_checker.sv
 rtl/sva/pcs_bank_router_checker.sv
 rtl/sva/pcs_march_checker.sv

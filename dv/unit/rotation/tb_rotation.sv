@@ -881,8 +881,12 @@ module tb_rotation;
       if (two_tests_after != 0) fail("two tests in flight with one spare");
     end
     report_power();
-    if (u_map.u_checker.failures != 0)
-      fail($sformatf("%0d bank map assertions failed", u_map.u_checker.failures));
+    if (u_map.u_checker.failures + u_map.u_spare_checker.failures != 0) begin
+      fail($sformatf(
+           "%0d bank map assertions failed",
+           u_map.u_checker.failures + u_map.u_spare_checker.failures
+           ));
+    end
     if (u_router.u_checker.failures != 0)
       fail($sformatf("%0d router assertions failed", u_router.u_checker.failures));
 
