@@ -491,24 +491,52 @@ to the first two tests and two exchanges, is in the test list.
      - target
    * - two
      - 85,000 cycles (200 us)
-     - 5,837,190
+     - 5,838,283
      - 34.81 slots
      - 40 slots, met
    * - two
      - 170,000 cycles (400 us)
-     - 6,460,417
-     - 19.26 slots
+     - 6,280,881
+     - 18.74 slots
      - 40 slots, met
    * - one
      - 85,000 cycles (200 us)
-     - 11,349,908
+     - 11,351,005
      - 67.06 slots
      - 40 slots, missed
    * - one
      - 170,000 cycles (400 us)
-     - 11,356,885
+     - 11,357,978
      - 33.87 slots
      - 40 slots, met
+   * - two, gated, pace register 65,535
+     - 85,000 cycles (200 us)
+     - 6,008,283
+     - 36.81 slots
+     - 40 slots, met
+   * - two, gated, pace register 65,535
+     - 425,000 cycles (1 ms)
+     - 29,060,881
+     - 36.00 slots
+     - 40 slots, met
+
+The bench runs the real bank power controller with an acknowledge model
+that answers after 4 to 200 cycles, and waits for the boot power phase, so
+every run is 1,024 cycles longer than before power gating. The 400 us figure
+with two spares moved from 19.26 to 18.74 slots with the change of the spare
+choice to the spare tested first. With spares gated the pace in force is one
+slot at both lengths, because the slot measure holds the register's largest
+value to it. At 200 us the pace then sets the rotation, one arming per 85,000
+cycles against the 79,000 that two engines allow, so the period grows from
+34.81 to 36.81 slots, and the spares are off or retained for only 3.8% of
+their spare time, because a test is longer than the pace. At 1 ms the spares
+are off or retained for 77.2% of their spare time (81.3% for most banks,
+54.3% at least). The longest interval there is bank 33's first, because the
+first arming after boot waits until channel 0 has had a measured slot; later
+intervals are 33.0 to 35.0 slots. With the pace equal to the slot the
+armings lock to one phase of channel 0's slot, so an arming that finds the
+oldest bank just become an accumulate bank waits a whole slot for its
+exchange, with the chosen spare on.
 
 Both spares start their tests at reset, pass in the same cycle and are
 exchanged within a few cycles of each other, and later pairs of tests tend to

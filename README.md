@@ -130,7 +130,7 @@ and their versions are listed in `tools/README.rst`.
 | `make formal` | SymbiYosys proofs of `formal/` |
 | `make campaign-march` | the 2,000-fault campaign of the default march program (`campaign-march-ci`: 40 faults, in CI) |
 | `make campaign-tte` | the 2,000-fault campaign of the transparent test (`campaign-tte-ci`: 40 faults, in CI) |
-| `make rotation-period` | the rotation period on the real bank map, march engines, router and 34 banks at two slot lengths, with two spares and with one left after a retirement (outside CI; `make -j4 rotation-period` runs the four at once) |
+| `make rotation-period` | the rotation period on the real bank map, march engines, router and 34 banks at two slot lengths, with two spares and with one left after a retirement (outside CI; `make -j6 rotation-period` runs the six at once) |
 | `make model` | the Murphi models (outside CI) |
 | `make synth` | synthesis and timing of the full size at 425 MHz (`synth-pcs_mbist.4` for the layout size, `synth-units` for each unit) |
 | `make pnr` | synthesis, place and route, equivalence and the layout report at four channels and two spares (outside CI) |
@@ -160,7 +160,7 @@ names the make target that printed it.
 | boot time at four channels with the boot test | | 388,529 cycles with three banks retired, 460,174 with one retest |  | `make test TESTS=boot_retire_many,boot_soft_row` |
 | longest interval between two completed tests of one bank, real bank map, two march engines, power controller, router and 34 banks, default program, gating off | 40 slots | 34.81 slots at 200 us slots, 18.74 slots at 400 us slots | met | `make rotation-period` |
 | the same with one spare left, counted from the retirement of bank 33 at its first test (17 stuck words) | 40 slots | 67.06 slots at 200 us slots (missed), 33.87 slots at 400 us slots | missed at 200 us, met at 400 us | `make rotation-period` |
-| the same with spares gated and the pace register at its largest (65,535), which the slot measure holds to one slot | 40 slots | 36.81 slots at 200 us slots (spares off or retained 3.8% of their spare time); 1 ms: PENDING1MS | PENDING1MSRESULT | `make rotation-period` |
+| the same with spares gated and the pace register at its largest (65,535), which the slot measure holds to one slot | 40 slots | 36.81 slots at 200 us slots (spares off or retained 3.8% of their spare time, because the pace of one slot is shorter than a test); 36.00 slots at 1 ms slots, spares off or retained 77.2% of their spare time (54.3% to 81.3% by bank) | met | `make rotation-period` |
 | the same on the bank map bench, 0.85-slot tests | 40 slots | 34.82 slots | met | `make test TESTS=tb_bank_map` |
 | detection of the default program, 2,000 single faults | 99% | 100% (2,000 of 2,000), run before the wake check was added to the march engine and not rerun since; `campaign-march-ci` gave the same per-fault results before and after that change and passed on the final RTL | met before the change | `make campaign-march` |
 | detection of the transparent test, 2,000 single faults | 95% | 99.5% (1,990 of 2,000), every reader and store check passed, no read of test data without an uncorrectable flag; run on the release RTL and not rerun since. The transparent test engine has since been restructured for timing (word offset, copy flag and operation held in registers), with every test log unchanged cycle for cycle, and `campaign-tte-ci` passed on the final RTL | met on the release RTL | `make campaign-tte` |
