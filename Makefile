@@ -48,7 +48,7 @@ help:
 	@echo "  coverage        line and branch coverage of the RTL under Verilator over every test"
 	@echo "  campaign-march  the 2,000-fault campaign of the default march program (campaign-march-ci: 40 faults)"
 	@echo "  campaign-tte    the 2,000-fault campaign of the transparent test (campaign-tte-ci: a fixed subset)"
-	@echo "  rotation-period the rotation period on the real engines at two slot lengths, two spares and one"
+	@echo "  rotation-period the rotation period on the real engines at two slot lengths, two spares and one, and with gated spares"
 	@echo "  synth           synthesis and timing of the full size at 425 MHz"
 	@echo "  pnr             synthesis, place and route, equivalence and report at four channels"
 	@echo "  gate-smoke      the smoke test on the synthesized netlist (gate-reset: reset from X)"

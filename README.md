@@ -130,7 +130,7 @@ and their versions are listed in `tools/README.rst`.
 | `make formal` | SymbiYosys proofs of `formal/` |
 | `make campaign-march` | the 2,000-fault campaign of the default march program (`campaign-march-ci`: 40 faults, in CI) |
 | `make campaign-tte` | the 2,000-fault campaign of the transparent test (`campaign-tte-ci`: 40 faults, in CI) |
-| `make rotation-period` | the rotation period on the real bank map, march engines, router and 34 banks at two slot lengths, with two spares and with one left after a retirement (outside CI; `make -j6 rotation-period` runs the six at once) |
+| `make rotation-period` | the rotation period on the real bank map, march engines, power controller, router and 34 banks at two slot lengths, with two spares and with one left after a retirement, and with gated spares at 200 us and 1 ms slots (outside CI; `make -j6 rotation-period` runs the six at once) |
 | `make model` | the Murphi models (outside CI) |
 | `make synth` | synthesis and timing of the full size at 425 MHz (`synth-pcs_mbist.4` for the layout size, `synth-units` for each unit) |
 | `make pnr` | synthesis, place and route, equivalence and the layout report at four channels and two spares (outside CI) |
