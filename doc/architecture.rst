@@ -74,8 +74,12 @@ Units
      - counters, fail-address FIFO, alarms, ``fault_o``, ``irq_o``
    * - boot controller
      - ``pcs_boot``
-     - fuse load, boot test on both march engines, soft repair, role
-       assignment, ``boot_done_o``
+     - boot power phase, fuse load, boot test on both march engines, soft
+       repair, role assignment, ``boot_done_o``
+   * - bank power controller
+     - ``pcs_power``
+     - per-bank power handshake, acknowledge synchronizers, timeouts,
+       spurious acknowledges, power errors, boot power phase
 
 Shared leaf modules are the SECDED encoder, syndrome and correction stages
 (``pcs_secded_*``), the RAM wrapper ``pcs_ram_1r1w``, which places arrays
@@ -336,10 +340,52 @@ bank of a disabled channel), idle (not draining, read out and cleared, no job
 waiting or running) and its channel must have no boundary in that cycle. An
 armed readout bank that finishes its clear in its channel's boundary cycle
 becomes the accumulate bank in that boundary, so it is not exchanged then and
-is not exchangeable afterwards until it is a readout bank again. The lowest
-ready bank takes its role and owner, the channel's pointers are renamed to
+is not exchangeable afterwards until it is a readout bank again. The spare
+chosen for the arming (see Power gating) takes its role and owner, the channel's pointers are renamed to
 it, and the armed bank joins the test queue. Turning rotation off drops the
 arming and holds new test starts, and a test in flight runs to its end.
+
+Power gating
+------------
+
+Each bank's power request, mode and synchronized acknowledge belong to
+``pcs_power``. The request changes only in a cycle in which the synchronized
+acknowledge equals it, and never after a power error. One 16-bit counter per
+bank first times the 1,024-cycle window of the boot power phase and then
+counts each handshake's timeout down from its request edge. A spurious
+acknowledge is a change of the synchronized acknowledge while it equalled the
+request. Errors wait as pending bits with their reasons and leave on the
+controller's own report port, lowest bank first, two cycles after detection.
+The controller's ``alarm_o`` is high from the cycle after a detection until
+the last pending report has left, and the logger sets alarm bit 8 from it, so
+the alarm does not wait behind the 34 reports of a worst cycle. The
+controller gives every unit the registered state of each bank, with ``on``
+falling in the cycle in which the request rises.
+
+The bank map decides what each bank should be. ``pcs_bank_map_power`` holds
+the slot measure of the lowest enabled channel, the pace in force and its
+timer with a registered expiry flag, the arming, the spare choice, the power
+wants, the wake scheduling and the suspect flags of banks that lost power in
+service. The choice compares the ages of the ready spares from a table up to
+four cycles old and is checked against the current roles, as the arming
+search is. A ready spare is asked to retain after a four-cycle settle
+counter, so the router's last write to it has landed before the request
+rises. A spare whose request rose since its last test enters the test queue
+of ``pcs_bank_map_tests`` with a wake flag once it is on again, and its
+engine runs the wake check instead of the program. Banks with a power error
+are retired by the test unit at the end of a held test, at a queue start or
+at a retest, with the verdict ignored, and their CAM entries are freed as for
+any retirement. Retirements of several banks in one cycle wait as pending
+bits in ``pcs_bank_map_report`` and are reported one per cycle.
+
+The router applies the access rule twice: at the request select, which also
+covers the boot connections and the clear, and again at the stage next to
+the bank, where a request whose bank lost power in between is dropped before
+it reaches the memory or a repair entry. A bank in service is never blocked.
+The boot controller holds the initialization clear until the power phase
+ends and leaves out the banks that did not come up. The readout engine ORs
+the suspect flag of its bank into the packet's invalid-point flag from the
+cycle after the job is taken until the last beat is first presented.
 
 Repair CAM
 ----------
@@ -445,24 +491,52 @@ to the first two tests and two exchanges, is in the test list.
      - target
    * - two
      - 85,000 cycles (200 us)
-     - 5,837,190
+     - 5,838,283
      - 34.81 slots
      - 40 slots, met
    * - two
      - 170,000 cycles (400 us)
-     - 6,460,417
-     - 19.26 slots
+     - 6,280,881
+     - 18.74 slots
      - 40 slots, met
    * - one
      - 85,000 cycles (200 us)
-     - 11,349,908
+     - 11,351,005
      - 67.06 slots
      - 40 slots, missed
    * - one
      - 170,000 cycles (400 us)
-     - 11,356,885
+     - 11,357,978
      - 33.87 slots
      - 40 slots, met
+   * - two, gated, pace register 65,535
+     - 85,000 cycles (200 us)
+     - 6,008,283
+     - 36.81 slots
+     - 40 slots, met
+   * - two, gated, pace register 65,535
+     - 425,000 cycles (1 ms)
+     - 29,060,881
+     - 36.00 slots
+     - 40 slots, met
+
+The bench runs the real bank power controller with an acknowledge model
+that answers after 4 to 200 cycles, and waits for the boot power phase, so
+every run is 1,024 cycles longer than before power gating. The 400 us figure
+with two spares moved from 19.26 to 18.74 slots with the change of the spare
+choice to the spare tested first. With spares gated the pace in force is one
+slot at both lengths, because the slot measure holds the register's largest
+value to it. At 200 us the pace then sets the rotation, one arming per 85,000
+cycles against the 79,000 that two engines allow, so the period grows from
+34.81 to 36.81 slots, and the spares are off or retained for only 3.8% of
+their spare time, because a test is longer than the pace. At 1 ms the spares
+are off or retained for 77.2% of their spare time (81.3% for most banks,
+54.3% at least). The longest interval there is bank 33's first, because the
+first arming after boot waits until channel 0 has had a measured slot; later
+intervals are 33.0 to 35.0 slots. With the pace equal to the slot the
+armings lock to one phase of channel 0's slot, so an arming that finds the
+oldest bank just become an accumulate bank waits a whole slot for its
+exchange, with the chosen spare on.
 
 Both spares start their tests at reset, pass in the same cycle and are
 exchanged within a few cycles of each other, and later pairs of tests tend to
@@ -506,34 +580,50 @@ ideal clocks. The last runs gave:
      - full size (16 channels)
      - layout size (4 channels)
    * - cells
-     - 316,535
-     - 133,506
+     - 336,097
+     - 140,600
    * - registers
-     - 54,319
-     - 28,677
+     - 56,898
+     - 29,762
    * - macros
      - 834
      - 234
    * - worst setup slack, ideal clocks, slow corner
-     - +67.1 ps, on the bank map's next-slot bank path
+     - +242.1 ps, from the reference window address to the segment buffer
      - not reported by the layout's synthesis step
    * - worst setup slack, layout estimate, slow corner
-     - +130 ps
-     - +70 ps
+     - +158 ps
+     - +166 ps
    * - worst hold slack, ideal clocks, fast corner
-     - +2.1 ps, before any hold repair
-     - +2.1 ps, before any hold repair
+     - +0.3 ps, before any hold repair
+     - not reported
 
 Synthesis trades spare time for area, so the thinnest paths are long but not
 deep in logic, and small edits of the text move single paths by 200 ps and
-more. In the last full-size run the 20 worst endpoints with ideal clocks are
-all on one path, the error logger's lost-entry flags to its lost count
-(+147 ps), a population count of the flags followed by the 32-bit saturating
-add. The report of the run lists no other path, so the slack of the next
-thinnest groups is not known from it. Earlier runs had the transparent test
-engine's element register to itself as their thinnest path, at +67 ps.
+more. The requirement is therefore at least 100 ps with ideal clocks, a
+margin that such moves do not use up. In the last full-size run the worst
+endpoints with ideal clocks are the segment buffer's write-back and valid
+flags from the reference window address (+242.1 ps), and the 200 worst
+endpoints lie in the bank map, reference store, power controller and repair
+allocator. Runs during the power gating work showed the transparent test
+engine's element register (+62 ps), the register read multiplexer (+70 ps),
+the error counters and the bank injection path into the CAM copy (+5 to
++113 ps) as their thinnest paths, and each was restructured as below.
 
 Longer paths were shortened as follows:
+
+* The next-slot bank of each channel comes from registered idle flags of the
+  channel's two readout banks, updated from the events that can change them,
+  instead of from the role table update of the same cycle.
+* The transparent test engine keeps its word offset, copy flag and current
+  operation in registers, updated with the walk pointer from candidates
+  worked out a cycle ahead.
+* The bank injection select is compared with each engine's request in the
+  request cycle and travels with the request to the bank, and the CAM copy of
+  the write data has its own registered injection decision.
+* The repair allocator keeps a registered count of free entries.
+* The pace expiry of the bank map is a registered flag, with the pace in
+  force one stage earlier.
 
 * The register read view (``pcs_regs_view``) decodes its region in parallel
   behind a registered address. The region itself is decoded as the address is

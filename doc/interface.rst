@@ -440,9 +440,10 @@ next boundary, once its slot has been read out and cleared. In the exchange,
 the spare chosen for the arming (see Pace and spare choice) takes the armed
 bank's role and owner, is marked read out and cleared, and the armed bank
 goes to testing. Of two ready spares the one whose test passed first is
-therefore used first, so neither waits longer than the other. A bank that
-passes its test in cycle t can be exchanged from cycle t+1, and an exchange
-may take place in a boundary cycle of another channel. At most one exchange
+therefore used first, so neither waits longer than the other. The choice
+takes up to four cycles, so a bank that passes its test in cycle t is
+exchanged no earlier than cycle t+6. An exchange may take place in a boundary
+cycle of another channel. At most one exchange
 takes place per cycle.
 
 While rotation is off, no bank is armed and no test starts, a retest
@@ -1403,7 +1404,7 @@ acknowledged, or the cycle after the one in which the load times out (the
 first cycle with ``fuse_req_o`` low after it). Its value in any other cycle
 has no effect.
 
-A reset in any phase restarts boot from the clear, with the table, the CAM and
+A reset in any phase restarts boot from the power phase, with the table, the CAM and
 every boot register reset. ``BOOT_CYCLES`` counts the cycles from the first
 cycle after reset to the last cycle before ``boot_done_o`` rises.
 
@@ -1560,7 +1561,9 @@ cycles. The pace in force is:
   length, or ``1024 * PWR_PACE`` while no slot length has been measured.
 
 The slot length is measured on the lowest-numbered channel whose current slot
-is enabled. It is the number of cycles from one slot start of that channel to
+is enabled (``CH_STATE.enable``, the enable in force before the slot start).
+The slot start at which a channel's slot becomes enabled therefore does not
+count, and its first measure is taken at its third slot start. It is the number of cycles from one slot start of that channel to
 the next, taken at the second of them and held until the next one is taken.
 When the lowest enabled channel changes, measuring restarts at its next slot
 start, and the last measured length stays in force until then. The measure
@@ -1608,8 +1611,8 @@ A spare whose request has risen since its last test gets a wake check once it
 is on again. It goes to testing (``BANK_POWER.waking`` stays set until the
 check ends), waits for a march engine like any test, and the engine reads the
 1,024 logical words once in increasing order through the row map and the CAM,
-with ECC bypassed, against the cleared word. The check takes about 1,030
-cycles. A spare that passes is ready again, with its ``test_seq`` and
+with ECC bypassed, against the cleared word. A passing check takes 1,033
+cycles from its start on the engine to its end. A spare that passes is ready again, with its ``test_seq`` and
 ``ROT_STATUS.tests_done`` unchanged. If it is the chosen spare it serves the
 arming that woke it, and otherwise it waits for the pace like any ready
 spare. A spare that fails is counted in ``PWR_WAKE_FAILS``, its failure is
@@ -1634,8 +1637,10 @@ Power errors
 A power error is logged as class ``power`` (memory = bank, address 0,
 syndrome = reason) and raises the power alarm within 16 cycles of the cycle in
 which the timeout expires or in which the synchronized acknowledge changes.
-Several errors in one cycle are all logged, one per cycle, and the alarm bit is
-set from the first. After a power error the request of that bank stays as it
+Several errors in one cycle are all counted and reported, one per cycle, lowest
+bank first, and the alarm bit is set from the first. Like any report, a power
+report that finds the fail-address FIFO full is lost from the FIFO and counted
+in ``FIFO_LOST``. A bank reports one power error until reset. After a power error the request of that bank stays as it
 is until reset, and ``BANK_POWER.fault`` is set.
 
 .. list-table::
@@ -1675,15 +1680,18 @@ acknowledge while it equals the request is a spurious change (reasons 3 and
      - retired instead of starting
    * - accumulate or readout
      - accesses go on, because the request is low; the bank becomes suspect
-       (``BANK_POWER.suspect``), every packet read from it has the
-       invalid-point flag set on its last beat, it is armed at the next arming
+       (``BANK_POWER.suspect``, set until reset), every packet read from it has the
+       invalid-point flag set on its last beat (when the bank is suspect in
+       any cycle from the cycle after its job is taken until its last beat is
+       first presented, since a presented beat stays stable), it is armed at the next arming
        as a suspect bank, and it is retired, instead of going to testing, when
        it leaves service by an exchange
    * - retired
      - nothing more
 
 Each retirement logs ``retire`` and raises the retire alarm within 16 cycles
-of the decision. The last spare lost this way stops rotation and raises the
+of the decision. Like every retirement, a retirement for a power error frees
+the bank's CAM entries, within four cycles of its ``retire`` report. The last spare lost this way stops rotation and raises the
 no-spare alarm as under Bank rotation.
 
 Boot power phase
@@ -1693,7 +1701,11 @@ Boot starts with a power phase (``BOOT_STATUS.phase`` 5) before the clear,
 with every request low. It ends in the first cycle in which the synchronized
 acknowledge of every bank that has not failed has been low for 1,024
 consecutive cycles (the reset value of ``PWR_TIMEOUT``). An acknowledge that
-rises restarts the count when it falls again. A bank whose synchronized
+rises restarts the count when it falls again. An acknowledge already high at reset is seen as a rise two or three cycles
+after it, and counts as its bank's one rise. A bank found dead does not
+restart the count, which goes on over the remaining banks. The reference
+store clear starts in the first cycle after reset, in parallel with the power
+phase. A bank whose synchronized
 acknowledge stays high for 1,024 consecutive cycles, or rises a second time in
 the phase, did not come up: a power error with reason 5 is logged, its
 request stays low until reset, and it is left out of the clear and the boot
@@ -1718,9 +1730,11 @@ Outcomes that meet
      - that spare is chosen and woken, and the exchange waits for its check
    * - gating decision and exchange
      - never on one bank; the chosen spare is never gated
-   * - power error on the chosen spare in the cycle of its exchange
-     - the exchange takes place, the bank is then in service and becomes
-       suspect
+   * - power error on the chosen spare seen (``BANK_POWER.fault``) in or
+       before the cycle in which its exchange is due
+     - no exchange; the spare is retired and the next one chosen
+   * - power error on a spare seen after its exchange
+     - the bank is in service and becomes suspect
    * - wake asked for while entering
      - the request falls after the acknowledge has risen
    * - gating of spares turned off while a spare is entering or leaving
@@ -1749,7 +1763,8 @@ entry. ``FI_BANK_ARM[1]`` arms a read injection: the data of the next read of
 that word is delivered with the mask flipped, and the stored word is
 unchanged. The ``FI_REF_*`` registers do the same for reference word
 ``FI_REF_SEL``. An access that starts within two cycles of the APB write
-that arms may or may not be the one that is injected.
+that arms, or that changes the select register while armed, may or may not be
+the one that is injected.
 
 Errors, alarms and interrupts
 -----------------------------

@@ -16,7 +16,9 @@ module pcs_bank_router_port
     input  row_entry_t [ SpareRows-1:0] rows_i,
     input  logic                        wr_inject_arm_i,
     input  logic                        rd_inject_arm_i,
-    input  bank_addr_t                  inject_addr_i,
+    input  logic                        power_ok_i,
+    input  logic                        wr_inject_hit_i,
+    input  logic                        rd_inject_hit_i,
     input  word_t                       wr_inject_mask_i,
     input  word_t                       rd_inject_mask_i,
     input  logic       [CamEntries-1:0] cam_match_i,
@@ -26,6 +28,8 @@ module pcs_bank_router_port
     output word_t                       cam_wr_data_o,
     output logic                        wr_inject_o,
     output logic                        rd_inject_o,
+    output logic                        rd_taken_o,
+    output logic                        wr_taken_o,
     output logic       [NumSources-1:0] rd_source_o,
     output word_t                       rd_data_o
 );
@@ -60,9 +64,23 @@ module pcs_bank_router_port
   phys_addr_t wr_addr_q;
   word_t wr_data_q;
 
+  // requests taken by the bank: a request whose bank lost its power since the select is dropped
+  // here, so that neither the memory nor a repair entry sees it and no read data returns
+  logic rd_taken;
+  logic wr_taken;
+  logic wr_engine_taken;
+
   // memory stage
   logic [NumSources-1:0] rd_source_mem_q;
   logic rd_inject_q;
+
+  // injection: the word compare is registered with the request, and the repair entry takes
+  // the write data through a decision and a flip of its own, so the wide net to the memory
+  // pins carries no other load; kept, so that synthesis never merges the two copies
+  logic rd_inject_hit_q;
+  (* keep *) logic wr_inject_hit_q;
+  (* keep *) logic cam_inject_hit_q;
+  logic cam_inject;
 
   // repair lookup
   logic [CamEntries-1:0] cam_rd_hit;
@@ -85,13 +103,19 @@ module pcs_bank_router_port
       rd_source_mem_q <= '0;
       rd_inject_q <= 1'b0;
       cam_rd_hit_q <= 1'b0;
+      rd_inject_hit_q <= 1'b0;
+      wr_inject_hit_q <= 1'b0;
+      cam_inject_hit_q <= 1'b0;
     end else begin
       rd_source_q <= rd_source_i;
       wr_en_q <= wr_en_i;
       wr_engine_q <= wr_engine_i;
-      rd_source_mem_q <= rd_source_q;
+      rd_source_mem_q <= rd_taken ? rd_source_q : '0;
       rd_inject_q <= rd_inject_o;
       cam_rd_hit_q <= |cam_rd_hit;
+      rd_inject_hit_q <= rd_inject_hit_i;
+      wr_inject_hit_q <= wr_inject_hit_i;
+      cam_inject_hit_q <= wr_inject_hit_i;
     end
   end
 
@@ -109,21 +133,25 @@ module pcs_bank_router_port
     wr_data_q <= wr_data_i;
   end
 
+  assign rd_taken = (|rd_source_q) && power_ok_i;
+  assign wr_taken = wr_en_q && power_ok_i;
+  assign wr_engine_taken = wr_engine_q && power_ok_i;
+
   // fault injection on the logical address, ahead of the repair substitution so that a repaired
-  // word carries it too; a test-row address never matches the ten-bit word
-  assign wr_inject_o = wr_inject_arm_i && wr_en_q && wr_engine_q
-      && (wr_addr_q == phys_addr_t'(inject_addr_i));
-  assign rd_inject_o = rd_inject_arm_i && (|rd_source_q)
-      && (rd_addr_q == phys_addr_t'(inject_addr_i));
+  // word carries it too; the hit comes from an engine request, and the arm and the power are
+  // checked in the cycle that the bank takes it
+  assign wr_inject_o = wr_inject_arm_i && power_ok_i && wr_inject_hit_q;
+  assign cam_inject = wr_inject_arm_i && power_ok_i && cam_inject_hit_q;
+  assign rd_inject_o = rd_inject_arm_i && power_ok_i && rd_inject_hit_q;
 
   // repair lookup: a repaired word is read from and written to its entry, never the memory;
   // the clear writes the memory alone
   always_comb begin
     cam_rd_data = '0;
     for (int unsigned entry = 0; entry < CamEntries; entry++) begin
-      cam_rd_hit[entry] = cam_match_i[entry] && (|rd_source_q)
+      cam_rd_hit[entry] = cam_match_i[entry] && rd_taken
           && (phys_addr_t'(cam_word_i[entry]) == rd_addr_q);
-      cam_wr_hit_o[entry] = cam_match_i[entry] && wr_engine_q
+      cam_wr_hit_o[entry] = cam_match_i[entry] && wr_engine_taken
           && (phys_addr_t'(cam_word_i[entry]) == wr_addr_q);
       cam_rd_data |= {WordWidth{cam_rd_hit[entry]}} & cam_data_i[entry];
     end
@@ -133,10 +161,10 @@ module pcs_bank_router_port
     cam_rd_data_q <= cam_rd_data;
   end
 
-  assign cam_wr_data_o = store_wr_data;
-  assign store_rd_en   = (|rd_source_q) && !(|cam_rd_hit);
+  assign cam_wr_data_o = wr_data_q ^ (cam_inject ? wr_inject_mask_i : '0);
+  assign store_rd_en   = rd_taken && !(|cam_rd_hit);
   assign store_rd_addr = macro_rd_addr_q;
-  assign store_wr_en   = wr_en_q && !(|cam_wr_hit_o);
+  assign store_wr_en   = wr_taken && !(|cam_wr_hit_o);
   assign store_wr_addr = macro_wr_addr_q;
   assign store_wr_data = wr_data_q ^ (wr_inject_o ? wr_inject_mask_i : '0);
 
@@ -154,6 +182,8 @@ module pcs_bank_router_port
       .wr_data_i(store_wr_data)
   );
 
+  assign rd_taken_o = rd_taken;
+  assign wr_taken_o = wr_taken;
   assign rd_source_o = rd_source_mem_q;
   assign rd_data_o   = (cam_rd_hit_q ? cam_rd_data_q : store_rd_data)
       ^ (rd_inject_q ? rd_inject_mask_i : '0);

@@ -1,5 +1,6 @@
 rtl/sva/pcs_accum_checker.sv
 rtl/sva/pcs_bank_map_checker.sv
+rtl/sva/pcs_bank_map_spare_checker.sv
 rtl/sva/pcs_bank_router_checker.sv
 rtl/sva/pcs_fifo_checker.sv
 rtl/sva/pcs_march_checker.sv
@@ -10,3 +11,4 @@ rtl/sva/pcs_repair_checker.sv
 rtl/sva/pcs_ref_segment_checker.sv
 rtl/sva/pcs_tte_checker.sv
 rtl/sva/pcs_boot_checker.sv
+rtl/sva/pcs_power_checker.sv

@@ -3,92 +3,60 @@ module pcs_bank_map_checker
 #(
     parameter int unsigned NumChannels = 16,
     parameter int unsigned NumBanks    = 2 * NumChannels + pcs_pkg::NumSpares,
-    parameter int unsigned NumEngines = NumBanks - 2 * NumChannels,
-    parameter int unsigned QueueCountWidth = $clog2(NumEngines + 1),
-    parameter int unsigned EngineIdWidth = (NumEngines > 1) ? $clog2(NumEngines) : 1
+    parameter int unsigned NumEngines = NumBanks - 2 * NumChannels
 ) (
-    input logic                                                 clk_i,
-    input logic                                                 rst_ni,
-    input logic                                                 init_done_i,
-    input logic                                                 init_seen_q,
-    input logic        [    NumChannels-1:0]                    live_q,
-    input logic        [    NumChannels-1:0]                    take,
-    input logic        [    NumChannels-1:0]                    overrun,
-    input logic                                                 load,
-    input bank_role_e  [       NumBanks-1:0]                    load_role,
-    input channel_id_t [       NumBanks-1:0]                    load_owner,
-    input logic        [    NumChannels-1:0]                    load_live,
-    input bank_id_t    [    NumChannels-1:0]                    load_accum_bank,
-    input bank_id_t    [    NumChannels-1:0]                    load_readout_bank,
-    input logic        [       NumBanks-1:0]                    suspect_q,
-    input logic        [       NumBanks-1:0][ TestSeqWidth-1:0] test_seq_q,
-    input logic                                                 no_spare_q,
-    input logic        [       NumBanks-1:0]                    load_entered,
-    input logic        [    NumChannels-1:0]                    boundary,
-    input logic        [    NumChannels-1:0]                    drained,
-    input logic        [    NumChannels-1:0]                    seal,
-    input logic        [    NumChannels-1:0]                    enable_q,
-    input bank_role_e  [       NumBanks-1:0]                    role_q,
-    input channel_id_t [       NumBanks-1:0]                    owner_q,
-    input logic        [       NumBanks-1:0]                    draining_q,
-    input logic        [       NumBanks-1:0]                    queued_q,
-    input logic        [       NumBanks-1:0]                    cleared_q,
-    input logic        [    NumChannels-1:0]                    accum_valid_q,
-    input bank_id_t    [    NumChannels-1:0]                    accum_bank_q,
-    input bank_id_t    [    NumChannels-1:0]                    oldest_q,
-    input logic        [    NumChannels-1:0]                    second_valid_q,
-    input bank_id_t    [    NumChannels-1:0]                    second_q,
-    input logic        [    NumChannels-1:0]                    next_valid_q,
-    input bank_id_t    [    NumChannels-1:0]                    next_bank_q,
-    input logic        [    NumChannels-1:0]                    drain_wait_q,
-    input logic        [    NumChannels-1:0]                    drain_pending_q,
-    input bank_id_t    [    NumChannels-1:0]                    drain_bank_q,
-    input logic                                                 exchange,
-    input logic                                                 armed_valid_q,
-    input logic        [       NumBanks-1:0]                    armed_set_q,
-    input logic                                                 rotation_enable,
-    input logic                                                 retire,
-    input bank_id_t                                             retire_bank,
-    input logic                                                 err_valid,
-    input err_class_e                                           err_class,
-    input mem_id_t                                              err_mem,
-    input logic        [       NumBanks-1:0]                    owner_boundary,
-    input logic        [       NumBanks-1:0]                    is_ready,
-    input logic        [     NumEngines-1:0]                    held,
-    input bank_id_t    [     NumEngines-1:0]                    held_bank,
-    input bank_id_t    [     NumEngines-1:0]                    test_queue,
-    input logic        [QueueCountWidth-1:0]                    test_count,
-    input logic        [     NumEngines-1:0]                    test_start,
-    input logic        [     NumEngines-1:0]                    test_busy,
-    input logic        [     NumEngines-1:0]                    test_done,
-    input logic        [     NumEngines-1:0]                    test_pass,
-    input logic        [     NumEngines-1:0]                    verdict_wait,
-    input logic        [     NumEngines-1:0]                    retest_wait,
-    input logic        [     NumEngines-1:0][EngineIdWidth-1:0] fail_order,
-    input logic        [QueueCountWidth-1:0]                    fail_count,
-    input logic                                                 alloc_busy,
-    input logic        [  EngineIdWidth-1:0]                    alloc_engine,
-    input logic                                                 repair_take_i,
-    input logic        [  EngineIdWidth-1:0]                    repair_take_engine_i,
-    input bank_id_t                                             repair_take_bank_i,
-    input logic                                                 repair_verdict_i,
-    input bank_id_t                                             repair_bank_i,
-    input logic        [       NumBanks-1:0]                    under_test,
-    input logic        [       NumBanks-1:0][EngineIdWidth-1:0] test_engine,
-    input logic                                                 job_valid,
-    input logic                                                 job_ready,
-    input channel_id_t                                          job_channel,
-    input bank_id_t                                             job_bank,
-    input hist_len_e                                            job_length,
-    input logic        [   SlotSeqWidth-1:0]                    job_seq,
-    input logic                                                 done,
-    input bank_id_t                                             done_bank,
-    input logic                                                 job_order_overflow,
-    input logic        [    NumChannels-1:0]                    job_channel_overflow,
-    input logic                                                 report_overrun_lost
+    input logic                           clk_i,
+    input logic                           rst_ni,
+    input logic                           init_seen_q,
+    input logic        [ NumChannels-1:0] live_q,
+    input logic        [ NumChannels-1:0] take,
+    input logic        [ NumChannels-1:0] overrun,
+    input logic        [ NumChannels-1:0] boundary,
+    input logic        [ NumChannels-1:0] drained,
+    input logic        [ NumChannels-1:0] seal,
+    input logic        [ NumChannels-1:0] enable_q,
+    input bank_role_e  [    NumBanks-1:0] role_q,
+    input channel_id_t [    NumBanks-1:0] owner_q,
+    input logic        [    NumBanks-1:0] draining_q,
+    input logic        [    NumBanks-1:0] queued_q,
+    input logic        [    NumBanks-1:0] cleared_q,
+    input logic        [ NumChannels-1:0] accum_valid_q,
+    input bank_id_t    [ NumChannels-1:0] accum_bank_q,
+    input bank_id_t    [ NumChannels-1:0] oldest_q,
+    input logic        [ NumChannels-1:0] second_valid_q,
+    input bank_id_t    [ NumChannels-1:0] second_q,
+    input logic        [ NumChannels-1:0] oldest_idle_q,
+    input logic        [ NumChannels-1:0] second_idle_q,
+    input logic        [ NumChannels-1:0] next_valid_q,
+    input bank_id_t    [ NumChannels-1:0] next_bank_q,
+    input logic        [ NumChannels-1:0] drain_wait_q,
+    input logic        [ NumChannels-1:0] drain_pending_q,
+    input bank_id_t    [ NumChannels-1:0] drain_bank_q,
+    input logic                           exchange,
+    input logic                           armed_valid_q,
+    input logic        [    NumBanks-1:0] armed_set_q,
+    input logic                           rotation_enable,
+    input logic        [    NumBanks-1:0] retire_set,
+    input logic        [    NumBanks-1:0] retire_pending,
+    input logic                           err_valid,
+    input err_class_e                     err_class,
+    input mem_id_t                        err_mem,
+    input logic        [    NumBanks-1:0] is_ready,
+    input logic                           spare_ok,
+    input logic        [  NumEngines-1:0] test_start,
+    input logic                           job_valid,
+    input logic                           job_ready,
+    input channel_id_t                    job_channel,
+    input bank_id_t                       job_bank,
+    input hist_len_e                      job_length,
+    input logic        [SlotSeqWidth-1:0] job_seq,
+    input logic                           done,
+    input bank_id_t                       done_bank,
+    input logic                           job_order_overflow,
+    input logic        [ NumChannels-1:0] job_channel_overflow,
+    input logic                           report_overrun_lost
 );
 
-  localparam int unsigned SpareBanks = NumEngines;
   localparam int unsigned DrainLimit = 16;
   localparam int unsigned JobTrack = 2 * NumChannels;
 
@@ -165,6 +133,7 @@ module pcs_bank_map_checker
   logic [NumBanks-1:0] exchangeable;
   logic [NumBanks-1:0] bank_idle;
   logic [NumBanks-1:0] settled;
+  logic [NumBanks-1:0] owner_boundary;
   logic [NumBanks-1:0][RunWidth-1:0] service_run_q;
 
   always_comb begin
@@ -174,6 +143,7 @@ module pcs_bank_map_checker
           || (role_q[bank] == RoleAccum && !channel_flag(enable_q, owner_q[bank]));
       bank_idle[bank] = !draining_q[bank] && cleared_q[bank] && !queued_q[bank];
       settled[bank] = service_run_q[bank] > RunWidth'(EntryWindow);
+      owner_boundary[bank] = channel_flag(boundary, owner_q[bank]);
     end
   end
 
@@ -261,6 +231,25 @@ module pcs_bank_map_checker
     else
       flag($sformatf(
            "channel %0d second readout bank %0d not in the table", channel, second_q[channel]));
+
+    // the idle flags kept per channel agree with the role table
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        live_q[channel] |-> oldest_idle_q[channel] == bank_bit(
+        bank_idle, oldest_q[channel]
+    ))
+    else
+      flag($sformatf(
+           "channel %0d idle flag of readout bank %0d out of step", channel, oldest_q[channel]));
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        second_valid_q[channel] |-> second_idle_q[channel] == bank_bit(
+        bank_idle, second_q[channel]
+    ))
+    else
+      flag(
+          $sformatf(
+          "channel %0d idle flag of second readout bank %0d out of step", channel, second_q[channel]
+          ));
 
     // the next-slot bank is what the registered state gives
     assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -355,7 +344,7 @@ module pcs_bank_map_checker
   else flag($sformatf("exchange of a bank that is not exchangeable"));
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      exchange |-> (|(armed_set_q & bank_idle)) && (|is_ready))
+      exchange |-> (|(armed_set_q & bank_idle)) && (|is_ready) && spare_ok)
   else flag($sformatf("exchange of a bank that is not idle, or without a ready bank"));
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -363,27 +352,21 @@ module pcs_bank_map_checker
   else flag($sformatf("exchange in a boundary cycle of the bank's channel"));
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      armed_valid_q && rotation_enable && (|is_ready)
+      armed_valid_q && rotation_enable && spare_ok
       && (|(armed_set_q & exchangeable & bank_idle & ~owner_boundary)) |-> exchange)
   else flag($sformatf("armed bank exchangeable and idle but not exchanged"));
 
   // state of the cycle before
   logic armed_before_q;
   logic rotation_before_q;
-  logic retire_before_q;
-  bank_id_t retire_bank_before_q;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       armed_before_q <= 1'b0;
       rotation_before_q <= 1'b0;
-      retire_before_q <= 1'b0;
-      retire_bank_before_q <= '0;
     end else begin
       armed_before_q <= armed_valid_q;
       rotation_before_q <= rotation_enable;
-      retire_before_q <= retire;
-      retire_bank_before_q <= retire_bank;
     end
   end
 
@@ -396,13 +379,45 @@ module pcs_bank_map_checker
       armed_valid_q && !armed_before_q |-> (|(armed_set_q & settled)))
   else flag($sformatf("armed a bank that entered service in the last %0d cycles", EntryWindow));
 
-  // a retirement is reported in the next cycle on the bank map's own port, ahead of no_spare and
-  // overruns, so that its alarm never waits behind other reports
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      retire_before_q |-> err_valid && err_class == ErrRetire
-      && err_mem == mem_id_t'(retire_bank_before_q))
-  else
-    flag($sformatf("retirement of bank %0d not reported in the next cycle", retire_bank_before_q));
+  // retirements wait as pending bits and are reported one a cycle, ahead of no_spare and
+  // overruns, so that their alarm never waits behind other reports
+  localparam int unsigned RetireReportLimit = 8;
+  logic [NumBanks-1:0][3:0] retire_age_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned bank = 0; bank < NumBanks; bank++) begin
+      if (!rst_ni || !retire_pending[bank]) begin
+        retire_age_q[bank] <= '0;
+      end else if (retire_age_q[bank] != '1) begin
+        retire_age_q[bank] <= retire_age_q[bank] + 1'b1;
+      end
+    end
+  end
+
+  logic [NumBanks-1:0] retire_pending_before_q;
+
+  always_ff @(posedge clk_i) begin
+    retire_pending_before_q <= retire_pending;
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) |retire_pending |=> err_valid
+      && err_class == ErrRetire && bank_bit(
+      retire_pending_before_q, bank_id_t'(err_mem)
+  ))
+  else flag($sformatf("pending retirement not reported in the next cycle"));
+
+  for (genvar bank = 0; bank < NumBanks; bank++) begin : g_retire
+    assert property (@(posedge clk_i) disable iff (!rst_ni) retire_set[bank] |=> retire_pending[bank])
+    else flag($sformatf("retirement of bank %0d not pending for its report", bank));
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        32'(retire_age_q[bank]) < RetireReportLimit)
+    else flag($sformatf("retirement of bank %0d waits over %0d cycles", bank, RetireReportLimit));
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        retire_set[bank] |-> role_q[bank] != RoleRetired)
+    else flag($sformatf("bank %0d retired twice", bank));
+  end
 
   // rotation off: no arming, no test start
   assert property (@(posedge clk_i) disable iff (!rst_ni) !rotation_before_q |-> !armed_valid_q)
@@ -416,336 +431,6 @@ module pcs_bank_map_checker
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(armed_set_q))
   else flag($sformatf("more than one bank armed"));
-
-  // test handshake, per engine
-  for (genvar engine = 0; engine < NumEngines; engine++) begin : g_engine
-    assert property (@(posedge clk_i) disable iff (!rst_ni) test_start[engine] |-> $past(
-        !test_busy[engine]
-    ) && held[engine])
-    else flag($sformatf("test started while march engine %0d was busy", engine));
-
-    assert property (@(posedge clk_i) disable iff (!rst_ni) held[engine] |-> bank_role(
-        role_q, held_bank[engine]
-    ) == RoleTesting)
-    else
-      flag($sformatf("bank %0d held by engine %0d is not in testing", held_bank[engine], engine));
-
-    assert property (@(posedge clk_i) disable iff (!rst_ni) test_done[engine] |-> held[engine])
-    else flag($sformatf("engine %0d done without a test", engine));
-
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        (verdict_wait[engine] || retest_wait[engine]) |-> held[engine]
-        && !(verdict_wait[engine] && retest_wait[engine]))
-    else flag($sformatf("engine %0d waits for a verdict or retest without a bank", engine));
-
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        test_done[engine] |-> !verdict_wait[engine] && !retest_wait[engine])
-    else flag($sformatf("engine %0d done while its failed test waits", engine));
-
-    // an engine whose failed test waits starts nothing
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        verdict_wait[engine] |-> !test_start[engine] && !test_busy[engine] || $past(
-        test_done[engine]
-    ))
-    else flag($sformatf("engine %0d busy while its failed test waits", engine));
-
-    // the role view names the bank and its engine
-    assert property (@(posedge clk_i) disable iff (!rst_ni) held[engine] |-> bank_bit(
-        under_test, held_bank[engine]
-    ) && test_engine[held_bank[engine]] == EngineIdWidth'(engine))
-    else
-      flag($sformatf("role view misses bank %0d under test on engine %0d", held_bank[engine], engine
-           ));
-
-    // exclusive ownership: no bank held by two engines
-    for (genvar other = engine + 1; other < NumEngines; other++) begin : g_other
-      assert property (@(posedge clk_i) disable iff (!rst_ni)
-          held[engine] && held[other] |-> held_bank[engine] != held_bank[other])
-      else
-        flag($sformatf("bank %0d held by engines %0d and %0d", held_bank[engine], engine, other));
-    end
-  end
-
-  // under test means held by an engine, and held banks are testing, so none is in service
-  int unsigned held_count;
-  int unsigned testing_count;
-
-  always_comb begin
-    held_count = 0;
-    testing_count = 0;
-    for (int unsigned engine = 0; engine < NumEngines; engine++) begin
-      held_count += held[engine] ? 1 : 0;
-    end
-    for (int unsigned bank = 0; bank < NumBanks; bank++) begin
-      testing_count += (role_q[bank] == RoleTesting) ? 1 : 0;
-    end
-  end
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $countones(under_test) == held_count)
-  else
-    flag($sformatf("%0d banks under test, %0d held by engines", $countones(under_test), held_count
-         ));
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      testing_count == 32'(test_count) + held_count)
-  else
-    flag($sformatf(
-         "%0d banks in testing, %0d queued and %0d held", testing_count, test_count, held_count));
-
-  // the test queue holds testing banks only, none of them under test
-  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(test_count) <= SpareBanks)
-  else flag($sformatf("test queue holds %0d banks", test_count));
-
-  for (genvar index = 0; index < SpareBanks; index++) begin : g_queue
-    assert property (@(posedge clk_i) disable iff (!rst_ni) index < 32'(test_count) |-> bank_role(
-        role_q, test_queue[index]
-    ) == RoleTesting && !bank_bit(
-        under_test, test_queue[index]
-    ))
-    else flag($sformatf("queued bank %0d is not waiting in testing", test_queue[index]));
-  end
-
-  // role assignment: one load before init_done, a table that follows from it
-  logic loaded_q;
-  logic load_before_q;
-  bank_role_e [NumBanks-1:0] load_role_q;
-  channel_id_t [NumBanks-1:0] load_owner_q;
-  logic [NumChannels-1:0] load_live_q;
-  bank_id_t [NumChannels-1:0] load_accum_q;
-  bank_id_t [NumChannels-1:0] load_readout_q;
-  logic load_is_reset_q;
-  int unsigned load_testing_count_q;
-  logic load_spare_q;
-  logic load_reset_state;
-
-  logic [NumBanks-1:0] load_testing;
-  logic [NumBanks-1:0] load_ready;
-  logic [NumBanks-1:0] load_cleared;
-  int unsigned load_service_count;
-  int unsigned load_testing_count;
-  int unsigned load_live_count;
-  logic load_banks_match;
-  logic load_is_reset;
-  bank_id_t [SpareBanks-1:0] load_queue;
-  logic load_queue_match;
-
-  always_comb begin
-    load_testing = '0;
-    load_ready = '0;
-    load_service_count = 0;
-    load_testing_count = 0;
-    load_is_reset = 1'b1;
-    for (int unsigned bank = 0; bank < NumBanks; bank++) begin
-      load_testing[bank] = load_role[bank] == RoleTesting;
-      load_ready[bank]   = load_role[bank] == RoleReady;
-      if (load_role[bank] == RoleAccum || load_role[bank] == RoleReadout) begin
-        load_service_count++;
-      end
-      if (load_testing[bank]) begin
-        load_testing_count++;
-      end
-      if (bank < 2 * NumChannels) begin
-        load_is_reset &= load_role[bank] == ((bank % 2 == 0) ? RoleAccum : RoleReadout)
-            && load_owner[bank] == channel_id_t'(bank / 2);
-      end else begin
-        load_is_reset &= load_role[bank] == RoleTesting && load_owner[bank] == '0;
-      end
-    end
-    load_live_count  = $countones(load_live);
-    load_banks_match = 1'b1;
-    for (int unsigned channel = 0; channel < NumChannels; channel++) begin
-      if (load_live[channel]) begin
-        load_banks_match &= bank_role(load_role, load_accum_bank[channel]) == RoleAccum;
-        load_banks_match &= bank_owner(
-            load_owner, load_accum_bank[channel]
-        ) == channel_id_t'(channel);
-        load_banks_match &= bank_role(load_role, load_readout_bank[channel]) == RoleReadout;
-        load_banks_match &= bank_owner(
-            load_owner, load_readout_bank[channel]
-        ) == channel_id_t'(channel);
-      end
-      load_is_reset &= load_live[channel] && load_accum_bank[channel] == bank_id_t'(2 * channel)
-          && load_readout_bank[channel] == bank_id_t'(2 * channel + 1);
-    end
-  end
-
-  // the loaded queue, the testing banks in bank order, computed from the registered copy
-  always_comb begin
-    int unsigned count;
-    count = 0;
-    load_queue = '0;
-    for (int unsigned bank = 0; bank < NumBanks; bank++) begin
-      if (load_role_q[bank] == RoleTesting && count < SpareBanks) begin
-        load_queue[count] = bank_id_t'(bank);
-        count++;
-      end
-    end
-    load_queue_match = 1'b1;
-    for (int unsigned index = 0; index < SpareBanks; index++) begin
-      if (index < 32'(test_count)) begin
-        load_queue_match &= test_queue[index] == load_queue[index];
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      loaded_q <= 1'b0;
-      load_before_q <= 1'b0;
-      load_is_reset_q <= 1'b0;
-    end else begin
-      loaded_q <= loaded_q || load;
-      load_before_q <= load;
-      load_is_reset_q <= load && load_is_reset;
-    end
-    if (load) begin
-      load_role_q <= load_role;
-      load_owner_q <= load_owner;
-      load_live_q <= load_live;
-      load_accum_q <= load_accum_bank;
-      load_readout_q <= load_readout_bank;
-      load_testing_count_q <= load_testing_count;
-      load_spare_q <= (load_testing | load_ready) != '0;
-    end
-  end
-
-  always_comb begin
-    for (int unsigned bank = 0; bank < NumBanks; bank++) begin
-      load_cleared[bank] = load_role_q[bank] == RoleReady || (init_seen_q
-          && (load_role_q[bank] == RoleAccum || load_role_q[bank] == RoleReadout));
-    end
-  end
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni) load |-> !init_done_i && !init_seen_q)
-  else flag($sformatf("role assignment loaded after init_done"));
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni) load |-> !loaded_q)
-  else flag($sformatf("role assignment loaded twice"));
-
-  // the assignment gives each live channel its own accumulate and readout bank, and no more
-  // testing banks than the queue holds
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      load |-> load_banks_match && load_service_count == 2 * load_live_count
-      && load_testing_count <= SpareBanks)
-  else flag($sformatf("role assignment inconsistent"));
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      load_before_q |-> role_q == load_role_q && owner_q == load_owner_q && live_q == load_live_q
-      && draining_q == '0 && queued_q == '0 && cleared_q == load_cleared && suspect_q == '0
-      && test_seq_q == '0 && second_valid_q == '0 && next_valid_q == load_live_q
-      && held == '0 && no_spare_q == !load_spare_q)
-  else flag($sformatf("role table differs from the loaded assignment"));
-
-  for (genvar channel = 0; channel < NumChannels; channel++) begin : g_load_channel
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        load_before_q && load_live_q[channel] |-> accum_valid_q[channel]
-        && accum_bank_q[channel] == load_accum_q[channel]
-        && oldest_q[channel] == load_readout_q[channel]
-        && next_bank_q[channel] == load_accum_q[channel])
-    else flag($sformatf("channel %0d banks differ from the loaded assignment", channel));
-  end
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      load_before_q |-> 32'(test_count) == load_testing_count_q && load_queue_match)
-  else flag($sformatf("test queue differs from the testing banks of the assignment"));
-
-  // a load of the reset assignment leaves the reset state
-  always_comb begin
-    load_reset_state = 1'b1;
-    for (int unsigned channel = 0; channel < NumChannels; channel++) begin
-      load_reset_state &= accum_bank_q[channel] == bank_id_t'(2 * channel)
-          && oldest_q[channel] == bank_id_t'(2 * channel + 1)
-          && next_bank_q[channel] == bank_id_t'(2 * channel) && second_q[channel] == '0;
-    end
-    for (int unsigned index = 0; index < SpareBanks; index++) begin
-      load_reset_state &= test_queue[index] == bank_id_t'(2 * NumChannels + index);
-    end
-    load_reset_state &= live_q == '1 && accum_valid_q == '1 && second_valid_q == '0
-        && next_valid_q == '1 && cleared_q == '0 && 32'(test_count) == SpareBanks
-        && !no_spare_q && !armed_valid_q;
-  end
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      load && load_is_reset |-> load_entered == '0)
-  else flag($sformatf("load of the reset assignment marked banks as new in service"));
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni) load_is_reset_q |-> load_reset_state)
-  else flag($sformatf("load of the reset assignment left a state other than the reset state"));
-
-  // failed tests: each waits once in the order, the allocator has one at a time
-  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(fail_count) <= NumEngines)
-  else flag($sformatf("failure order holds %0d tests", fail_count));
-
-  for (genvar index = 0; index < NumEngines; index++) begin : g_order
-    assert property (@(posedge clk_i) disable iff (!rst_ni) index < 32'(fail_count) |->
-        verdict_wait[fail_order[index]] && !(alloc_busy && alloc_engine == fail_order[index]))
-    else
-      flag($sformatf("failure order names engine %0d without a waiting test", fail_order[index]));
-  end
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_busy |-> verdict_wait[alloc_engine])
-  else flag($sformatf("allocator busy with engine %0d that has no failed test", alloc_engine));
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      repair_take_i |-> repair_take_bank_i == held_bank[repair_take_engine_i]
-      && verdict_wait[repair_take_engine_i])
-  else
-    flag($sformatf(
-         "allocator given bank %0d of engine %0d, which has no failed test",
-         repair_take_bank_i,
-         repair_take_engine_i
-         ));
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      repair_verdict_i && alloc_busy |-> repair_bank_i == held_bank[alloc_engine])
-  else
-    flag($sformatf(
-         "verdict for bank %0d while bank %0d waits", repair_bank_i, held_bank[alloc_engine]));
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni) repair_take_i |=> !repair_take_i)
-  else flag($sformatf("allocator given two failed tests back to back"));
-
-  // the allocator takes failed tests in the order in which they ended, engine 0 first
-  logic [NumEngines-1:0] failed_open_q;
-  logic [NumEngines-1:0][31:0] failed_at_q;
-  logic [31:0] test_cycle_q;
-
-  logic take_out_of_order;
-
-  always_comb begin
-    take_out_of_order = 1'b0;
-    for (int unsigned engine = 0; engine < NumEngines; engine++) begin
-      for (int unsigned other = 0; other < NumEngines; other++) begin
-        if (repair_take_i && repair_take_engine_i == EngineIdWidth'(engine) && other != engine
-            && failed_open_q[other] && (failed_at_q[other] < failed_at_q[engine]
-            || (failed_at_q[other] == failed_at_q[engine] && other < engine))) begin
-          take_out_of_order = 1'b1;
-        end
-      end
-    end
-  end
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !take_out_of_order)
-  else
-    flag($sformatf("failed test of engine %0d taken ahead of an older one", repair_take_engine_i));
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      failed_open_q <= '0;
-      test_cycle_q  <= '0;
-    end else begin
-      test_cycle_q <= test_cycle_q + 1;
-      for (int unsigned engine = 0; engine < NumEngines; engine++) begin
-        if (repair_take_i && repair_take_engine_i == EngineIdWidth'(engine)) begin
-          failed_open_q[engine] <= 1'b0;
-        end
-        if (test_done[engine] && !test_pass[engine] && held[engine]) begin
-          failed_open_q[engine] <= 1'b1;
-          failed_at_q[engine]   <= test_cycle_q;
-        end
-      end
-    end
-  end
 
   // readout job handshake
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -863,21 +548,10 @@ bind pcs_bank_map pcs_bank_map_checker #(
 ) u_checker (
     .clk_i               (clk_i),
     .rst_ni              (rst_ni),
-    .init_done_i         (init_done_i),
     .init_seen_q         (init_seen_q),
     .live_q              (live_q),
     .take                (take),
     .overrun             (overrun),
-    .load                (load),
-    .load_role           (assignment.role),
-    .load_owner          (assignment.owner),
-    .load_live           (assignment.live),
-    .load_accum_bank     (assignment.accum_bank),
-    .load_readout_bank   (assignment.readout_bank),
-    .suspect_q           (suspect_q),
-    .test_seq_q          (test_seq_q),
-    .no_spare_q          (no_spare_q),
-    .load_entered        (load_entered),
     .boundary            (boundary),
     .drained             (drained),
     .seal                (seal),
@@ -892,6 +566,8 @@ bind pcs_bank_map pcs_bank_map_checker #(
     .oldest_q            (oldest_q),
     .second_valid_q      (second_valid_q),
     .second_q            (second_q),
+    .oldest_idle_q       (oldest_idle_q),
+    .second_idle_q       (second_idle_q),
     .next_valid_q        (next_valid_q),
     .next_bank_q         (next_bank_q),
     .drain_wait_q        (drain_wait_q),
@@ -901,34 +577,14 @@ bind pcs_bank_map pcs_bank_map_checker #(
     .armed_valid_q       (armed_valid_q),
     .armed_set_q         (armed_set_q),
     .rotation_enable     (cfg.rotation_enable),
-    .retire              (retire),
-    .retire_bank         (retire_bank),
+    .retire_set          (fail_set),
+    .retire_pending      (retire_pending),
     .err_valid           (err.valid),
     .err_class           (err.err_class),
     .err_mem             (err.mem),
-    .owner_boundary      (owner_boundary),
     .is_ready            (is_ready),
-    .held                (held),
-    .held_bank           (held_bank),
-    .test_queue          (test_queue),
-    .test_count          (test_count),
+    .spare_ok            (spare_ok),
     .test_start          (test_start),
-    .test_busy           (test_busy),
-    .test_done           (test_done),
-    .test_pass           (test_pass),
-    .verdict_wait        (verdict_wait),
-    .retest_wait         (retest_wait),
-    .fail_order          (fail_order),
-    .fail_count          (fail_count),
-    .alloc_busy          (alloc_busy),
-    .alloc_engine        (alloc_engine),
-    .repair_take_i       (repair.take),
-    .repair_take_engine_i(repair.take_engine),
-    .repair_take_bank_i  (repair.take_bank),
-    .repair_verdict_i    (repair.verdict),
-    .repair_bank_i       (repair.bank),
-    .under_test          (under_test),
-    .test_engine         (test_engine),
     .job_valid           (job.job_valid),
     .job_ready           (job.job_ready),
     .job_channel         (job.job_channel),
