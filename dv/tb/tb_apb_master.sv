@@ -68,7 +68,11 @@ module tb_apb_master (
     request_strobes = strobes;
     requested++;
     ticket = requested;
-    wait (completed == ticket);
+    // an edge-driven loop instead of a level wait: Verilator gives every inlined copy of a level
+    // wait its own trigger, checked on every evaluation, which took most of a top-level run
+    while (completed != ticket) begin
+      @(completed);
+    end
     rdata  = response_data;
     slverr = response_slverr;
     waits  = response_waits;
