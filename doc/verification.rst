@@ -670,14 +670,22 @@ reason. ``make ci`` runs the target.
 Each size of the top-level testbench is built once and shared by its tests,
 under ``make coverage`` and ``make test-verilator`` alike. Each test runs as a
 process of its own and the APB master drives every transfer from one process,
-so that no generated function holds more than one test. Verilator's gate
-optimization is turned off and the C++ is compiled at ``-O1``, because the
-gate step alone took minutes on the top level and ``-O1`` runs as fast as
-the default ``-Os``. The front end of each top-level build allocates about
-10 GB, so the two run one after the other, the 16-channel build first,
-unless the available memory holds both; two at once ran a 24 GB machine out
-of memory and the 4-channel build was killed. The instrumented runs have a
-limit of 1,800 s each (``COVERAGE_TIMEOUT``).
+so that no generated function holds more than one test. Every transfer
+waits for its completion with a loop on the completion count's edges rather
+than a level wait, because Verilator gave each of about 1,600 inlined copies
+of the level wait its own trigger, checked on every evaluation; that took
+about 70% of a top-level run and 11.4 GB in the 4-channel front end, against
+0.4 GB after the change, with the simulator's logs unchanged. For the
+top-level builds Verilator's gate optimization is turned off and the C++ is
+compiled at ``-O1``, because the gate step alone took minutes there and
+``-O1`` runs as fast as the default ``-Os``; the unit builds keep it. The
+top-level front ends run one after the other, the 16-channel build first,
+unless the available memory holds 12 GB for each, a guard kept from the time
+when each needed about 10 GB. The heavy builds compile one at a time for
+every four jobs, the unit builds at most half the jobs at once, and the log
+gives the CPU time of every build and test and of the whole run. A build has
+a limit of 3,600 s and an instrumented run 1,800 s (``COVERAGE_TIMEOUT``).
+``make ci`` runs coverage beside the other steps, which take half the jobs.
 
 The last run, in CI from a fresh clone, included every test of the list and
 measured the RTL as below, with every cover point of the test plan hit.
@@ -881,8 +889,8 @@ target, and every miss is printed with its class, cells and parameters.
      - all 2,000, in ``JOBS`` simulator processes, each compiled once
      - 5,846 s with ``JOBS=4`` on a loaded machine
    * - ``make campaign-tte-ci``
-     - every 49th fault, 40 in all, six or seven a class, full sweeps
-     - 205 s with ``JOBS=2``, 126 s with ``JOBS=8``
+     - every 49th fault, 12 in all, two of each class, full sweeps
+     - 83 s with ``JOBS=2`` on a loaded machine
 
 A fault takes 4 to 12 seconds of one simulator process, depending on the
 load of the machine. The reader checks of the present bench cost more than
@@ -965,10 +973,17 @@ Mutants
 -------
 
 ``dv/mutants/table.tsv`` holds 66 one-line faults drawn by
-``dv/mutants/draw.py`` across the units, half in control logic. They are
-deliberate test bugs, applied to a copy of ``rtl/`` by ``dv/mutants/run.py``,
-and each names the test that must catch it. The units listed in
-``dv/mutants/enabled.list`` run in CI.
+``dv/mutants/draw.py`` across the units, half in control logic: 30 of the
+first draw, 18 for row repair and boot, and 18 for power gating, drawn from
+the lines changed by that work (``--since``) with a seed of their own per
+draw. They are deliberate test bugs, applied to a copy of ``rtl/`` by
+``dv/mutants/run.py``, and each names the test that must catch it. A mutant
+must pass the simulator's compile check before its run counts, and in CI the
+baselines of its test come from the test step of the same run. The units
+listed in ``dv/mutants/enabled.list`` run in CI. Two rows are waived as
+equivalent, and a third equivalent row (m055) is listed in
+``dv/known_issues.list``, which the mutant run reads, because no waiver is
+left.
 
 Not verified
 ------------
