@@ -1881,7 +1881,8 @@ Alarm and interrupt bits are sticky. The no-spare alarm is set by its
 report, which is logged once when rotation stops, so after a W1C clear it
 stays clear while ``STATUS.no_spare`` still shows the condition. A W1C clear in the same cycle as a new
 cause leaves the bit set. ``irq_o`` is high while any bit of ``IRQ_STATUS``
-and ``IRQ_ENABLE`` are both set.
+and ``IRQ_ENABLE`` are both set, during boot as well, so a cause during boot
+can be seen at ``irq_o`` while ``fault_o`` shows the fault code.
 
 ``fault_o`` is dual-rail: 2'b01 means no fault and 2'b10 means fault. The
 values 2'b00 and 2'b11 are never driven. It shows fault during reset and
