@@ -129,7 +129,7 @@ and their versions are listed in `tools/README.rst`.
 | `make mutants` | every row of `dv/mutants/table.tsv` against its test (`mutants-enabled` for the units in CI) |
 | `make formal` | SymbiYosys proofs of `formal/` |
 | `make campaign-march` | the 2,000-fault campaign of the default march program (`campaign-march-ci`: 40 faults, in CI) |
-| `make campaign-tte` | the 2,000-fault campaign of the transparent test (`campaign-tte-ci`: 40 faults, in CI) |
+| `make campaign-tte` | the 2,000-fault campaign of the transparent test (`campaign-tte-ci`: 12 faults, two of each class, in CI) |
 | `make rotation-period` | the rotation period on the real bank map, march engines, power controller, router and 34 banks at two slot lengths, with two spares and with one left after a retirement, and with gated spares at 200 us and 1 ms slots (outside CI; `make -j6 rotation-period` runs the six at once) |
 | `make model` | the Murphi models (outside CI) |
 | `make synth` | synthesis and timing of the full size at 425 MHz (`synth-pcs_mbist.4` for the layout size, `synth-units` for each unit) |
@@ -171,7 +171,7 @@ names the make target that printed it.
 | alarm latency, march failure | 16 cycles | 5 cycles | met | `make test TESTS=rotation` |
 | alarm latency, transparent test signature mismatch | 16 cycles from the compare | 8 cycles from the last test read | met | `make test TESTS=tte` |
 | alarm latency, power timeout and synchronized acknowledge change (rise in service, fall in retention, two banks in one cycle) | 16 cycles | 3 cycles in each of 8 measurements | met | `make test TESTS=pwr_timeout,pwr_no_ack,pwr_pg2_rise,pwr_pg2_fall,pwr_alarm` |
-| alarm latency of boot-time causes at `fault_o`, measured with the fault code of boot lifted as BOOTALARMHOW | 16 cycles | fuse check failure 4 cycles, fuse timeout 3, boot-test compare failure 5, retirement at boot 12 | met | `make test TESTS=boot_alarm` |
+| alarm latency of boot-time causes, measured at `irq_o` with only the cause's alarm enabled, because `fault_o` shows the fault code until boot ends, plus the offset of `fault_o` to `irq_o` measured after boot (-1 cycle); a retirement at boot is timed from the cycle after the bank's last retest access | 16 cycles | fuse check failure 4 cycles, fuse timeout 3, boot-test compare failure 5, retirement at boot 12 | met | `make test TESTS=boot_alarm` |
 | wake check of one bank | | 1,033 cycles from start to end (1,024 reads) |  | `make test TESTS=tb_march` |
 | events lost or miscounted with spares gated at a pace of 8,192 cycles, 16 channels, stress traffic | none | 0 in 352 packets over 400,000 cycles, 31 gatings | met | `make test TESTS=pwr_stress` |
 | readout throughput, 1,024-word packet with `tready` high | one beat per cycle | 1,024 cycles | met | `make test TESTS=readout` |
