@@ -981,9 +981,12 @@ draw. They are deliberate test bugs, applied to a copy of ``rtl/`` by
 must pass the simulator's compile check before its run counts, and in CI the
 baselines of its test come from the test step of the same run. The units
 listed in ``dv/mutants/enabled.list`` run in CI. Two rows are waived as
-equivalent, and a third equivalent row (m055) is listed in
+equivalent, and two more equivalent rows (m055 and m069) are listed in
 ``dv/known_issues.list``, which the mutant run reads, because no waiver is
-left.
+left. One power gating row (m065) left the table when the router's injection
+restructure removed its line, and m069 was drawn from the router's changed
+lines in its place; it fell on a reset branch, which the draw script means
+to leave out but did not detect.
 
 Not verified
 ------------

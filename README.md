@@ -181,7 +181,7 @@ names the make target that printed it.
 | layout at four channels and two spares | every net routed, no router DRC violation, no negative slack at WC and BC | 0 router DRC violations, 0 unrouted nets, setup +409.4 and +1,201.3 ps, hold +43.9 and +10.9 ps at WC and BC on parasitics extracted from the routed layout; 195,115 cells and 234 macros at 31.8% of the core | met | `make pnr` |
 | equivalence of the routed netlist with the RTL | proved | proved (same run) | met | `make pnr` |
 | synthesized layout-size netlist | passes `smoke`, control outputs known after reset from X | both pass on the netlist of the same run | met | `make gate-smoke`, `make gate-reset` |
-| mutants killed | 30 drawn, at most two waived; later draws add rows | 63 killed of 66 (30 of the first draw, 18 drawn for row repair and boot, 18 for power gating), 2 equivalent and waived, 1 equivalent and listed as a known issue (no waiver left) | met but for the listed row | `make mutants-enabled` |
+| mutants killed | 30 drawn, at most two waived; later draws add rows | 62 killed of 66 (30 of the first draw, 18 drawn for row repair and boot, 19 for power gating, of which one left the table when the injection restructure removed its line), 2 equivalent and waived, 2 equivalent and listed as known issues because no waiver is left | missed by the two listed rows | `make mutants-enabled` |
 | formal proofs (bank roles, two-engine exclusivity and exchange, forwarding window, arbiter bound without assumptions, power handshake rules, no access to a bank that is neither on nor in service) | proved | five unbounded proofs pass | met | `make formal` |
 | Murphi models of the bank handover and the accumulate pipeline | no error; the naive exchange rule fails | no error in 49,450 and 3,710,085 states; the naive rule gives its counterexample | met | `make model` |
 | line and branch coverage of the RTL, every test of the list | 90% each | 99.5% lines, 99.7% branches, every cover point of the test plan hit | met | `make coverage` |
@@ -200,5 +200,6 @@ names the make target that printed it.
 | router ownership changes other than testing are enforced one cycle after the role table changes | the testing guard uses the live table, and the checker flags any request to a bank the engine does not own |
 | Verilator's gate optimization is off for the top-level testbench | it cut the build from over 30 minutes to about 6, and Verilator warns that it may cause ordering problems; every test gives the same result under both simulators |
 | mutant m055 survives | an equivalent mutant of the power controller's boot rise flag: it differs only on an acknowledge fall before any rise after reset, which the reset-low synchronizer makes unreachable; shown with SymbiYosys, not with eqy or mcy, and the table's two waivers are already used, so it is listed in `dv/known_issues.list`, which the mutant run reads |
+| mutant m069 survives | an equivalent mutant of the router: it sets a registered injection match at reset, which only acts with the injection arm, itself reset and not writable before the third cycle after reset; the draw took a reset-branch line, which the draw script means to leave out, and no waiver is left, so it is listed in `dv/known_issues.list` |
 | CAM entries of a bank retired for a power error in the reference model | the design frees them as for every retirement; the C model keeps them, and no test reaches a later allocation that would show the difference |
 | a bank in testing with a power error waits for the next test start to be retired | while rotation is off no test starts, so such a bank stays in testing until rotation is on again; the specification states it |
