@@ -79,9 +79,9 @@ COVER_COUNTS = [
     ("exchange placed around a gating decision", "pwr_pg1_stall", r"^pwr_pg1_stall, check ending -?\d+ cycles from the idle: (placed)"),
     ("failing wake check", "pwr_wake_fail_cam", r"PWR_WAKE_FAILS (\d+)"),
     ("power timeout", "pwr_timeout", r"alarm latency at fault_o, power (timeout) of a"),
-    ("spurious acknowledge in service", "pwr_pg2_rise", r"synchronized acknowledge (rise) in service"),
+    ("spurious acknowledge on a bank in service", "pwr_pg2_rise", r"synchronized acknowledge (rise) in service"),
     ("reset in a handshake state", "pwr_reset", r"^pwr_reset \w+: reset (released)"),
-    ("gating turned off while entering", "pwr_live_toggle", r"^pwr_live_toggle: spare \d+ (entering) from \d+, gating off"),
+    ("gating turned off while a spare is entering", "pwr_live_toggle", r"^pwr_live_toggle: spare \d+ (entering) from \d+, gating off"),
 ]
 
 
