@@ -698,17 +698,19 @@ measured the RTL as below, with every cover point of the test plan hit.
      - total
      - share
    * - line
-     - 514
-     - 516
-     - 99.6%
+     - 729
+     - 733
+     - 99.5%
    * - branch
-     - 692
-     - 694
-     - 99.7%
+     - 1,015
+     - 1,022
+     - 99.3%
 
-The points left are a branch of the error logger, a branch of the register
-block, one line of the march engine and one line of the transparent test
-engine. The run took about 15 minutes on 8 cores shared with other jobs.
+The eleven points left lie one each in the transparent test engine, the
+register block and its read view (two each), the power controller, the march
+engine, the error logger, the role assignment at boot and the bank map's
+power unit (two). The run took about 28 minutes beside the other CI steps on
+8 cores, with 8,609 CPU-seconds, of which 4,807 were C++ compiles.
 
 ``make formal`` proves with SymbiYosys, without a depth bound, the bank map's
 role invariants, the exclusivity of the two march engines and the exchange

@@ -112,12 +112,14 @@ every test of `dv/tests.list` under the simulator, the synthesis read of the
 design, line and branch coverage under Verilator, the mutants of the units
 listed in `dv/mutants/enabled.list`, the formal proofs and a fixed subset of
 each fault campaign, and fails if any of them fails. `.ci/run` installs the
-Debian packages it needs (rumur among them) before it starts. A run from a
-fresh clone of main with row repair and boot, with an empty HOME and without
-rumur at its start, passed in 43 minutes on 8 cores (78 tests, every step
-passed). Coverage runs the two top-level Verilator front ends, about 10 GB
-each, one after the other when memory holds only one. The tools
-and their versions are listed in `tools/README.rst`.
+Debian packages it needs (rumur among them) before it starts. Coverage
+runs beside the other steps, which take half the jobs. A run from a fresh
+clone of main with power gating, with an empty HOME and without rumur at its
+start, took 29 minutes on 8 cores (111 tests passed, every step passed), with 192 CPU-minutes
+(user and system, from `time` around `.ci/run`), which the simulator's extra
+threads inflate on a machine with spare cores. A run confined to two cores has not been
+measured; from the CPU times of the steps it is estimated at 70 to 95
+minutes. The tools and their versions are listed in `tools/README.rst`.
 
 | target | what it does |
 |---|---|
@@ -184,7 +186,7 @@ names the make target that printed it.
 | mutants killed | 30 drawn, at most two waived; later draws add rows | 62 killed of 66 (30 of the first draw, 18 drawn for row repair and boot, 19 for power gating, of which one left the table when the injection restructure removed its line), 2 equivalent and waived, 2 equivalent and listed as known issues because no waiver is left | missed by the two listed rows | `make mutants-enabled` |
 | formal proofs (bank roles, two-engine exclusivity and exchange, forwarding window, arbiter bound without assumptions, power handshake rules, no access to a bank that is neither on nor in service) | proved | five unbounded proofs pass | met | `make formal` |
 | Murphi models of the bank handover and the accumulate pipeline | no error; the naive exchange rule fails | no error in 49,450 and 3,710,085 states; the naive rule gives its counterexample | met | `make model` |
-| line and branch coverage of the RTL, every test of the list | 90% each | 99.5% lines, 99.7% branches, every cover point of the test plan hit | met | `make coverage` |
+| line and branch coverage of the RTL, every test of the list | 90% each | 99.5% lines, 99.3% branches, every cover point of the test plan hit | met | `make coverage` |
 
 ## Known issues
 
