@@ -48,8 +48,13 @@ VERILATE_OPTIONS = [
 # on the unit testbenches it shortens both the compile and the run
 TOP_LEVEL_OPTIONS = ["-fno-gate"]
 
-# -O1 compiles the testbench's large processes faster than the default -Os and runs as fast
+# -O1 for the design's evaluation; the testbench's timed processes, over half the C++ of a
+# top-level build, compile four times faster at -O0 and run seldom, so they go to the slow list
 MAKE_VARIABLES = ["OPT_FAST=-O1", "OPT_SLOW=-O0", "OPT_GLOBAL=-O1"]
+
+# a function definition in Verilator's C++, and the names of timed processes and their forks
+DEFINITION = re.compile(r"^[A-Za-z_][\w:<>*& ]*?\b(\w+)\(.*\{\s*$")
+TIMED_PROCESS = re.compile(r"__Vtiming|__Vfork")
 
 # counts printed by the tests for the cover points of the test plan
 COVER_COUNTS = [
@@ -136,6 +141,39 @@ def replace_if_changed(new, old):
         Path(new).unlink()
     else:
         Path(new).replace(old)
+
+
+def timed_share(path):
+    """The share of a C++ file's lines that lie in timed processes of the testbench."""
+    timed = total = 0
+    inside = False
+    with open(path, errors="replace") as source:
+        for line in source:
+            match = DEFINITION.match(line)
+            if match:
+                inside = bool(TIMED_PROCESS.search(match.group(1)))
+            total += 1
+            timed += inside
+    return timed / total if total else 0.0
+
+
+def slow_timed_processes(obj, top):
+    """Moves the fast-list files that hold timed processes alone to the slow list; their count."""
+    classes = Path(obj, f"V{top}_classes.mk")
+    text = classes.read_text()
+    section = re.search(r"^VM_CLASSES_FAST \+= \\\n((?:  \S+ \\\n)*)", text, re.MULTILINE)
+    slow = re.search(r"^VM_CLASSES_SLOW \+= \\\n", text, re.MULTILINE)
+    if not section or not slow:
+        raise RuntimeError(f"no fast or slow class list in {classes}")
+    names = re.findall(r"^  (\S+) \\$", section.group(1), re.MULTILINE)
+    moved = [name for name in names if timed_share(Path(obj, name + ".cpp")) >= 0.95]
+    if moved:
+        kept = "".join(f"  {name} \\\n" for name in names if name not in moved)
+        text = text[:section.start(1)] + kept + text[section.end(1):]
+        slow = re.search(r"^VM_CLASSES_SLOW \+= \\\n", text, re.MULTILINE)
+        text = text[:slow.end()] + "".join(f"  {name} \\\n" for name in moved) + text[slow.end():]
+        classes.write_text(text)
+    return len(moved)
 
 
 def write_config(path):
@@ -284,6 +322,7 @@ class Runner:
         if status == 0:
             if seed:
                 self.copy_runtime(seed, build_dir / "obj")
+            slow_timed_processes(build_dir / "obj", top)
             remaining = max(1, self.args.compile_timeout - int(time.monotonic() - start))
             make = ["make", "-C", "obj", "-f", f"V{top}.mk", "-j", str(threads)] + MAKE_VARIABLES
             status, make_cpu = run_logged(make, build_dir, build_dir / "make.log", remaining, "C++ compile")
