@@ -322,7 +322,11 @@ class Runner:
         if status == 0:
             if seed:
                 self.copy_runtime(seed, build_dir / "obj")
-            slow_timed_processes(build_dir / "obj", top)
+            try:
+                slow_timed_processes(build_dir / "obj", top)
+            except (OSError, RuntimeError) as error:
+                self.build_cpu[key] = cpu
+                return False, f"class list not rewritten: {error}", time.monotonic() - start
             remaining = max(1, self.args.compile_timeout - int(time.monotonic() - start))
             make = ["make", "-C", "obj", "-f", f"V{top}.mk", "-j", str(threads)] + MAKE_VARIABLES
             status, make_cpu = run_logged(make, build_dir, build_dir / "make.log", remaining, "C++ compile")
