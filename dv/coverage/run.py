@@ -90,8 +90,8 @@ COVER_COUNTS = [
 ]
 
 
-# a top-level front end allocates about 10 GB; two at once ran a 24 GB machine out of memory
-FRONT_END_BYTES = 12 << 30
+# a top-level front end allocates up to about 1 GB (16 channels); the guard leaves room for twice that
+FRONT_END_BYTES = 2 << 30
 
 
 def log(message):
