@@ -676,12 +676,22 @@ than a level wait, because Verilator gave each of about 1,600 inlined copies
 of the level wait its own trigger, checked on every evaluation; that took
 about 70% of a top-level run and 11.4 GB in the 4-channel front end, against
 0.4 GB after the change, with the simulator's logs unchanged. For the
-top-level builds Verilator's gate optimization is turned off and the C++ is
-compiled at ``-O1``, because the gate step alone took minutes there and
-``-O1`` runs as fast as the default ``-Os``; the unit builds keep it. The
-top-level front ends run one after the other, the 16-channel build first,
-unless the available memory holds 12 GB for each, a guard kept from the time
-when each needed about 10 GB. The heavy builds compile one at a time for
+top-level builds Verilator's gate optimization is turned off, because the
+gate step alone took minutes there; the unit builds keep it. The design's
+evaluation is compiled at ``-O1``, which runs as fast as the default ``-Os``.
+The C++ files that hold only the testbench's timed processes (the tests,
+their forks and the bus models), about 70% of a top-level build's C++, go to
+Verilator's slow list and compile at ``-O0`` with its precompiled header:
+gcc took 24 s on one such file at ``-O1`` and 6 s at ``-O0``, and these
+processes run seldom against the design's evaluation. With
+``make coverage TESTS=smoke,commit,two_tests,full_rate,pwr_stress,stress,boot_time``
+on 6 cores the two top-level builds took 740 CPU-seconds, front ends
+included, against 2,740 in the CI run before the change, and no test ran
+longer (``stress`` 322 CPU-seconds against 467, on a less loaded machine, so
+the run times compare only roughly). The top-level front ends allocate
+about 1.0 GB (16 channels) and 0.7 GB (4 channels), as Verilator reports;
+they run together where the available memory holds 2 GB for each, the
+16-channel build first. The heavy builds compile one at a time for
 every four jobs, the unit builds at most half the jobs at once, and the log
 gives the CPU time of every build and test and of the whole run. A build has
 a limit of 3,600 s and an instrumented run 1,800 s (``COVERAGE_TIMEOUT``).
