@@ -48,13 +48,13 @@ VERILATE_OPTIONS = [
 # on the unit testbenches it shortens both the compile and the run
 TOP_LEVEL_OPTIONS = ["-fno-gate"]
 
-# -O1 for the design's evaluation; the testbench's timed processes, over half the C++ of a
-# top-level build, compile four times faster at -O0 and run seldom, so they go to the slow list
+# -O1 for the design's evaluation; the testbench's timed processes, about two thirds of the C++ of
+# a top-level build, compile four times faster at -O0 and run seldom, so they go to the slow list
 MAKE_VARIABLES = ["OPT_FAST=-O1", "OPT_SLOW=-O0", "OPT_GLOBAL=-O1"]
 
-# a function definition in Verilator's C++, and the names of timed processes and their forks
-DEFINITION = re.compile(r"^[A-Za-z_][\w:<>*& ]*?\b(\w+)\(.*\{\s*$")
-TIMED_PROCESS = re.compile(r"__Vtiming|__Vfork")
+# a function definition in Verilator's C++, and the testbench's timed processes, forks and DPI wrappers
+DEFINITION = re.compile(r"^[A-Za-z_][\w:<>*&, /]*?\b(\w+)\(.*\{\s*$")
+SLOW_FUNCTION = re.compile(r"__Vtiming|__Vfork|__Vdpiimwrap")
 
 # counts printed by the tests for the cover points of the test plan
 COVER_COUNTS = [
@@ -143,37 +143,51 @@ def replace_if_changed(new, old):
         Path(new).replace(old)
 
 
-def timed_share(path):
-    """The share of a C++ file's lines that lie in timed processes of the testbench."""
-    timed = total = 0
-    inside = False
+def timed_processes_only(path):
+    """True when every function of a C++ file is a timed process of the testbench or a DPI wrapper.
+
+    Code outside a recognised definition (an indented line, a brace) keeps the
+    file on the fast list, so that a signature the pattern misses never moves
+    the design's evaluation to -O0.
+    """
+    timed = False
+    function = None
     with open(path, errors="replace") as source:
         for line in source:
-            match = DEFINITION.match(line)
-            if match:
-                inside = bool(TIMED_PROCESS.search(match.group(1)))
-            total += 1
-            timed += inside
-    return timed / total if total else 0.0
+            if function is None:
+                match = DEFINITION.match(line)
+                if match:
+                    function = match.group(1)
+                    if not SLOW_FUNCTION.search(function):
+                        return False
+                    timed = timed or "__Vdpiimwrap" not in function
+                elif line.strip() and (line[:1].isspace() or ("{" in line and not line.startswith(("#", "//")))):
+                    return False
+            elif line.startswith("}"):
+                function = None
+    return timed
 
 
-def slow_timed_processes(obj, top):
-    """Moves the fast-list files that hold timed processes alone to the slow list; their count."""
+def class_list(text, name, classes):
+    block = re.search(rf"^{name} \+= \\\n((?:[ \t]+\S+ \\\n)*)", text, re.MULTILINE)
+    if not block:
+        raise RuntimeError(f"no {name} list in {classes}")
+    return [word for word in block.group(1).split() if word != "\\"]
+
+
+def class_lists(obj, top):
+    """The fast and slow class lists of a build, the testbench's timed processes moved to the slow one."""
     classes = Path(obj, f"V{top}_classes.mk")
-    text = classes.read_text()
-    section = re.search(r"^VM_CLASSES_FAST \+= \\\n((?:  \S+ \\\n)*)", text, re.MULTILINE)
-    slow = re.search(r"^VM_CLASSES_SLOW \+= \\\n", text, re.MULTILINE)
-    if not section or not slow:
-        raise RuntimeError(f"no fast or slow class list in {classes}")
-    names = re.findall(r"^  (\S+) \\$", section.group(1), re.MULTILINE)
-    moved = [name for name in names if timed_share(Path(obj, name + ".cpp")) >= 0.95]
-    if moved:
-        kept = "".join(f"  {name} \\\n" for name in names if name not in moved)
-        text = text[:section.start(1)] + kept + text[section.end(1):]
-        slow = re.search(r"^VM_CLASSES_SLOW \+= \\\n", text, re.MULTILINE)
-        text = text[:slow.end()] + "".join(f"  {name} \\\n" for name in moved) + text[slow.end():]
-        classes.write_text(text)
-    return len(moved)
+    text = classes.read_text(errors="replace")
+    fast = class_list(text, "VM_CLASSES_FAST", classes)
+    slow = class_list(text, "VM_CLASSES_SLOW", classes)
+    if not fast:
+        raise RuntimeError(f"empty fast class list in {classes}")
+    moved = [name for name in fast if timed_processes_only(Path(obj, name + ".cpp"))]
+    if top == "tb_top" and not moved:
+        raise RuntimeError(f"no file of timed processes found in {classes}")
+    kept = [name for name in fast if name not in moved]
+    return kept, moved + slow, len(moved)
 
 
 def write_config(path):
@@ -194,7 +208,7 @@ cpu_lock = threading.Lock()
 
 
 def run_logged(command, cwd, log_path, timeout, kind, environment=None):
-    """The exit status of a command (None past the timeout) and its CPU seconds, counted under kind."""
+    """The exit status of a command (None past the timeout), its CPU seconds, counted under kind, and its peak memory."""
     with open(log_path, "w") as out:
         out.write("# " + " ".join(shlex.quote(word) for word in command) + "\n")
         out.flush()
@@ -217,7 +231,7 @@ def run_logged(command, cwd, log_path, timeout, kind, environment=None):
         cpu = usage.ru_utime + usage.ru_stime
         with cpu_lock:
             cpu_seconds[kind] += cpu
-        return status, cpu
+        return status, cpu, usage.ru_maxrss * 1024
 
 
 def judge(name, status, log_path, data, elapsed, timeout):
@@ -287,6 +301,7 @@ class Runner:
         self.gate = gate or FrontEndGate([], 1)
         self.unit_slots = threading.Semaphore(max(1, unit_slots))
         self.build_cpu = {}
+        self.build_notes = {}
         self.test_cpu = {}
         self.top_slots = FrontEndGate(top_order, top_slots)
         self.results = {}
@@ -314,8 +329,8 @@ class Runner:
         gated = self.gate.acquire(key)
         start = time.monotonic()
         try:
-            status, cpu = run_logged(verilate, build_dir, build_dir / "build.log", self.args.compile_timeout,
-                                     "front end")
+            status, cpu, peak = run_logged(verilate, build_dir, build_dir / "build.log", self.args.compile_timeout,
+                                           "front end")
         finally:
             if gated:
                 self.gate.release()
@@ -323,13 +338,20 @@ class Runner:
             if seed:
                 self.copy_runtime(seed, build_dir / "obj")
             try:
-                slow_timed_processes(build_dir / "obj", top)
-            except (OSError, RuntimeError) as error:
+                fast, slow, moved = class_lists(build_dir / "obj", top)
+            except (OSError, RuntimeError, UnicodeError) as error:
                 self.build_cpu[key] = cpu
-                return False, f"class list not rewritten: {error}", time.monotonic() - start
+                return False, f"class lists not read: {error}", time.monotonic() - start
+            self.build_notes[key] = (
+                f", front end peak {peak / 2**20:,.0f} MB, {moved} of {len(fast) + moved} fast C++ files at -O0"
+            )
             remaining = max(1, self.args.compile_timeout - int(time.monotonic() - start))
-            make = ["make", "-C", "obj", "-f", f"V{top}.mk", "-j", str(threads)] + MAKE_VARIABLES
-            status, make_cpu = run_logged(make, build_dir, build_dir / "make.log", remaining, "C++ compile")
+            make = (
+                ["make", "-C", "obj", "-f", f"V{top}.mk", "-j", str(threads)]
+                + MAKE_VARIABLES
+                + ["VM_CLASSES_FAST=" + " ".join(fast), "VM_CLASSES_SLOW=" + " ".join(slow)]
+            )
+            status, make_cpu, _ = run_logged(make, build_dir, build_dir / "make.log", remaining, "C++ compile")
             cpu += make_cpu
         self.build_cpu[key] = cpu
         elapsed = time.monotonic() - start
@@ -362,7 +384,7 @@ class Runner:
         ] + plusargs
         log_path = test_dir / "sim.log"
         start = time.monotonic()
-        status, self.test_cpu[name] = run_logged(command, test_dir, log_path, self.args.timeout, "test run")
+        status, self.test_cpu[name], _ = run_logged(command, test_dir, log_path, self.args.timeout, "test run")
         elapsed = time.monotonic() - start
         return judge(name, status, log_path, data, elapsed, self.args.timeout)
 
@@ -379,7 +401,7 @@ class Runner:
                 if slotted:
                     self.top_slots.release()
         self.build_status[key] = (ok, reason, elapsed)
-        log(f"build {key}: {'ok' if ok else 'FAILED ' + reason} ({elapsed:.0f} s, cpu {self.build_cpu.get(key, 0):.0f} s)")
+        log(f"build {key}: {'ok' if ok else 'FAILED ' + reason} ({elapsed:.0f} s, cpu {self.build_cpu.get(key, 0):.0f} s{self.build_notes.get(key, '')})")
         futures = []
         for test in sorted(members, key=lambda test: estimated_cost(test, self.args.root), reverse=True):
             if not ok:
@@ -567,6 +589,9 @@ def main():
     tests = [(f[0], f[1], f[2], f[3], f[4:]) for f in read_list(args.list, 4)]
     if args.tests:
         wanted = set(word for word in args.tests.split(",") if word)
+        unknown = wanted - {test[0] for test in tests}
+        if unknown:
+            sys.exit(f"not in {args.list}: {', '.join(sorted(unknown))}")
         tests = [test for test in tests if test[0] in wanted]
     known = {}
     if Path(args.known).is_file():
