@@ -672,30 +672,30 @@ under ``make coverage`` and ``make test-verilator`` alike. Each test runs as a
 process of its own and the APB master drives every transfer from one process,
 so that no generated function holds more than one test. Every transfer
 waits for its completion with a loop on the completion count's edges rather
-than a level wait, because Verilator gave each of about 1,600 inlined copies
-of the level wait its own trigger, checked on every evaluation; that took
-about 70% of a top-level run and 11.4 GB in the 4-channel front end, against
-0.4 GB after the change, with the simulator's logs unchanged. For the
-top-level builds Verilator's gate optimization is turned off, because the
-gate step alone took minutes there; the unit builds keep it. The design's
+than a level wait. Verilator gives every inlined copy of a level wait its own
+trigger, checked on every evaluation, and the 1,600 or so copies took about
+70% of a top-level run and 11.4 GB in the 4-channel front end.
+
+Verilator's gate optimization is turned off for the top-level builds, because
+the gate step alone took minutes there. The unit builds keep it. The design's
 evaluation is compiled at ``-O1``, which runs as fast as the default ``-Os``.
-The C++ files that hold only the testbench's timed processes (the tests,
-their forks and the bus models), about 70% of a top-level build's C++, go to
-Verilator's slow list and compile at ``-O0`` with its precompiled header:
-gcc took 24 s on one such file at ``-O1`` and 6 s at ``-O0``, and these
-processes run seldom against the design's evaluation. With
-``make coverage TESTS=smoke,commit,two_tests,full_rate,pwr_stress,stress,boot_time``
-on 6 cores the two top-level builds took 740 CPU-seconds, front ends
-included, against 2,740 in the CI run before the change, and no test ran
-longer (``stress`` 322 CPU-seconds against 467, on a less loaded machine, so
-the run times compare only roughly). The top-level front ends allocate
-about 1.0 GB (16 channels) and 0.7 GB (4 channels), as Verilator reports;
-they run together where the available memory holds 2 GB for each, the
-16-channel build first. The heavy builds compile one at a time for
-every four jobs, the unit builds at most half the jobs at once, and the log
-gives the CPU time of every build and test and of the whole run. A build has
-a limit of 3,600 s and an instrumented run 1,800 s (``COVERAGE_TIMEOUT``).
-``make ci`` runs coverage beside the other steps, which take half the jobs.
+A C++ file in which every function is a timed process of the testbench (a
+test, a fork or a bus model) or a DPI wrapper is compiled at ``-O0`` through
+Verilator's slow list and its precompiled header. These processes run seldom
+against the design's evaluation, and gcc compiles them about four times
+faster at ``-O0`` (6 s against 24 s for one file). A file with any other code
+stays at ``-O1``, and a top-level build in which no file qualifies fails. For
+every build the log gives the number of files at ``-O0``, the front end's
+peak memory and the CPU time, and it gives the CPU time of every test and of
+the whole run. In the CI run below, 68 of the 137 of the 16-channel build's fast
+C++ files were compiled at ``-O0``, and the front ends peaked at 1.0 GB (16
+channels) and 0.7 GB (4 channels).
+
+The top-level front ends start in a fixed order, the 16-channel build first.
+They run together only where the run has at least 8 jobs and the available
+memory holds 2 GB for each. The heavy builds compile one at a time for every
+four jobs, and the unit builds at most half the jobs at once. A build has a
+limit of 3,600 s and an instrumented run 1,800 s (``COVERAGE_TIMEOUT``).
 
 The last run, in CI from a fresh clone, included every test of the list and
 measured the RTL as below, with every cover point of the test plan hit.
@@ -1109,5 +1109,6 @@ Not verified
   boot, by design.
 * The ``stress`` thresholds assume its default length of 1,000,000 cycles.
 * Verilator builds the top-level testbench with its gate optimization off,
-  which it warns may cause ordering problems. Every test gives the same
-  result under both simulators.
+  which it warns may cause ordering problems. In the last CI run every test
+  of the list passed under both simulators, under Verilator in the coverage
+  step.

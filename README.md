@@ -123,8 +123,8 @@ minutes. The tools and their versions are listed in `tools/README.rst`.
 
 | target | what it does |
 |---|---|
-| `make lint` | Verilator `--lint-only -Wall` and slang on the full size and the layout size, with the bound checkers; waivers and their reasons are in `lint/verilator.vlt` |
-| `make test` | every test of `dv/tests.list` under the simulator, in parallel; `make test TESTS=a,b` runs a subset |
+| `make lint` | Verilator `--lint-only -Wall` and slang on the full size and the layout size, with the bound checkers and the waivers of `lint/verilator.vlt`, which give their reasons |
+| `make test` | every test of `dv/tests.list` under the simulator, in parallel (`make test TESTS=a,b` runs a subset) |
 | `make test-verilator` | the same tests under Verilator, one build per testbench and size shared by its tests |
 | `make elab` | synthesis reads both sizes and must find no latch, combinational loop, undriven or multiply driven net, and no warning |
 | `make coverage` | line and branch coverage of the RTL under Verilator over every test of the list, 90% target, with the cover points of the test plan |
@@ -132,7 +132,7 @@ minutes. The tools and their versions are listed in `tools/README.rst`.
 | `make formal` | SymbiYosys proofs of `formal/` |
 | `make campaign-march` | the 2,000-fault campaign of the default march program (`campaign-march-ci`: 40 faults, in CI) |
 | `make campaign-tte` | the 2,000-fault campaign of the transparent test (`campaign-tte-ci`: 12 faults, two of each class, in CI) |
-| `make rotation-period` | the rotation period on the real bank map, march engines, power controller, router and 34 banks at two slot lengths, with two spares and with one left after a retirement, and with gated spares at 200 us and 1 ms slots (outside CI; `make -j6 rotation-period` runs the six at once) |
+| `make rotation-period` | the rotation period on the real bank map, march engines, power controller, router and 34 banks at two slot lengths, with two spares and with one left after a retirement, and with gated spares at 200 us and 1 ms slots, outside CI (`make -j6 rotation-period` runs the six at once) |
 | `make model` | the Murphi models (outside CI) |
 | `make synth` | synthesis and timing of the full size at 425 MHz (`synth-pcs_mbist.4` for the layout size, `synth-units` for each unit) |
 | `make pnr` | synthesis, place and route, equivalence and the layout report at four channels and two spares (outside CI) |
@@ -200,7 +200,7 @@ names the make target that printed it.
 | fast-row order inside a transparent-test segment | the element format defines fast row over 1,024 words; the segment order (0, 32, 1, 33, ...) is the engine's reading |
 | aliasing reference addresses in other segments are not checked by the transparent test | only addresses that differ in one to three bits are guaranteed to decode uncorrectable |
 | router ownership changes other than testing are enforced one cycle after the role table changes | the testing guard uses the live table, and the checker flags any request to a bank the engine does not own |
-| Verilator's gate optimization is off for the top-level testbench | it cut the build from over 30 minutes to about 6, and Verilator warns that it may cause ordering problems; every test gives the same result under both simulators |
+| Verilator's gate optimization is off for the top-level testbench | it cut the build from over 30 minutes to about 6, and Verilator warns that it may cause ordering problems; in the last CI run every test of the list passed under both simulators, under Verilator in the coverage step |
 | mutant m055 survives | an equivalent mutant of the power controller's boot rise flag: it differs only on an acknowledge fall before any rise after reset, which the reset-low synchronizer makes unreachable; shown with SymbiYosys, not with eqy or mcy, and the table's two waivers are already used, so it is listed in `dv/known_issues.list`, which the mutant run reads |
 | mutant m069 survives | an equivalent mutant of the router: it sets a registered injection match at reset, which only acts with the injection arm, itself reset and not writable before the third cycle after reset; the draw took a reset-branch line, which the draw script means to leave out, and no waiver is left, so it is listed in `dv/known_issues.list` |
 | CAM entries of a bank retired for a power error in the reference model | the design frees them as for every retirement; the C model keeps them, and no test reaches a later allocation that would show the difference |
