@@ -15,12 +15,40 @@ import shlex
 import signal
 import subprocess
 import sys
+import threading
 import time
 from pathlib import Path
 
 FAIL_PATTERN = re.compile(
     r"\bFAIL\b|\bError\b|\bERROR\b|%Error|\bFatal\b|\bFATAL\b|%Fatal|[Aa]ssertion failed|assertion\s+\S*\s*failed"
 )
+
+
+class CpuPool:
+    """The CPUs this run may use, each lent to the simulator run that holds it least."""
+
+    def __init__(self):
+        self.users = {cpu: 0 for cpu in sorted(os.sched_getaffinity(0))}
+        self.lock = threading.Lock()
+
+    def acquire(self):
+        with self.lock:
+            cpu = min(self.users, key=lambda cpu: (self.users[cpu], cpu))
+            self.users[cpu] += 1
+            return cpu
+
+    def release(self, cpu):
+        with self.lock:
+            self.users[cpu] -= 1
+
+
+# one CPU for each simulator run: the simulator's helper threads about doubled its CPU time for
+# about a tenth less wall time, which on a machine that is busy with other jobs is a loss
+CPUS = CpuPool()
+
+
+def pinned(command, cpu):
+    return ["taskset", "--cpu-list", str(cpu)] + command
 
 
 def read_list(path, min_fields):
@@ -122,18 +150,22 @@ def run_test(test, args):
     resolved = build_dir / "files.f"
     resolve_file_list(source_list, args.root, resolved)
     command = shlex.split(args.sim) + [str(build_dir), top, str(resolved), seed] + plusargs
-    with open(log_path, "w") as log:
-        log.write("# " + " ".join(shlex.quote(word) for word in command) + "\n")
-        log.flush()
-        process = subprocess.Popen(
-            command, stdout=log, stderr=subprocess.STDOUT, start_new_session=True
-        )
-        try:
-            status = process.wait(timeout=args.timeout)
-        except subprocess.TimeoutExpired:
-            os.killpg(process.pid, signal.SIGKILL)
-            process.wait()
-            return name, "fail", f"timeout after {args.timeout} s", time.monotonic() - start
+    cpu = CPUS.acquire()
+    try:
+        with open(log_path, "w") as log:
+            log.write("# " + " ".join(shlex.quote(word) for word in command) + "\n")
+            log.flush()
+            process = subprocess.Popen(
+                pinned(command, cpu), stdout=log, stderr=subprocess.STDOUT, start_new_session=True
+            )
+            try:
+                status = process.wait(timeout=args.timeout)
+            except subprocess.TimeoutExpired:
+                os.killpg(process.pid, signal.SIGKILL)
+                process.wait()
+                return name, "fail", f"timeout after {args.timeout} s", time.monotonic() - start
+    finally:
+        CPUS.release(cpu)
 
     elapsed = time.monotonic() - start
     text = log_path.read_text(errors="replace")

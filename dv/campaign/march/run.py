@@ -20,7 +20,7 @@ import time
 from pathlib import Path
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[2]))
-from run_tests import resolve_file_list  # noqa: E402
+from run_tests import CPUS, pinned, resolve_file_list  # noqa: E402
 
 SEED = 20261220
 POPULATION = 2000
@@ -119,17 +119,21 @@ def run_chunk(number, rows, args):
     log_path = chunk_dir / "sim.log"
     command = shlex.split(args.sim) + [str(chunk_dir), TOP, str(files), "1", f"+faults={faults}"]
     start = time.monotonic()
-    with open(log_path, "w") as log:
-        log.write("# " + " ".join(shlex.quote(word) for word in command) + "\n")
-        log.flush()
-        process = subprocess.Popen(command, cwd=args.root, stdout=log, stderr=subprocess.STDOUT,
-                                   start_new_session=True)
-        try:
-            status = process.wait(timeout=args.timeout)
-        except subprocess.TimeoutExpired:
-            os.killpg(process.pid, signal.SIGKILL)
-            process.wait()
-            status = "timeout"
+    cpu = CPUS.acquire()
+    try:
+        with open(log_path, "w") as log:
+            log.write("# " + " ".join(shlex.quote(word) for word in command) + "\n")
+            log.flush()
+            process = subprocess.Popen(pinned(command, cpu), cwd=args.root, stdout=log,
+                                       stderr=subprocess.STDOUT, start_new_session=True)
+            try:
+                status = process.wait(timeout=args.timeout)
+            except subprocess.TimeoutExpired:
+                os.killpg(process.pid, signal.SIGKILL)
+                process.wait()
+                status = "timeout"
+    finally:
+        CPUS.release(cpu)
     text = log_path.read_text(errors="replace")
     results = {}
     for line in text.splitlines():

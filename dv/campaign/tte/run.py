@@ -20,6 +20,9 @@ from collections import OrderedDict
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[3]
+sys.path.insert(0, str(ROOT / "dv"))
+from run_tests import CPUS, pinned  # noqa: E402
+
 TOP = "tb_tte_campaign"
 FILE_LIST = "dv/campaign/tte/files.f"
 CLASSES = ["stuck_at", "transition", "address_decoder", "intra_word", "inter_word", "retention"]
@@ -63,12 +66,16 @@ def run_chunk(chunk, args, faults_path, file_list):
     ] + shlex.split(args.plusargs)
     log_path = build_dir / "sim.log"
     start = time.monotonic()
-    with open(log_path, "w") as log:
-        try:
-            code = subprocess.run(command, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT,
-                                  timeout=args.timeout).returncode
-        except subprocess.TimeoutExpired:
-            code = "timeout"
+    cpu = CPUS.acquire()
+    try:
+        with open(log_path, "w") as log:
+            try:
+                code = subprocess.run(pinned(command, cpu), cwd=ROOT, stdout=log, stderr=subprocess.STDOUT,
+                                      timeout=args.timeout).returncode
+            except subprocess.TimeoutExpired:
+                code = "timeout"
+    finally:
+        CPUS.release(cpu)
     return number, code, log_path, time.monotonic() - start
 
 
