@@ -29,7 +29,6 @@ VERILATE_OPTIONS = [
     "--main",
     "--exe",
     "--timing",
-    "--assert",
     "--coverage-line",
     "-Wno-fatal",
     "-Wno-lint",
@@ -45,8 +44,12 @@ VERILATE_OPTIONS = [
 ]
 
 # V3Gate alone takes minutes on the top-level testbench and the model runs as fast without it;
-# on the unit testbenches it shortens both the compile and the run
-TOP_LEVEL_OPTIONS = ["-fno-gate"]
+# on the unit testbenches it shortens both the compile and the run. The top-level tests run
+# with their assertions under the simulator in the test step, and here the assertions only
+# slowed the instrumented runs by about a third; the unit testbenches read their checkers'
+# failure counts, so they keep them
+TOP_LEVEL_OPTIONS = ["-fno-gate", "--no-assert"]
+UNIT_OPTIONS = ["--assert"]
 
 # -O1 for the design's evaluation; the testbench's timed processes, about two thirds of the C++ of
 # a top-level build, compile four times faster at -O0 and run seldom, so they go to the slow list
@@ -322,7 +325,7 @@ class Runner:
         verilate = (
             ["verilator"]
             + VERILATE_OPTIONS
-            + (TOP_LEVEL_OPTIONS if top == "tb_top" else [])
+            + (TOP_LEVEL_OPTIONS if top == "tb_top" else UNIT_OPTIONS)
             + [str(self.config), "--top-module", top, "-f", str(build_dir / "files.f")]
             + ["-Mdir", "obj", "-o", "sim"]
         )
