@@ -94,14 +94,14 @@ RUN_TESTS = python3 dv/run_tests.py --list dv/tests.list --known dv/known_issues
   --jobs $(JOBS) --timeout $(TEST_TIMEOUT) $(if $(TESTS),--tests $(TESTS))
 
 test:
-	$(RUN_TESTS) --sim "$(SIM_CMD)" --build $(BUILD)/test
+	$(RUN_TESTS) --one-cpu --sim "$(SIM_CMD)" --build $(BUILD)/test
 
 test-verilator:
 	$(RUN_TESTS) --sim dv/verilator_run.sh --build $(BUILD)/test-verilator
 
 # full-size boot with the boot test, also a test of the list
 boot-time:
-	python3 dv/run_tests.py --list dv/tests.list --known dv/known_issues.list --jobs 1 \
+	python3 dv/run_tests.py --list dv/tests.list --known dv/known_issues.list --jobs 1 --one-cpu \
 	  --timeout $(TEST_TIMEOUT) --tests boot_time --sim "$(SIM_CMD)" --build $(BUILD)/test
 	@grep -h '^boot_time:' $(BUILD)/test/boot_time/sim.log
 

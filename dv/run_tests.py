@@ -12,6 +12,7 @@ import concurrent.futures
 import os
 import re
 import shlex
+import shutil
 import signal
 import subprocess
 import sys
@@ -25,7 +26,10 @@ FAIL_PATTERN = re.compile(
 
 
 class CpuPool:
-    """The CPUs this run may use, each lent to the simulator run that holds it least."""
+    """The CPUs of the runner's affinity set, each run given the one that the fewest runs hold.
+
+    Runners started side by side keep pools of their own, so their runs can share CPUs.
+    """
 
     def __init__(self):
         self.users = {cpu: 0 for cpu in sorted(os.sched_getaffinity(0))}
@@ -42,13 +46,18 @@ class CpuPool:
             self.users[cpu] -= 1
 
 
-# one CPU for each simulator run: the simulator's helper threads about doubled its CPU time for
-# about a tenth less wall time, which on a machine that is busy with other jobs is a loss
+# each simulator run is held to one CPU, because the simulator's helper threads doubled its
+# CPU time for a tenth less wall time
 CPUS = CpuPool()
 
 
+def require_taskset():
+    if shutil.which("taskset") is None:
+        sys.exit("taskset not found: it holds each simulator run to one CPU")
+
+
 def pinned(command, cpu):
-    return ["taskset", "--cpu-list", str(cpu)] + command
+    return ["taskset", "--cpu-list", str(cpu)] + command if cpu is not None else command
 
 
 def read_list(path, min_fields):
@@ -150,7 +159,7 @@ def run_test(test, args):
     resolved = build_dir / "files.f"
     resolve_file_list(source_list, args.root, resolved)
     command = shlex.split(args.sim) + [str(build_dir), top, str(resolved), seed] + plusargs
-    cpu = CPUS.acquire()
+    cpu = CPUS.acquire() if getattr(args, "one_cpu", False) else None
     try:
         with open(log_path, "w") as log:
             log.write("# " + " ".join(shlex.quote(word) for word in command) + "\n")
@@ -165,7 +174,8 @@ def run_test(test, args):
                 process.wait()
                 return name, "fail", f"timeout after {args.timeout} s", time.monotonic() - start
     finally:
-        CPUS.release(cpu)
+        if cpu is not None:
+            CPUS.release(cpu)
 
     elapsed = time.monotonic() - start
     text = log_path.read_text(errors="replace")
@@ -190,8 +200,11 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
     parser.add_argument("--timeout", type=int, default=600)
     parser.add_argument("--tests", default="", help="comma-separated subset")
+    parser.add_argument("--one-cpu", action="store_true", help="hold each run to one CPU")
     args = parser.parse_args()
     args.root = str(Path(args.root).resolve())
+    if args.one_cpu:
+        require_taskset()
 
     tests = []
     for fields in read_list(args.list, 4):

@@ -96,7 +96,7 @@ def run_mutant(row, tests, args):
     if not builds(args.check, run_dir, top):
         return row["id"], "no build"
     options = argparse.Namespace(
-        build=str(folder), root=str(tree), sim=args.sim, timeout=args.timeout
+        build=str(folder), root=str(tree), sim=args.sim, timeout=args.timeout, one_cpu=True
     )
     _, status, reason, _ = run_tests.run_test(test, options)
     if reason.startswith("timeout"):
@@ -107,7 +107,7 @@ def run_mutant(row, tests, args):
 def run_baseline(test, args):
     options = argparse.Namespace(
         build=str(Path(args.build, "baseline").resolve()), root=args.root, sim=args.sim,
-        timeout=args.timeout
+        timeout=args.timeout, one_cpu=True
     )
     return run_tests.run_test(test, options)
 
@@ -127,6 +127,7 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
     parser.add_argument("--timeout", type=int, default=600)
     args = parser.parse_args()
+    run_tests.require_taskset()
     args.root = str(Path(args.root).resolve())
 
     units = None

@@ -20,7 +20,7 @@ import time
 from pathlib import Path
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[2]))
-from run_tests import CPUS, pinned, resolve_file_list  # noqa: E402
+from run_tests import CPUS, pinned, require_taskset, resolve_file_list  # noqa: E402
 
 SEED = 20261220
 POPULATION = 2000
@@ -158,6 +158,7 @@ def main():
     parser.add_argument("--timeout", type=int, default=3600, help="seconds per simulator process")
     parser.add_argument("--root", default=str(Path(__file__).resolve().parents[3]))
     args = parser.parse_args()
+    require_taskset()
     args.root = str(Path(args.root).resolve())
     args.build = str(Path(args.build).resolve())
     Path(args.build).mkdir(parents=True, exist_ok=True)

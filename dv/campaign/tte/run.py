@@ -21,7 +21,7 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[3]
 sys.path.insert(0, str(ROOT / "dv"))
-from run_tests import CPUS, pinned  # noqa: E402
+from run_tests import CPUS, pinned, require_taskset  # noqa: E402
 
 TOP = "tb_tte_campaign"
 FILE_LIST = "dv/campaign/tte/files.f"
@@ -93,6 +93,7 @@ def main():
     parser.add_argument("--plusargs", default="", help="more plusargs of the testbench")
     parser.add_argument("--timeout", type=int, default=7200)
     args = parser.parse_args()
+    require_taskset()
 
     faults_path = Path(args.faults).resolve()
     faults = read_faults(faults_path)
