@@ -44,11 +44,11 @@ VERILATE_OPTIONS = [
 ]
 
 # V3Gate alone takes minutes on the top-level testbench and the model runs as fast without it;
-# on the unit testbenches it shortens both the compile and the run. The top-level tests run
-# with their assertions under the simulator in the test step, and here the assertions only
-# slowed the instrumented runs by about a third; the unit testbenches read their checkers'
-# failure counts, so they keep them
+# on the unit testbenches it shortens both the compile and the run
+# the test step runs the top-level tests with their assertions, which took a third of each run here
 TOP_LEVEL_OPTIONS = ["-fno-gate", "--no-assert"]
+
+# checkers under a second simulator, and five unit testbenches read their failure counts
 UNIT_OPTIONS = ["--assert"]
 
 # -O1 for the design's evaluation; the testbench's timed processes, about two thirds of the C++ of
