@@ -677,7 +677,15 @@ trigger, checked on every evaluation, and the 1,600 or so copies took about
 70% of a top-level run and 11.4 GB in the 4-channel front end.
 
 Verilator's gate optimization is turned off for the top-level builds, because
-the gate step alone took minutes there. The unit builds keep it. The design's
+the gate step alone took minutes there. The unit builds keep it. The
+top-level builds are also compiled without assertions, because the test step
+runs the same tests with every assertion under the simulator, and the
+assertions took about a third of an instrumented run (``pwr_reset`` took 48
+CPU-seconds with them and 31 without, under
+``make coverage TESTS=smoke,commit,pwr_reset`` on 3 cores). The unit builds keep their assertions, so
+that the checkers also run under a second simulator, and five unit
+testbenches (``tb_bank_map``, ``tb_boot``, ``tb_repair``, ``tb_rotation`` and
+``tb_router``) read their checkers' failure counts. The design's
 evaluation is compiled at ``-O1``, which runs as fast as the default ``-Os``.
 A C++ file in which every function is a timed process of the testbench (a
 test, a fork or a bus model) or a DPI wrapper is compiled at ``-O0`` through
@@ -687,8 +695,8 @@ faster at ``-O0`` (6 s against 24 s for one file). A file with any other code
 stays at ``-O1``, and a top-level build in which no file qualifies fails. For
 every build the log gives the number of files at ``-O0``, the front end's
 peak memory and the CPU time, and it gives the CPU time of every test and of
-the whole run. In the CI run below, 68 of the 137 of the 16-channel build's fast
-C++ files were compiled at ``-O0``, and the front ends peaked at 1.0 GB (16
+the whole run. In the CI run below, 68 of the 137 fast C++ files of the
+16-channel build were compiled at ``-O0``, and the front ends peaked at 1.0 GB (16
 channels) and 0.7 GB (4 channels).
 
 The top-level front ends start in a fixed order, the 16-channel build first.
@@ -1111,4 +1119,4 @@ Not verified
 * Verilator builds the top-level testbench with its gate optimization off,
   which it warns may cause ordering problems. In the last CI run every test
   of the list passed under both simulators, under Verilator in the coverage
-  step.
+  step, where the top-level tests run without assertions.

@@ -200,7 +200,7 @@ names the make target that printed it.
 | fast-row order inside a transparent-test segment | the element format defines fast row over 1,024 words; the segment order (0, 32, 1, 33, ...) is the engine's reading |
 | aliasing reference addresses in other segments are not checked by the transparent test | only addresses that differ in one to three bits are guaranteed to decode uncorrectable |
 | router ownership changes other than testing are enforced one cycle after the role table changes | the testing guard uses the live table, and the checker flags any request to a bank the engine does not own |
-| Verilator's gate optimization is off for the top-level testbench | it cut the build from over 30 minutes to about 6, and Verilator warns that it may cause ordering problems; in the last CI run every test of the list passed under both simulators, under Verilator in the coverage step |
+| Verilator's gate optimization is off for the top-level testbench | it cut the build from over 30 minutes to about 6, and Verilator warns that it may cause ordering problems; in the last CI run every test of the list passed under both simulators, under Verilator in the coverage step, where the top-level tests run without assertions |
 | mutant m055 survives | an equivalent mutant of the power controller's boot rise flag: it differs only on an acknowledge fall before any rise after reset, which the reset-low synchronizer makes unreachable; shown with SymbiYosys, not with eqy or mcy, and the table's two waivers are already used, so it is listed in `dv/known_issues.list`, which the mutant run reads |
 | mutant m069 survives | an equivalent mutant of the router: it sets a registered injection match at reset, which only acts with the injection arm, itself reset and not writable before the third cycle after reset; the draw took a reset-branch line, which the draw script means to leave out, and no waiver is left, so it is listed in `dv/known_issues.list` |
 | CAM entries of a bank retired for a power error in the reference model | the design frees them as for every retirement; the C model keeps them, and no test reaches a later allocation that would show the difference |
