@@ -695,9 +695,9 @@ faster at ``-O0`` (6 s against 24 s for one file). A file with any other code
 stays at ``-O1``, and a top-level build in which no file qualifies fails. For
 every build the log gives the number of files at ``-O0``, the front end's
 peak memory and the CPU time, and it gives the CPU time of every test and of
-the whole run. In the CI run below, 68 of the 137 fast C++ files of the
-16-channel build were compiled at ``-O0``, and the front ends peaked at 1.0 GB (16
-channels) and 0.7 GB (4 channels).
+the whole run. In the CI run below, 68 of the 120 fast C++ files of the
+16-channel build were compiled at ``-O0``, and the front ends peaked at 1.0 GB
+(16 channels) and 0.6 GB (4 channels).
 
 The top-level front ends start in a fixed order, the 16-channel build first.
 They run together only where the run has at least 8 jobs and the available
@@ -727,8 +727,10 @@ measured the RTL as below, with every cover point of the test plan hit.
 The eleven points left lie one each in the transparent test engine, the
 register block and its read view (two each), the power controller, the march
 engine, the error logger, the role assignment at boot and the bank map's
-power unit (two). The run took about 28 minutes beside the other CI steps on
-8 cores, with 8,609 CPU-seconds, of which 4,807 were C++ compiles.
+power unit (two). The coverage step took 23 minutes (1,375 s) beside the other
+CI steps on 8 cores, with 6,590 CPU-seconds, of which 3,405 were C++
+compiles. Confined to two cores, it took 69 minutes (4,143 s) with 6,548
+CPU-seconds.
 
 ``make formal`` proves with SymbiYosys, without a depth bound, the bank map's
 role invariants, the exclusivity of the two march engines and the exchange

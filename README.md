@@ -113,13 +113,22 @@ design, line and branch coverage under Verilator, the mutants of the units
 listed in `dv/mutants/enabled.list`, the formal proofs and a fixed subset of
 each fault campaign, and fails if any of them fails. `.ci/run` installs the
 Debian packages it needs (rumur among them) before it starts. Coverage
-runs beside the other steps, which take half the jobs. A run from a fresh
-clone of main with power gating, with an empty HOME and without rumur at its
-start, took 29 minutes on 8 cores (111 tests passed, every step passed), with 192 CPU-minutes
-(user and system, from `time` around `.ci/run`), which the simulator's extra
-threads inflate on a machine with spare cores. A run confined to two cores has not been
-measured; from the CPU times of the steps it is estimated at 70 to 95
-minutes. The tools and their versions are listed in `tools/README.rst`.
+runs beside the other steps, which take half the jobs. Each simulator run of
+the tests, mutants and campaigns is held to one CPU, because the simulator's
+helper threads doubled its CPU time for a tenth less wall time (on an idle
+machine, `make test TESTS=pwr_reset JOBS=1` took 46.6 CPU-seconds in 21.5 s
+without the hold and 24.3 CPU-seconds in 24.4 s with it).
+
+Both runs below were of `.ci/run` from a fresh clone of main, with an empty
+HOME and without rumur at the start, timed by `time` around the script.
+Every step passed in both, with 111 tests.
+
+| machine | wall time | CPU time, user and system |
+|---|---|---|
+| 8 cores | 23 minutes (1,382 s) | 163 CPU-minutes |
+| the same machine confined to two cores (`taskset -c 0,1`) | 82 minutes (4,930 s) | 151 CPU-minutes |
+
+The tools and their versions are listed in `tools/README.rst`.
 
 | target | what it does |
 |---|---|
@@ -201,6 +210,7 @@ names the make target that printed it.
 | aliasing reference addresses in other segments are not checked by the transparent test | only addresses that differ in one to three bits are guaranteed to decode uncorrectable |
 | router ownership changes other than testing are enforced one cycle after the role table changes | the testing guard uses the live table, and the checker flags any request to a bank the engine does not own |
 | Verilator's gate optimization is off for the top-level testbench | it cut the build from over 30 minutes to about 6, and Verilator warns that it may cause ordering problems; in the last CI run every test of the list passed under both simulators, under Verilator in the coverage step, where the top-level tests run without assertions |
+| the two-core CI run is 8 minutes inside its 90-minute budget | 82 minutes measured; coverage, which runs beside the other steps, took 69 of them, and every test added to the list adds to both |
 | mutant m055 survives | an equivalent mutant of the power controller's boot rise flag: it differs only on an acknowledge fall before any rise after reset, which the reset-low synchronizer makes unreachable; shown with SymbiYosys, not with eqy or mcy, and the table's two waivers are already used, so it is listed in `dv/known_issues.list`, which the mutant run reads |
 | mutant m069 survives | an equivalent mutant of the router: it sets a registered injection match at reset, which only acts with the injection arm, itself reset and not writable before the third cycle after reset; the draw took a reset-branch line, which the draw script means to leave out, and no waiver is left, so it is listed in `dv/known_issues.list` |
 | CAM entries of a bank retired for a power error in the reference model | the design frees them as for every retirement; the C model keeps them, and no test reaches a later allocation that would show the difference |
