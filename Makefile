@@ -32,7 +32,7 @@ unit_build = $(filter-out pcs_mbist,$(call build_top,$(1)))
 VERILATOR_LINT := verilator --lint-only -Wall
 SLANG_LINT := slang --error-limit 0
 
-.PHONY: help lint elab test test-verilator boot-time model model-check mutants mutants-enabled ci tools-check versions clean
+.PHONY: help lint elab test test-verilator boot-time model model-check mutants ci tools-check versions clean
 
 help:
 	@echo "targets:"
@@ -42,8 +42,7 @@ help:
 	@echo "  test-verilator  the same tests under Verilator"
 	@echo "  model           the Murphi models of model/"
 	@echo "  boot-time       the full-size boot with the boot test, and its time"
-	@echo "  mutants         every row of dv/mutants/table.tsv against its test"
-	@echo "  mutants-enabled the rows of the units in dv/mutants/enabled.list"
+	@echo "  mutants         every row of dv/mutants/table.tsv against its test or equivalence proof"
 	@echo "  formal          the SymbiYosys proofs of formal/"
 	@echo "  coverage        line and branch coverage of the RTL under Verilator over every test"
 	@echo "  campaign-march  the 2,000-fault campaign of the default march program (campaign-march-ci: 40 faults)"
@@ -52,7 +51,7 @@ help:
 	@echo "  synth           synthesis and timing of the full size at 425 MHz"
 	@echo "  pnr             synthesis, place and route, equivalence and report at four channels"
 	@echo "  gate-smoke      the smoke test on the synthesized netlist (gate-reset: reset from X)"
-	@echo "  ci              lint, test, elab, coverage, mutants-enabled, formal and the campaign subsets"
+	@echo "  ci              lint, test, elab, coverage, mutants, formal and the campaign subsets"
 	@echo "  versions        versions of the tools"
 	@echo "  clean           remove what these targets built"
 	@echo "builds: $(BUILDS)"
@@ -115,17 +114,17 @@ model-check:
 # mutants
 
 # MUTANT_BASELINE names the results of a test run of the same tree, whose passing tests need no
-# baseline run of their own
+# baseline run of their own; IDS runs only the named rows, comma-separated
 MUTANT_BASELINE ?=
+IDS ?=
 MUTANTS = python3 dv/mutants/run.py --table dv/mutants/table.tsv --tests dv/tests.list \
   --sim "$(SIM_CMD)" --check "$(SIM_CHECK_CMD)" --build $(BUILD)/mutants --jobs $(JOBS) \
-  --timeout $(TEST_TIMEOUT) --known dv/known_issues.list $(if $(MUTANT_BASELINE),--baseline $(MUTANT_BASELINE))
+  --proofs dv/mutants/proofs.list --checker equiv="$(EQUIV_CMD)" --checker eqy=formal/mutants/equiv.sh \
+  --timeout $(TEST_TIMEOUT) --known dv/known_issues.list $(if $(MUTANT_BASELINE),--baseline $(MUTANT_BASELINE)) \
+  $(if $(IDS),--ids $(IDS))
 
 mutants:
 	$(MUTANTS)
-
-mutants-enabled:
-	$(MUTANTS) --enabled dv/mutants/enabled.list
 
 # continuous integration
 
@@ -160,7 +159,7 @@ ci-checks:
 	$(MAKE) -k -j$(CHECK_JOBS) lint || status=1; \
 	{ $(MAKE) test JOBS=$(CHECK_JOBS) 2>&1 | tee $(BUILD)/ci-test.log; } || status=1; \
 	$(MAKE) -k -j$(CHECK_JOBS) elab || status=1; \
-	$(MAKE) mutants-enabled JOBS=$(CHECK_JOBS) MUTANT_BASELINE=$(BUILD)/test/results.tsv || status=1; \
+	$(MAKE) mutants JOBS=$(CHECK_JOBS) MUTANT_BASELINE=$(BUILD)/test/results.tsv || status=1; \
 	$(MAKE) -k -j$(CHECK_JOBS) formal || status=1; \
 	$(MAKE) campaign-march-ci JOBS=$(CHECK_JOBS) || status=1; \
 	$(MAKE) campaign-tte-ci JOBS=$(CHECK_JOBS) || status=1; \

@@ -161,7 +161,7 @@ def candidates(root, units=None, since=None, files=None):
         for number, line in enumerate(path.read_text().splitlines(), 1):
             if re.match(r"\s*(always_ff|always_comb|always_latch|assign)\b", line):
                 in_block = True
-            # reset branches are left out, every test catches them at once
+            # lines naming the reset are left out, the statements of a reset branch are not
             if SKIP_PATTERN.match(line) or not strip_comment(line).strip() or "rst_ni" in line:
                 continue
             if not in_block and not re.match(r"\s*assign\b", line):

@@ -5,6 +5,11 @@ A mutant is killed when its test fails, the testbench watchdog included. A mutan
 whose copy does not compile is 'no build', one whose test runs past the wall-clock
 limit is 'timeout', and one whose old text is no longer in its file is 'line gone';
 none of these is a kill.
+
+A row whose test is proof:NAME is compared instead with the unmutated design by the
+equivalence proof NAME of the proof list. It is 'proved equivalent' only when the
+checker proves the two equal and the proof's control row, a mutant that a test kills,
+comes out different under the same proof in the same run.
 """
 
 import argparse
@@ -67,6 +72,50 @@ def apply_mutant(tree, row):
     return True
 
 
+def read_proofs(path):
+    """Proof name to (checker, control row, checker arguments)."""
+    proofs = {}
+    if path and Path(path).is_file():
+        for fields in run_tests.read_list(path, 3):
+            proofs[fields[0]] = (fields[1], fields[2], fields[3:])
+    return proofs
+
+
+def run_proof(row, name, args, label=None):
+    """Equivalence of the mutated copy with the repository's design: proved, different or no answer."""
+    folder = Path(args.build, label or row["id"]).resolve()
+    tree = folder / "tree"
+    make_tree(args.root, tree)
+    if not apply_mutant(tree, row):
+        return "line gone"
+    checker, _, arguments = args.proofs[name]
+    if checker not in args.checkers:
+        return "no checker"
+    proof_dir = folder / f"proof-{name}"
+    if proof_dir.exists():
+        shutil.rmtree(proof_dir)
+    proof_dir.mkdir(parents=True)
+    command = shlex.split(args.checkers[checker]) + [str(proof_dir), args.root, str(tree)] + arguments
+    cpu = run_tests.CPUS.acquire()
+    try:
+        with open(proof_dir / "proof.log", "w") as log:
+            log.write("# " + " ".join(shlex.quote(word) for word in command) + "\n")
+            log.flush()
+            process = subprocess.Popen(
+                run_tests.pinned(command, cpu), stdout=log, stderr=subprocess.STDOUT,
+                cwd=args.root, start_new_session=True,
+            )
+            try:
+                status = process.wait(timeout=args.timeout)
+            except subprocess.TimeoutExpired:
+                os.killpg(process.pid, 9)
+                process.wait()
+                return "timeout"
+    finally:
+        run_tests.CPUS.release(cpu)
+    return {0: "proved", 1: "different"}.get(status, f"no answer (exit {status})")
+
+
 def builds(check, build_dir, top):
     """Compile check of the mutated copy without a run, so that a copy that does not build is not a kill."""
     result = subprocess.run(
@@ -79,6 +128,9 @@ def builds(check, build_dir, top):
 
 
 def run_mutant(row, tests, args):
+    if row["test"].startswith("proof:"):
+        outcome = run_proof(row, row["test"][len("proof:"):], args)
+        return row["id"], "proved equivalent" if outcome == "proved" else outcome
     folder = Path(args.build, row["id"]).resolve()
     tree = folder / "tree"
     make_tree(args.root, tree)
@@ -121,7 +173,8 @@ def main():
     parser.add_argument("--baseline", help="results.tsv of a test run of this tree, whose passes need no rerun")
     parser.add_argument("--build", required=True)
     parser.add_argument("--root", default=".")
-    parser.add_argument("--enabled", help="file listing the units whose mutants run")
+    parser.add_argument("--proofs", help="list of equivalence proofs: name, checker, control row, arguments")
+    parser.add_argument("--checker", action="append", default=[], help="NAME=COMMAND of a proof checker")
     parser.add_argument("--ids", default="", help="comma-separated rows to run")
     parser.add_argument("--known", help="known issues list; a row named there may survive and is reported")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
@@ -130,33 +183,18 @@ def main():
     run_tests.require_taskset()
     args.root = str(Path(args.root).resolve())
 
-    units = None
-    if args.enabled:
-        units = set()
-        if Path(args.enabled).is_file():
-            for line in Path(args.enabled).read_text().splitlines():
-                words = line.split("#", 1)[0].split()
-                if words:
-                    units.add(words[0])
-        if not units:
-            print("mutants: no unit enabled")
-            print("0 killed, 0 survived")
-            return 0
+    args.checkers = dict(item.split("=", 1) for item in args.checker)
+    args.proofs = read_proofs(args.proofs)
 
     if not Path(args.table).is_file():
         print(f"mutants: {args.table} is missing, draw it with dv/mutants/draw.py")
         return 1
-    rows = read_table(args.table)
-    if units is not None:
-        missing = units - {row["unit"] for row in rows}
-        if missing:
-            print("mutants: no rows for enabled units " + ", ".join(sorted(missing)))
-            return 1
-        rows = [row for row in rows if row["unit"] in units]
+    table = read_table(args.table)
+    rows = table
     if args.ids:
         wanted = set(args.ids.split(","))
         rows = [row for row in rows if row["id"] in wanted]
-    waivers = [row for row in read_table(args.table) if row["waiver"].strip()]
+    waivers = [row for row in table if row["waiver"].strip()]
     if len(waivers) > 2:
         print(f"mutants: {len(waivers)} waived rows, at most two are allowed")
         return 1
@@ -184,19 +222,59 @@ def main():
             if status != "pass":
                 print(f"baseline {name}: {status} {reason}")
 
+    # a proof counts only if its control row, a mutant that a test kills, is found different by it
     results = {}
-    runnable = [row for row in rows if baseline.get(row["test"]) == "pass"]
+    runnable = []
+    used = sorted({row["test"][len("proof:"):] for row in rows if row["test"].startswith("proof:")})
     for row in rows:
-        if row["test"] not in tests:
+        name = row["test"][len("proof:"):] if row["test"].startswith("proof:") else None
+        if name is not None:
+            if name not in args.proofs:
+                results[row["id"]] = "no proof"
+            else:
+                runnable.append(row)
+        elif row["test"] not in tests:
             results[row["id"]] = "no test"
         elif baseline.get(row["test"]) != "pass":
             results[row["id"]] = "baseline fails"
-    runnable.sort(key=lambda row: run_tests.estimated_cost(tests[row["test"]], args.root), reverse=True)
+        else:
+            runnable.append(row)
+    by_id = {row["id"]: row for row in table}
+    controls = {}
+    for name in used:
+        if name in args.proofs:
+            control = by_id.get(args.proofs[name][1])
+            controls[name] = control
+
+    def cost(row):
+        if row["test"].startswith("proof:"):
+            return float("inf")
+        return run_tests.estimated_cost(tests[row["test"]], args.root)
+
+    runnable.sort(key=cost, reverse=True)
+    control_results = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        control_futures = {
+            pool.submit(run_proof, row, name, args, f"control-{name}"): name
+            for name, row in controls.items() if row is not None
+        }
         futures = [pool.submit(run_mutant, row, tests, args) for row in runnable]
         for future in concurrent.futures.as_completed(futures):
             identifier, outcome = future.result()
             results[identifier] = outcome
+        for future, name in control_futures.items():
+            control_results[name] = future.result()
+    for name in used:
+        if name not in args.proofs:
+            continue
+        control = controls[name]
+        outcome = control_results.get(name, "no control row")
+        label = args.proofs[name][1]
+        print(f"proof {name}: control {label} {outcome if control else 'is not in the table'}")
+        if outcome != "different":
+            for row in rows:
+                if row["test"] == f"proof:{name}" and results.get(row["id"]) == "proved equivalent":
+                    results[row["id"]] = "proof not checked"
 
     failing = 0
     counts = {}
@@ -213,13 +291,16 @@ def main():
             note = known[row["id"]]
         elif outcome == "killed" and row["id"] in known:
             note = f"listed as a known issue but killed, remove it from {args.known}"
-        elif outcome != "killed":
+        elif outcome not in ("killed", "proved equivalent"):
             failing += 1
         counts[outcome] = counts.get(outcome, 0) + 1
         print(f"{row['id']:<6} {row['unit']:<12} {row['kind']:<8} {row['test']:<14} {outcome} {note}".rstrip())
     print()
     print(", ".join(f"{count} {outcome}" for outcome, count in sorted(counts.items())))
-    print(f"{counts.get('killed', 0)} killed, {counts.get('survived', 0)} survived")
+    print(f"{len(rows)} rows: {counts.get('killed', 0)} killed, "
+          f"{counts.get('proved equivalent', 0)} proved equivalent, "
+          f"{counts.get('survived, waived', 0)} waived, "
+          f"{counts.get('survived, known issue', 0)} known issues, {failing} failing")
     return 1 if failing else 0
 
 
