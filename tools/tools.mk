@@ -9,7 +9,10 @@ SIM_CHECK_CMD := tools/sim_check.sh
 # synthesis read of the design: ELAB_CMD LOG TOP [NAME=VALUE...] -- FILE_LIST...
 ELAB_CMD := tools/elab.sh
 
+# mutant equivalence from reset: EQUIV_CMD BUILD_DIR GOLD_ROOT GATE_ROOT TOP [NAME=VALUE...] [BOX_MODULE...] -- FILE_LIST...
+EQUIV_CMD := tools/equiv.sh
+
 # commands that CI needs on PATH
-PRODUCT_TOOLS := poppy gatesyn
+PRODUCT_TOOLS := poppy gatesyn eqcheck
 
 TOOL_VERSIONS = poppy --version; gatesyn --version; laypnr -version 2>/dev/null | head -1; eqcheck --version
