@@ -994,21 +994,109 @@ clean.
 Mutants
 -------
 
-``dv/mutants/table.tsv`` holds 66 one-line faults drawn by
+``dv/mutants/table.tsv`` holds 71 one-line faults drawn by
 ``dv/mutants/draw.py`` across the units, half in control logic: 30 of the
-first draw, 18 for row repair and boot, and 18 for power gating, drawn from
+first draw, 18 for row repair and boot and 18 for power gating, drawn from
 the lines changed by that work (``--since``) with a seed of their own per
-draw. They are deliberate test bugs, applied to a copy of ``rtl/`` by
-``dv/mutants/run.py``, and each names the test that must catch it. A mutant
-must pass the simulator's compile check before its run counts, and in CI the
-baselines of its test come from the test step of the same run. The units
-listed in ``dv/mutants/enabled.list`` run in CI. Two rows are waived as
-equivalent, and two more equivalent rows (m055 and m069) are listed in
-``dv/known_issues.list``, which the mutant run reads, because no waiver is
-left. One power gating row (m065) left the table when the router's injection
-restructure removed its line, and m069 was drawn from the router's changed
-lines in its place; it fell on a reset branch, which the draw script means
-to leave out but did not detect.
+draw, two from the scrubber, and three rows that had left the table and are
+back (see below). They are deliberate test bugs, applied to a copy of
+``rtl/`` by ``dv/mutants/run.py``. Each row names the test that must catch
+it, or the equivalence proof that shows that no test can. A mutant must pass
+the simulator's compile check before its run counts, and in CI the
+baselines of its tests come from the test step of the same run. CI runs the
+whole table and prints the count of each outcome.
+
+.. list-table::
+   :header-rows: 1
+
+   * - outcome
+     - rows
+     - measured by
+   * - killed by its test
+     - 67
+     - ``make mutants``
+   * - proved equivalent
+     - 4 (m006, m020, m055, m069)
+     - ``make mutants``
+   * - waived
+     - none
+     - ``make mutants``
+   * - listed as a known issue
+     - none
+     - ``make mutants``
+
+Equivalence proofs
+~~~~~~~~~~~~~~~~~~
+
+``dv/mutants/proofs.list`` names each proof's checker, its scope and a
+control row. A proof compares the mutated copy with the design from a reset
+of two cycles, with every input free afterwards and the memories compared at
+their pins. It counts only when its control, a row of the same scope that its
+test kills, comes out different under the same proof in the same run, which
+shows that the proof can see a fault there. The equivalence checker of the
+flow proves the first three rows. At the top level it gave no answer on m069
+in two attempts (see the known issues of the README), so eqy proves that row
+on ``formal/mutants/pcs_inject_equiv.sv``, which connects the router and the
+register block as the top does, at one channel.
+
+.. list-table::
+   :header-rows: 1
+
+   * - row
+     - fault
+     - why no test can see it
+     - scope
+     - control
+   * - m006
+     - the scrub interval's floor compare takes ``<=`` for ``<``
+     - at the floor itself both arms of the select give the floor
+     - ``pcs_scrub``
+     - m071
+   * - m020
+     - the lost count's increment is cast to two bits fewer
+     - the increment is only a few bits wide
+     - ``pcs_err_log``
+     - m016
+   * - m055
+     - the boot rise flag drops the acknowledge term
+     - it differs only on a fall of the acknowledge before any rise after
+       reset, and the synchronized acknowledge resets low
+     - ``pcs_power``
+     - m051
+   * - m069
+     - the router port's registered injection match resets to 1
+     - the match is overwritten in the first cycle after reset and acts only
+       with the injection arm, which the register block resets
+     - router and register block
+     - m065
+
+Changes to the table
+~~~~~~~~~~~~~~~~~~~~
+
+Rows follow their text when lines move or files split. Three rows had left
+the table when their lines were removed, and others were drawn in their
+place: m009 and m030 (m031 and m032 drawn for them) and m065 (m069 drawn for
+it). All three are back with their original faults, each on the line that
+now does its job, and each is killed by its original test:
+
+* m009 turns ``>=`` into ``>`` in the logger's threshold compare, which now
+  compares the low bits of the count and the increment (``count_reach``).
+* m030 dropped the inversion of a term of the bank map's disarm condition.
+  The term (the armed bank no longer eligible) went with the disarm on
+  eligibility, and the fault now drops the inversion of the rotation enable
+  on the same disarm line.
+* m065 turns the ``&&`` after the arm of the router port's write injection
+  into ``||``. The term after it is now the registered match, which took the
+  place of the taken engine write.
+
+m041 was rewritten once: its line took its power-gated form (the taken read
+for the read's source), and its old and new text followed with the same
+fault. The tests of m018, m061, m065 and m067 were changed to tests that
+reach their lines. m006 and m020 were waived as equivalent, and m055 and
+m069 were listed as known issues because no waiver was left, before their
+proofs. m070 and m071 were drawn from the scrubber, so that its proof has a
+control. The draw leaves out lines that name the reset, not the statements
+of a reset branch, which is where m069 lies.
 
 Not verified
 ------------

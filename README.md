@@ -109,9 +109,9 @@ idle spares with a retention handshake added after the release.
 
 The test command is `make ci`, which CI runs through `.ci/run`. It runs lint,
 every test of `dv/tests.list` under the simulator, the synthesis read of the
-design, line and branch coverage under Verilator, the mutants of the units
-listed in `dv/mutants/enabled.list`, the formal proofs and a fixed subset of
-each fault campaign, and fails if any of them fails. `.ci/run` installs the
+design, line and branch coverage under Verilator, every row of the mutant
+table against its test or its equivalence proof, the formal proofs and a fixed
+subset of each fault campaign, and fails if any of them fails. `.ci/run` installs the
 Debian packages it needs (rumur among them) before it starts. Coverage
 runs beside the other steps, which take half the jobs. Each simulator run of
 the tests, mutants and campaigns is held to one CPU, because the simulator's
@@ -137,7 +137,7 @@ The tools and their versions are listed in `tools/README.rst`.
 | `make test-verilator` | the same tests under Verilator, one build per testbench and size shared by its tests |
 | `make elab` | synthesis reads both sizes and must find no latch, combinational loop, undriven or multiply driven net, and no warning |
 | `make coverage` | line and branch coverage of the RTL under Verilator over every test of the list, 90% target, with the cover points of the test plan |
-| `make mutants` | every row of `dv/mutants/table.tsv` against its test (`mutants-enabled` for the units in CI) |
+| `make mutants` | every row of `dv/mutants/table.tsv` against its test, or against the design by its equivalence proof (`IDS=m001,m002` runs the named rows) |
 | `make formal` | SymbiYosys proofs of `formal/` |
 | `make campaign-march` | the 2,000-fault campaign of the default march program (`campaign-march-ci`: 40 faults, in CI) |
 | `make campaign-tte` | the 2,000-fault campaign of the transparent test (`campaign-tte-ci`: 12 faults, two of each class, in CI) |
@@ -146,7 +146,7 @@ The tools and their versions are listed in `tools/README.rst`.
 | `make synth` | synthesis and timing of the full size at 425 MHz (`synth-pcs_mbist.4` for the layout size, `synth-units` for each unit) |
 | `make pnr` | synthesis, place and route, equivalence and the layout report at four channels and two spares (outside CI) |
 | `make gate-smoke`, `make gate-reset` | the `smoke` test on the synthesized layout-size netlist, and its reset from X (outside CI) |
-| `make ci` | lint, test, elab, coverage, the enabled mutants, the formal proofs and the campaign subsets |
+| `make ci` | lint, test, elab, coverage, the mutant table, the formal proofs and the campaign subsets |
 
 A test passes when the simulator exits with status 0 and its log holds
 `PASS <name>`. Tests named in `dv/known_issues.list` still run and are
@@ -192,7 +192,7 @@ names the make target that printed it.
 | layout at four channels and two spares | every net routed, no router DRC violation, no negative slack at WC and BC | 0 router DRC violations, 0 unrouted nets, setup +409.4 and +1,201.3 ps, hold +43.9 and +10.9 ps at WC and BC on parasitics extracted from the routed layout; 195,115 cells and 234 macros at 31.8% of the core | met | `make pnr` |
 | equivalence of the routed netlist with the RTL | proved | proved (same run) | met | `make pnr` |
 | synthesized layout-size netlist | passes `smoke`, control outputs known after reset from X | both pass on the netlist of the same run | met | `make gate-smoke`, `make gate-reset` |
-| mutants killed | 30 drawn, at most two waived; later draws add rows | 62 killed of 66 (30 of the first draw, 18 drawn for row repair and boot, 19 for power gating, of which one left the table when the injection restructure removed its line), 2 equivalent and waived, 2 equivalent and listed as known issues because no waiver is left | missed by the two listed rows | `make mutants-enabled` |
+| mutants | 30 drawn, a survivor killed by a new test or proved equivalent, at most two waived; later draws add rows | 71 rows: 67 killed by their tests, 4 proved equivalent (m006, m020 and m055 by the equivalence checker, m069 by eqy), none waived, none listed as a known issue | met | `make mutants` |
 | formal proofs (bank roles, two-engine exclusivity and exchange, forwarding window, arbiter bound without assumptions, power handshake rules, no access to a bank that is neither on nor in service) | proved | five unbounded proofs pass | met | `make formal` |
 | Murphi models of the bank handover and the accumulate pipeline | no error; the naive exchange rule fails | no error in 49,450 and 3,710,085 states; the naive rule gives its counterexample | met | `make model` |
 | line and branch coverage of the RTL, every test of the list | 90% each | 99.5% lines, 99.3% branches, every cover point of the test plan hit | met | `make coverage` |
@@ -211,7 +211,5 @@ names the make target that printed it.
 | router ownership changes other than testing are enforced one cycle after the role table changes | the testing guard uses the live table, and the checker flags any request to a bank the engine does not own |
 | Verilator's gate optimization is off for the top-level testbench | it cut the build from over 30 minutes to about 6, and Verilator warns that it may cause ordering problems; in the last CI run every test of the list passed under both simulators, under Verilator in the coverage step, where the top-level tests run without assertions |
 | the two-core CI run is 8 minutes inside its 90-minute budget | 82 minutes measured; coverage, which runs beside the other steps, took 69 of them, and every test added to the list adds to both |
-| mutant m055 survives | an equivalent mutant of the power controller's boot rise flag: it differs only on an acknowledge fall before any rise after reset, which the reset-low synchronizer makes unreachable; shown with SymbiYosys, not with eqy or mcy, and the table's two waivers are already used, so it is listed in `dv/known_issues.list`, which the mutant run reads |
-| mutant m069 survives | an equivalent mutant of the router: it sets a registered injection match at reset, which only acts with the injection arm, itself reset and not writable before the third cycle after reset; the draw took a reset-branch line, which the draw script means to leave out, and no waiver is left, so it is listed in `dv/known_issues.list` |
 | CAM entries of a bank retired for a power error in the reference model | the design frees them as for every retirement; the C model keeps them, and no test reaches a later allocation that would show the difference |
 | a bank in testing with a power error waits for the next test start to be retired | while rotation is off no test starts, so such a bank stays in testing until rotation is on again; the specification states it |
