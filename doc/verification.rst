@@ -1037,7 +1037,11 @@ shows that the proof can see a fault there. The equivalence checker of the
 flow proves the first three rows. At the top level it gave no answer on m069
 in two attempts (see the known issues of the README), so eqy proves that row
 on ``formal/mutants/pcs_inject_equiv.sv``, which connects the router and the
-register block as the top does, at one channel.
+register block as the top does, at one channel and two spares. The
+argument for m069 holds for each bank alone, but the proof at full size
+was not run. An eqy part is proved with the nets at its cut free, so
+``different`` from eqy can be a counterexample that the whole design never
+reaches. A control is a row that a test kills, so its difference is real.
 
 .. list-table::
    :header-rows: 1
