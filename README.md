@@ -119,14 +119,15 @@ helper threads doubled its CPU time for a tenth less wall time (on an idle
 machine, `make test TESTS=pwr_reset JOBS=1` took 46.6 CPU-seconds in 21.5 s
 without the hold and 24.3 CPU-seconds in 24.4 s with it).
 
-Both runs below were of `.ci/run` from a fresh clone of main, with an empty
+The runs below were of `.ci/run` from a fresh clone of main, with an empty
 HOME and without rumur at the start, timed by `time` around the script.
-Every step passed in both, with 111 tests.
+Every step passed in each, with 111 tests. The two-core run predates the
+equivalence proofs of the mutant table, which the 8-core run includes.
 
 | machine | wall time | CPU time, user and system |
 |---|---|---|
-| 8 cores | 23 minutes (1,382 s) | 163 CPU-minutes |
-| the same machine confined to two cores (`taskset -c 0,1`) | 82 minutes (4,930 s) | 151 CPU-minutes |
+| 8 cores | 25 minutes (1,499 s) | 173 CPU-minutes |
+| the same machine confined to two cores (`taskset -c 0,1`), before the proofs | 82 minutes (4,930 s) | 151 CPU-minutes |
 
 The tools and their versions are listed in `tools/README.rst`.
 
