@@ -402,6 +402,32 @@ package pcs_pkg;
   } global_cfg_t;
   localparam int unsigned SlotSeqWidth = 16;
 
+  // bin map of a slot: coarse bins of 500 ps << coarse, and with zoom a window of fine bins of
+  // 62.5 ps << fine from the window start, all in units of 62.5 ps
+  localparam int unsigned FineTimeWidth = 3;
+  localparam int unsigned TimeWidth = BinIndexWidth + FineTimeWidth;
+  localparam int unsigned MapShiftWidth = 2;
+  localparam int unsigned CoarseBins = 4096;
+
+  typedef logic [FineTimeWidth-1:0] fine_time_t;
+  typedef logic [TimeWidth-1:0] evt_time_t;
+  typedef logic [MapShiftWidth-1:0] map_shift_t;
+
+  typedef struct packed {
+    evt_time_t  window;
+    map_shift_t fine;
+    logic       zoom;
+    map_shift_t coarse;
+  } bin_map_t;
+
+  localparam int unsigned BinMapWidth = $bits(bin_map_t);
+  localparam bin_map_t BinMapReset = '0;
+
+  // the window start as the map uses it, its low fine bits zero
+  function automatic evt_time_t map_window(bin_map_t map);
+    return map.window & ~((evt_time_t'(1) << map.fine) - 1'b1);
+  endfunction
+
   function automatic int unsigned hist_words(hist_len_e length);
     case (length)
       Len1024: return 256;

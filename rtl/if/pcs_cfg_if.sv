@@ -6,6 +6,8 @@ interface pcs_cfg_if #(
   // per-channel configuration that the next boundary applies, registered
   logic      [       NumChannels-1:0] next_enable;
   hist_len_e [       NumChannels-1:0] next_length;
+  // bin map of the next slot, from the map register without a commit
+  bin_map_t  [       NumChannels-1:0] next_map;
 
   // boundaries seen by the bank map
   logic      [       NumChannels-1:0] boundary;
@@ -29,6 +31,7 @@ interface pcs_cfg_if #(
   modport regs(
       output next_enable,
       output next_length,
+      output next_map,
       input boundary,
       output rotation_enable,
       output tte_enable,
@@ -49,6 +52,7 @@ interface pcs_cfg_if #(
   modport map(
       input next_enable,
       input next_length,
+      input next_map,
       output boundary,
       input rotation_enable,
       input gate_spares,

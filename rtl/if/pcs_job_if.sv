@@ -2,16 +2,17 @@ interface pcs_job_if;
   import pcs_pkg::*;
 
   // readout job, valid and ready
-  logic                    job_valid;
-  logic                    job_ready;
-  channel_id_t             job_channel;
-  bank_id_t                job_bank;
-  hist_len_e               job_length;
-  logic [SlotSeqWidth-1:0] job_seq;
+  logic                           job_valid;
+  logic                           job_ready;
+  channel_id_t                    job_channel;
+  bank_id_t                       job_bank;
+  hist_len_e                      job_length;
+  bin_map_t                       job_map;
+  logic        [SlotSeqWidth-1:0] job_seq;
 
   // bank read and cleared, its last clearing write visible
-  logic                    done;
-  bank_id_t                done_bank;
+  logic                           done;
+  bank_id_t                       done_bank;
 
   modport map(
       output job_valid,
@@ -19,6 +20,7 @@ interface pcs_job_if;
       output job_channel,
       output job_bank,
       output job_length,
+      output job_map,
       output job_seq,
       input done,
       input done_bank
@@ -30,6 +32,7 @@ interface pcs_job_if;
       input job_channel,
       input job_bank,
       input job_length,
+      input job_map,
       input job_seq,
       output done,
       output done_bank

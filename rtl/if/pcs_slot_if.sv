@@ -9,6 +9,7 @@ interface pcs_slot_if;
   logic      in_slot;
   logic      enable;
   hist_len_e length;
+  bin_map_t  bin_map;
   logic      bank_valid;
   bank_id_t  bank;
 
@@ -18,6 +19,7 @@ interface pcs_slot_if;
       input in_slot,
       input enable,
       input length,
+      input bin_map,
       input bank_valid,
       input bank
   );
@@ -28,6 +30,7 @@ interface pcs_slot_if;
       output in_slot,
       output enable,
       output length,
+      output bin_map,
       output bank_valid,
       output bank
   );
