@@ -70,7 +70,14 @@ Ports
    * - ``evt_bin_i``
      - in
      - ``NumChannels`` x 12
-     - bin index of the event, packed, channel c in bits ``12c+11:12c``
+     - bin index of the event (time in units of 500 ps), packed, channel c
+       in bits ``12c+11:12c``
+   * - ``evt_fine_i``
+     - in
+     - ``NumChannels`` x 3
+     - fine time of the event in units of 62.5 ps below ``evt_bin_i``,
+       packed, channel c in bits ``3c+2:3c``; ignored with the bin map at
+       its reset value
    * - ``slot_start_i``
      - in
      - ``NumChannels``
@@ -97,8 +104,8 @@ Ports
      - channel of the packet
    * - ``m_axis_tuser``
      - out
-     - 17
-     - slot sequence and invalid-point flag
+     - 37
+     - slot sequence, invalid-point flag and the slot's bin map
    * - ``psel_i``
      - in
      - 1
@@ -266,11 +273,12 @@ and is otherwise rejected and counted under the first reason that applies:
      - the slot has an accumulate bank (it is not dropped)
      - no bank (``CH_REJ_NOBANK``)
    * - 4
-     - ``evt_bin_i[c]`` is below the slot's length
+     - the event's bin under the slot's bin map (``evt_bin_i[c]`` with the
+       map at its reset value) is below the slot's length
      - range (``CH_REJ_RANGE``)
 
 Every accepted event increments ``CH_ACCEPTED`` and is counted exactly once:
-either in bin ``evt_bin_i[c]`` of its slot's histogram, which saturates at
+either in its bin (see Bin maps and zoom histograms) of its slot's histogram, which saturates at
 4,095, or, when the word that holds the bin is uncorrectable or poisoned, in
 ``CH_POISON_HITS``.
 
@@ -375,12 +383,30 @@ reference word ``1024c + w``:
      - 127:110
 
 The bins are the corrected data for clean and corrected words and the data
-bits as read for uncorrectable and poisoned words. ``m_axis_tid`` is the
-channel, ``m_axis_tuser[15:0]`` the slot sequence number on every beat, and
-``m_axis_tuser[16]`` the invalid-point flag, which is set on the last beat
-when any histogram or reference word of the packet was uncorrectable or
-poisoned, and is zero on every other beat. ``m_axis_tlast`` marks the last
-beat.
+bits as read for uncorrectable and poisoned words. In the fine region of a
+zoom histogram the reference bins and their state follow the rule of Bin maps
+and zoom histograms. ``m_axis_tid`` is the channel and ``m_axis_tlast``
+marks the last beat. ``m_axis_tuser`` carries:
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - bits
+   * - slot sequence number, every beat
+     - 15:0
+   * - invalid-point flag, set on the last beat when any histogram or
+       reference word of the packet was uncorrectable or poisoned, zero on
+       every other beat
+     - 16
+   * - coarse width k of the slot's bin map, every beat
+     - 18:17
+   * - zoom z, every beat
+     - 19
+   * - fine width f, every beat
+     - 21:20
+   * - window start W with its low f bits zero, every beat
+     - 36:22
 
 The stream follows AXI4-Stream: once ``m_axis_tvalid`` is high it stays high
 and all other outputs stay stable until a cycle with ``m_axis_tready`` high.
@@ -400,6 +426,119 @@ in the packet with its old or its new value.
 After the packet, the bank is cleared (all 1,024 words, also those beyond the
 slot's length). Only then is it "read out and cleared", which a later
 boundary needs to reuse it.
+
+Bin maps and zoom histograms
+----------------------------
+
+Every slot has a bin map, which decides the bin that an event takes. The
+map lets a histogram use wider bins, so that fewer words cover the whole
+range, and lets it give part of its bins to a window of narrow bins around a
+target. With the map at its reset value (all fields zero) an event's bin is
+``evt_bin_i[c]`` and ``evt_fine_i[c]`` is ignored, so the block behaves as
+described in the sections above.
+
+An event's time is the 15-bit value t = {``evt_bin_i[c]``,
+``evt_fine_i[c]``} in units of 62.5 ps. The map has four fields:
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - values
+     - meaning
+   * - coarse width k
+     - 0 to 3
+     - coarse bins of 500 ps x 2^k; the coarse bin of t is
+       ``evt_bin_i[c] >> k``
+   * - zoom z
+     - 0 or 1
+     - a fine region follows the coarse region
+   * - fine width f
+     - 0 to 3
+     - fine bins of 62.5 ps x 2^f
+   * - window start W
+     - 0 to 32,767
+     - start of the fine region in units of 62.5 ps, with its low f bits
+       taken as zero
+
+For a slot of length L bins the map gives B = 4,096 >> k coarse bins and,
+with zoom on, F = L - B fine bins when L > B and none otherwise. The event's
+bin is:
+
+* B + ((t - W) >> f), when z is 1, t >= W and (t - W) >> f < F;
+* the coarse bin ``evt_bin_i[c] >> k`` in every other case.
+
+The bin then takes the place of ``evt_bin_i[c]`` in acceptance condition 4,
+so an event whose bin is not below L is rejected for range, and in the
+counting of an accepted event. Bins 0 to B - 1 (or to L - 1 when B >= L)
+form the coarse region and bins B to L - 1 the fine region. Because W is a
+multiple of 2^f and every coarse edge a multiple of 2^(k+3), every fine bin
+lies inside one coarse bin. Coarse bins that the window overlaps get no
+events from inside it. A fine region may reach past t = 32,767, and its bins
+there stay empty. Examples:
+
+.. list-table::
+   :header-rows: 1
+
+   * - L
+     - k
+     - z
+     - f
+     - histogram
+   * - 4,096
+     - 1
+     - 1
+     - 0
+     - 2,048 bins of 1 ns over the range and 2,048 bins of 62.5 ps over a
+       128-ns window from W
+   * - 1,024
+     - 2
+     - 0
+     - any
+     - 1,024 bins of 2 ns over the whole range
+   * - 1,024
+     - 0
+     - 1
+     - any
+     - B = 4,096 >= L, so no fine region; bins 0 to 1,023 of 500 ps and
+       every later event rejected for range
+
+The map is written in ``CH_BIN_MAP[c]``, one register per channel, so that
+one write changes all four fields together. The low f bits of the window
+field are stored as zero. The register is not a shadow register: a write
+that completes in cycle c is in force for every boundary of channel c whose
+slot start is in cycle ``c + 1`` or later, and for none before, without a
+commit. ``COMMIT`` neither takes nor needs it, and a write to it commits no
+other register. ``CH_ACTIVE_MAP[c]`` shows the map of the channel's current
+slot. The event in a boundary cycle is mapped with the new slot's map. Reset
+sets both registers to zero.
+
+Every beat of a packet carries the map that its slot was accumulated with in
+``m_axis_tuser[36:17]`` (see Readout stream), as the packet's length is the
+slot's length.
+
+The reference store holds a channel's reference in the coarse layout:
+reference word ``1024c + w`` holds the reference bins of coarse bins 4w to
+4w + 3, so a change of k needs a new reference, which software loads before
+it writes the map. The beat of word w in the coarse region (4w < B, or every
+word with zoom off or F = 0) carries reference word ``1024c + w`` as without
+a map. The beat of a word in the fine region carries, for each of its four
+fine bins, the reference bin of the coarse bin that contains the start of
+the fine bin. Fine bin ``j = b - B`` of histogram bin b starts at time
+``s = W + j * 2^f``, and its reference bin is lane ``(s >> (k + 3)) mod 4``
+of reference word ``1024c + (s >> (k + 5))``. A fine bin that starts at or
+past the end of the range (s >= 32,768) has reference bin zero. The four
+fine bins of one word lie in one or two reference words, so the readout
+reads one or two reference words for a fine beat, and none when all four fine
+bins start past the end of the range. The reference word state of a fine
+beat is the highest state code of the reference words read for it (clean 0,
+corrected 1, uncorrectable 2, poisoned 3), and clean when none was read.
+Every reference word read for a beat is decoded and logged as described under
+Readout stream, so one corrupted reference word can be logged once for each
+beat that reads it. With ``m_axis_tready`` held high the engine sends one beat
+per cycle wherever a beat needs at most one reference read. A beat that
+needs two reads can add one cycle, because the readout reads at most one
+reference word per cycle.
 
 Bank rotation
 -------------
@@ -915,6 +1054,18 @@ it has ``NumBanks / 2`` words. ``BOOT_RETIRED1`` exists in every build.
      - 0
      - row-repair table of bank 2k in [15:0] and bank 2k+1 in [31:16],
        entry 0 of each bank in its lower byte, format below
+   * - 0x900 + 4c
+     - ``CH_BIN_MAP[c]``
+     - RW
+     - 0
+     - bin map of channel c, in force from its next boundary without a
+       commit: [1:0] coarse width k, [4] zoom, [9:8] fine width f,
+       [30:16] window start W, whose low f bits are stored as zero
+   * - 0x940 + 4c
+     - ``CH_ACTIVE_MAP[c]``
+     - RO
+     - 0
+     - bin map of channel c's current slot, fields as in ``CH_BIN_MAP``
 
 Bank roles in ``BANK_STATE.role``: 0 accumulate, 1 readout, 2 testing,
 3 ready, 4 retired. ``BANK_STATE.owner`` is meaningful for accumulate and
@@ -1906,6 +2057,9 @@ Collisions
    * - boundary and commit
      - the commit is seen if it completed at least one cycle before the slot
        start
+   * - boundary and ``CH_BIN_MAP`` write
+     - the write is in force for the slot if it completed at least one cycle
+       before the slot start, and for the next slot otherwise
    * - boundary and exchange of a bank of that channel
      - no exchange in that cycle, the bank stays armed
    * - overrun and armed exchange
