@@ -510,7 +510,9 @@ that completes in cycle c is in force for every boundary of channel c whose
 slot start is in cycle ``c + 1`` or later, and for none before, without a
 commit. ``COMMIT`` neither takes nor needs it, and a write to it commits no
 other register. ``CH_ACTIVE_MAP[c]`` shows the map of the channel's current
-slot. The event in a boundary cycle is mapped with the new slot's map. Reset
+slot: a read that completes in cycle r shows the map of the latest slot whose
+slot start is in cycle r - 3 or earlier, and a slot start in cycles r - 2 to r
+may or may not be shown yet. The event in a boundary cycle is mapped with the new slot's map. Reset
 sets both registers to zero.
 
 Every beat of a packet carries the map that its slot was accumulated with in
