@@ -7,7 +7,8 @@ added three cases (SR-1 to SR-3). The change to two bank tests in flight with
 retention pauses was reviewed the same way before its RTL was merged, and
 added TR-1 to TR-6. The transparent-test campaign added TR-7, and the review
 of the changes after the first release candidate added RR-1 and TR-8, and the
-review of power gating of idle spares added PG-1 to PG-5. Each row gives the failing case,
+review of power gating of idle spares added PG-1 to PG-5, and the review of
+zoom histograms added ZM-1 to ZM-4. Each row gives the failing case,
 its severity, the fix, and the test or run that covers it. A covering test
 marked "not in the suite" is planned and does not exist yet.
 
@@ -334,3 +335,55 @@ marked "not in the suite" is planned and does not exist yet.
      - ``pwr_pg5_pace`` (register at its largest, scaled slots),
        ``pwr_pace_long`` (200 us slots), ``make rotation-period`` (gated
        runs at 200 us and 1 ms slots with the register at its largest)
+   * - ZM-1
+     - The two map stages delay every bank read by two cycles while the
+       boundary stays put, so the events of the last two cycles of a slot
+       read the old accumulate bank after the role table has made it a
+       readout bank. With only its write port kept on the engine, those
+       reads return undefined data: two events lost, a word overwritten or
+       poisoned, a false uncorrectable alarm and an invalid packet at every
+       loaded boundary.
+     - serious
+     - While a bank drains, the router keeps both of its ports on the
+       accumulate engine, and the drain ends only after the engine's last
+       read and last write tagged with that bank are done. The engine's
+       drain delay covers the two map stages.
+     - ``zoom_zm1`` (full-rate same-word bursts in the last cycles of every
+       slot, with the reset map and with zoom on), ``accum``, the router
+       checker (no engine but the owner's accumulate engine reaches a
+       draining bank), the drain proof and the accumulate pipeline's Murphi
+       model with the map stages
+   * - ZM-2
+     - A fine region that addressed the reference store by word index needs
+       a new reference for every packet when the window moves every slot, at
+       a moment software cannot see, and 16 channels would need about 39% of
+       a 200-us slot in APB writes. Otherwise the fine bins come with the
+       reference of another interval and no invalid flag.
+     - serious
+     - The reference store holds the coarse layout, and a fine bin's
+       reference bin is the coarse reference bin that contains its start,
+       taken from the job's map, with one or two reference reads per fine
+       word.
+     - ``zoom_zm2`` (closed loop moving the window every slot under random
+       backpressure, every fine beat's reference bins checked by the model,
+       longest reference read wait measured), ``readout``,
+       ``model_selftest``
+   * - ZM-3
+     - With the window committed through the ordinary commit, a host that
+       moves the window every slot also commits whatever half-written shadow
+       values another agent has staged, such as a march program in the
+       middle of an update, which fails every bank and retires the spares.
+     - serious
+     - The bin map is one per-channel register outside the commit mask that
+       is in force from the channel's next boundary when written.
+     - ``zoom_zm3`` (window writes every slot with a staged march program
+       and length change that take effect only at their own commit), the
+       register tests of ``CH_BIN_MAP``
+   * - ZM-4
+     - A window start not aligned to the fine width makes fine bins straddle
+       coarse edges, so coarse totals near the target cannot be rebuilt from
+       the fine bins.
+     - serious
+     - The low f bits of the window start are stored as zero.
+     - ``zoom_map`` (unaligned window starts at every f, checked against the
+       model), ``model_selftest``, the map-stage proof
