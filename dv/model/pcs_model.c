@@ -182,6 +182,8 @@ static void power_observe_read(int reg, unsigned index, unsigned value, long lon
 static int power_packet_suspect(const slot_t *slot, long long cycle);
 static void power_judge_snapshot(const unsigned *last, const unsigned *now, long long first_cycle, long long cycle);
 static unsigned power_active_ctrl(void);
+static int cam_free_bounds(long long cycle, int *least, int *most);
+static int power_cam_touched(void);
 static int error_count;
 static char first_error[512];
 
@@ -1906,13 +1908,19 @@ static unsigned expected_read(int reg, unsigned index, unsigned addr, long long 
     /* boot can leave entries in the CAM, in an order the specification leaves free */
     case REG_CAM_ENTRY:
       *value = PCS_CAM_ENTRY_RESET;
-      return model.cam_open || pcs_boot_cam_touched() ? 0u : 0xFFFFFFFFu;
-    case REG_CAM_STATUS:
-      *value = PCS_CAM_ENTRIES - (unsigned)pcs_boot_value(BOOT_CAM_USED);
+      return model.cam_open || pcs_boot_cam_touched() || power_cam_touched() ? 0u : 0xFFFFFFFFu;
+    /* a retirement frees the bank's entries, so the count is a range until the retirement is seen */
+    case REG_CAM_STATUS: {
+      int least;
+      int most;
       if (model.cam_open || (pcs_boot_cam_touched() && init_finished(cycle) != 1)) {
+        *value = 0;
         return 0u;
       }
-      return 0xFFFFFFFFu;
+      cam_free_bounds(cycle, &least, &most);
+      *value = (unsigned)least;
+      return least == most ? 0xFFFFFFFFu : 0u;
+    }
     /* the boot registers hold their final values from boot done on */
     case REG_BOOT_STATUS:
       if (init_finished(cycle) == 1) {
@@ -2002,6 +2010,16 @@ int pcs_model_apb(int write, int addr, int wdata, int strb, int rdata, int slver
     if (((unsigned)rdata & mask) != (value & mask)) {
       pcs_model_fail("%lld: APB read of %s at 0x%03x returned 0x%08x, expected 0x%08x (checked bits 0x%08x)",
                      cycle, register_name(reg), address, (unsigned)rdata, value & mask, mask);
+    }
+    if (reg == REG_CAM_STATUS && mask == 0u && !model.cam_open &&
+        !(pcs_boot_cam_touched() && init_finished(cycle) != 1)) {
+      int least;
+      int most;
+      cam_free_bounds(cycle, &least, &most);
+      if ((unsigned)rdata > (unsigned)most || (unsigned)rdata < (unsigned)least) {
+        pcs_model_fail("%lld: APB read of CAM_STATUS returned 0x%08x, expected %d to %d free entries", cycle,
+                       (unsigned)rdata, least, most);
+      }
     }
     if (reg == REG_CH_STATE) {
       slot_t *open = model.channel[index].open;
@@ -2647,6 +2665,7 @@ typedef struct {
   int fault_count;
   unsigned char repaired[MARCH_WORDS];
   int repairs;
+  int cam_taken;
 } power_bank_t;
 
 typedef struct {
@@ -3214,13 +3233,62 @@ static int wake_predict(int bank, long long least_idle, long long most_idle, int
   return first;
 }
 
-static int cam_free_entries(void) {
-  int used = pcs_boot_value(BOOT_CAM_USED);
+/* entries a bank holds: those that boot left for it and those of its wake checks */
+static int cam_held(int bank) {
+  int count = power.bank[bank].repairs;
+  int index;
+  for (index = 0; pcs_boot_cam(index) >= 0; index++) {
+    count += pcs_boot_cam(index) / MARCH_WORDS == bank;
+  }
+  return count;
+}
+
+/* every retirement frees the bank's entries, a retirement for a power error too, within four cycles of
+   its report: 1 freed, 0 held, -1 either. A bank with a power error or an expected retirement may be
+   retired before a snapshot shows it */
+static int cam_freed(int bank, long long cycle) {
+  const power_bank_t *state = &power.bank[bank];
+  if (state->retired_seen >= 0 && cycle > state->retired_seen + PWR_READ_SLACK) {
+    return 1;
+  }
+  if (state->retired_seen >= 0 || state->error != 0 || state->retire_expected) {
+    return -1;
+  }
+  return 0;
+}
+
+static int cam_free_bounds(long long cycle, int *least, int *most) {
+  int bank;
+  *least = (int)PCS_CAM_ENTRIES;
+  *most = (int)PCS_CAM_ENTRIES;
+  for (bank = 0; bank < power.banks; bank++) {
+    int held = cam_held(bank);
+    int freed = cam_freed(bank, cycle);
+    if (freed != 1) {
+      *least -= held;
+    }
+    if (freed == 0) {
+      *most -= held;
+    }
+  }
+  return *least == *most;
+}
+
+static int power_cam_touched(void) {
   int bank;
   for (bank = 0; bank < power.banks; bank++) {
-    used += power.bank[bank].repairs;
+    if (power.bank[bank].repairs > 0 || power.bank[bank].cam_taken) {
+      return 1;
+    }
   }
-  return (int)PCS_CAM_ENTRIES - used;
+  return 0;
+}
+
+static int cam_free_entries(void) {
+  int least;
+  int most;
+  cam_free_bounds(power.now, &least, &most);
+  return least;
 }
 
 /* a failed wake check goes to the allocator: its words to the CAM and a retest with the program in
@@ -3247,6 +3315,7 @@ static void wake_failed(int bank, long long cycle, int certain) {
     state->wake_outcome = 2;
     return;
   }
+  state->cam_taken = 1;
   for (index = 0; index < total; index++) {
     state->repaired[words[index]] = 1;
     state->repairs++;
@@ -4874,6 +4943,41 @@ static int pst_wake(void) {
   pst_states[9] = pst_state(PCS_ROLE_READY, 0, 1);
   pst_snapshot(26000);
   failures += pst_expect("wake check passed, expected to fail", 1);
+
+  /* the same repair, then a spurious rise on bank 9 under its retest: the retirement for the power
+     error frees the entry, which is in use before, may be free until the retirement is seen, and is
+     free after it */
+  pst_start(10);
+  pcs_model_report_clear();
+  pcs_model_clear_errors();
+  model.verbose = -1;
+  pcs_model_power_fault(9, MARCH_FAULT_RETENTION, 700, 3, 700, 3, 0, 0, 5000);
+  pst_pin(9, 1, 1, 0, 3300);
+  pst_pin(9, 1, 1, 1, 3320);
+  pst_read(PCS_ROT_STATUS_OFFSET, pst_rot(1, 1, 1, 9), 23300);
+  pst_pin(9, 0, 1, 1, 23305);
+  pst_pin(9, 0, 1, 0, 23320);
+  pst_read(PCS_CAM_STATUS_OFFSET, PCS_CAM_ENTRIES - 1, 23400);
+  failures += pst_check(pcs_model_errors() != 0, __LINE__);
+  pst_read(PCS_CAM_STATUS_OFFSET, PCS_CAM_ENTRIES, 23410);
+  failures += pst_check(pcs_model_errors() != 1, __LINE__);
+  pst_states[9] = pst_state(PCS_ROLE_TESTING, 0, 1) | 1u << PCS_BANK_STATE_UNDER_TEST_SHIFT;
+  pst_snapshot(23500);
+  pst_pin(9, 0, 1, 1, 24000);
+  pst_read(PCS_CAM_STATUS_OFFSET, PCS_CAM_ENTRIES, 24100);
+  pst_read(PCS_CAM_STATUS_OFFSET, PCS_CAM_ENTRIES - 1, 24110);
+  failures += pst_check(pcs_model_errors() != 1, __LINE__);
+  pst_states[9] = pst_state(PCS_ROLE_RETIRED, 0, 1);
+  pst_snapshot(30000);
+  pst_read(PCS_CAM_STATUS_OFFSET, PCS_CAM_ENTRIES, 30100);
+  failures += pst_check(pcs_model_errors() != 1, __LINE__);
+  pst_read(PCS_CAM_STATUS_OFFSET, PCS_CAM_ENTRIES - 1, 30110);
+  failures += pst_check(pcs_model_errors() != 2, __LINE__);
+  failures += pst_check(!pcs_model_report_take((int)PCS_CLASS_POWER, 9, 0, 3) ||
+              !pcs_model_report_take((int)PCS_CLASS_RETIRE, 9, 0, 0), __LINE__);
+  pcs_model_clear_errors();
+  power.violations = 0;
+  model.verbose = 0;
 
   /* a flip during retention of a word in spare row 0, which holds row 4 of bank 8 */
   pst_start(1);
