@@ -3,7 +3,19 @@
 #   equiv.sh BUILD_DIR GOLD_ROOT GATE_ROOT TOP [NAME=VALUE...] [BOX_MODULE...] -- FILE_LIST...
 # a BOX_MODULE is kept as a black box on both sides and compared at its pins
 # exit 0 proved equal, 1 proved different, any other value no answer or no run
+# equiv.sh --libs prints the library files that it reads, relative to FLOW_HOME
 set -uo pipefail
+
+libs=(
+  platforms/asap7/lib/NLDM/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz
+  platforms/asap7/lib/NLDM/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
+  platforms/asap7/lib/NLDM/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
+)
+if [ "${1:-}" = --libs ]; then
+  printf '%s\n' "${libs[@]}"
+  exit 0
+fi
+
 build=$(realpath -m "$1")/equiv
 gold_root=$2
 gate_root=$3
@@ -45,7 +57,11 @@ mkdir -p "$build/in"
 : >"$log"
 [ "${#lists[@]}" -gt 0 ] || { echo "no file list" >>"$log"; finish 3; }
 [ -n "${FLOW_HOME:-}" ] || { echo "FLOW_HOME is not set" >>"$log"; finish 3; }
-lib_dir=$FLOW_HOME/platforms/asap7/lib/NLDM
+lib_args=()
+for lib in "${libs[@]}"; do
+  [ -f "$FLOW_HOME/$lib" ] || { echo "no library $lib in FLOW_HOME ($FLOW_HOME)" >>"$log"; finish 3; }
+  lib_args+=(--lib "$FLOW_HOME/$lib")
+done
 
 # references of both sides, each read from its own root
 for side in gold gate; do
@@ -78,10 +94,7 @@ echo "changed: ${changed[*]:-none}" >>"$log"
 # the library only satisfies the mapper and leaves no cell in the dump
 echo "# generic gates of gate" >>"$log"
 (cd "$gate_root" && gatesyn --top "$top" "${params[@]}" "${boxes[@]}" \
-  --lib "$lib_dir/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz" \
-  --lib "$lib_dir/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz" \
-  --lib "$lib_dir/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib" \
-  --block --same-polarity --threads 1 --stop-after blast --dump "blast=$build/in/net.gates.v" \
+  "${lib_args[@]}" --block --same-polarity --threads 1 --stop-after blast --dump "blast=$build/in/net.gates.v" \
   "${lists[@]}") >>"$log" 2>&1 || finish 3
 [ -s "$build/in/net.gates.v" ] || { echo "no generic gates written" >>"$log"; finish 3; }
 
