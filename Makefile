@@ -165,10 +165,31 @@ ci-checks:
 	$(MAKE) campaign-tte-ci JOBS=$(CHECK_JOBS) || status=1; \
 	echo $$status >$(BUILD)/ci-checks.status
 
+# everything that CI takes from the machine: the commands that its steps call, Python 3.9 or
+# later for the runners, and the flow's files under FLOW_HOME; every missing item is named
+# TOOLS_TO_INSTALL leaves out commands that .ci/run installs after this check
+CI_TOOLS := make bash gcc g++ perl python3 taskset timeout cmp realpath sed grep \
+  verilator verilator_coverage slang sby yosys yosys-abc yosys-smtbmc bitwuzla eqy verible-verilog-format
+TOOLS_TO_INSTALL ?=
+
 tools-check:
-	@for tool in verilator slang python3 sby yosys $(PRODUCT_TOOLS); do \
-	  command -v $$tool >/dev/null || { echo "$$tool is not on PATH"; exit 1; }; \
-	done
+	@missing=0; \
+	for tool in $(filter-out $(TOOLS_TO_INSTALL),$(CI_TOOLS) $(PRODUCT_TOOLS)); do \
+	  command -v $$tool >/dev/null || { echo "missing: $$tool is not on PATH"; missing=$$((missing + 1)); }; \
+	done; \
+	if command -v python3 >/dev/null && ! python3 -c 'import sys; sys.exit(sys.version_info < (3, 9))'; then \
+	  echo "missing: python3 is $$(python3 --version 2>&1), the runners need 3.9 or later"; missing=$$((missing + 1)); \
+	fi; \
+	if [ -z "$${FLOW_HOME:-}" ]; then \
+	  echo "missing: FLOW_HOME is not set, it must name the OpenROAD flow scripts' flow folder"; missing=$$((missing + 1)); \
+	else \
+	  for file in $(PRODUCT_FLOW_FILES); do \
+	    [ -f "$$FLOW_HOME/$$file" ] || { echo "missing: $$file in FLOW_HOME ($$FLOW_HOME)"; missing=$$((missing + 1)); }; \
+	  done; \
+	fi; \
+	[ -n "$(strip $(PRODUCT_FLOW_FILES))" ] || { echo "missing: no list of the flow's files"; missing=$$((missing + 1)); }; \
+	if [ $$missing -ne 0 ]; then echo "tools-check: $$missing missing, CI cannot run here"; exit 1; fi; \
+	echo "tools-check: every command and file that CI takes from the machine is here (FLOW_HOME $$FLOW_HOME)"
 
 versions:
 	@verilator --version; slang --version; echo "verible-verilog-format $$(verible-verilog-format --version | head -2 | tr "\t\n" "  ")"; rumur --version 2>&1 | head -1
