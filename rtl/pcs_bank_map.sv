@@ -71,6 +71,7 @@ module pcs_bank_map
   logic [NumChannels-1:0] in_slot_q;
   logic [NumChannels-1:0] enable_q;
   hist_len_e [NumChannels-1:0] length_q;
+  bin_map_t [NumChannels-1:0] map_q;
   slot_seq_t [NumChannels-1:0] seq_q;
   overrun_count_t [NumChannels-1:0] overruns_q;
   logic [NumChannels-1:0] accum_valid_q;
@@ -196,6 +197,7 @@ module pcs_bank_map
   logic [NumChannels-1:0] ctx_in_slot;
   logic [NumChannels-1:0] ctx_enable;
   hist_len_e [NumChannels-1:0] ctx_length;
+  bin_map_t [NumChannels-1:0] ctx_map;
   logic [NumChannels-1:0] ctx_bank_valid;
   bank_id_t [NumChannels-1:0] ctx_bank;
 
@@ -205,6 +207,7 @@ module pcs_bank_map
     assign slot[channel].in_slot = ctx_in_slot[channel];
     assign slot[channel].enable = ctx_enable[channel];
     assign slot[channel].length = ctx_length[channel];
+    assign slot[channel].bin_map = ctx_map[channel];
     assign slot[channel].bank_valid = ctx_bank_valid[channel];
     assign slot[channel].bank = ctx_bank[channel];
   end
@@ -442,6 +445,7 @@ module pcs_bank_map
       .drained_i          (drained),
       .next_enable_i      (cfg.next_enable),
       .next_length_i      (cfg.next_length),
+      .next_map_i         (cfg.next_map),
       .done_i             (job.done),
       .done_bank_i        (job.done_bank),
       .init_i             (init_rise),
@@ -456,6 +460,7 @@ module pcs_bank_map
       .ctx_in_slot_o      (ctx_in_slot),
       .ctx_enable_o       (ctx_enable),
       .ctx_length_o       (ctx_length),
+      .ctx_map_o          (ctx_map),
       .ctx_bank_valid_o   (ctx_bank_valid),
       .ctx_bank_o         (ctx_bank),
       .seal_o             (seal),
@@ -469,6 +474,7 @@ module pcs_bank_map
       .in_slot_o          (in_slot_q),
       .enable_o           (enable_q),
       .length_o           (length_q),
+      .map_o              (map_q),
       .seq_o              (seq_q),
       .overruns_o         (overruns_q),
       .accum_valid_o      (accum_valid_q),
@@ -495,6 +501,7 @@ module pcs_bank_map
       .seal_i            (seal),
       .seal_bank_i       (accum_bank_q),
       .seal_length_i     (length_q),
+      .seal_map_i        (map_q),
       .seal_seq_i        (seq_q),
       .draining_i        (draining_q),
       .job_valid_o       (job.job_valid),
@@ -502,6 +509,7 @@ module pcs_bank_map
       .job_channel_o     (job.job_channel),
       .job_bank_o        (job.job_bank),
       .job_length_o      (job.job_length),
+      .job_map_o         (job.job_map),
       .job_seq_o         (job.job_seq),
       .order_overflow_o  (job_order_overflow),
       .channel_overflow_o(job_channel_overflow)
@@ -598,6 +606,7 @@ module pcs_bank_map
   assign role.in_slot = in_slot_q;
   assign role.enable = enable_q;
   assign role.length = length_q;
+  assign role.bin_map = map_q;
   assign role.accum_valid = accum_valid_q;
   assign role.accum_bank = accum_bank_q;
   assign role.slot_seq = seq_q;

@@ -9,6 +9,7 @@ module pcs_bank_map_jobs
     input  logic        [ NumChannels-1:0]                   seal_i,
     input  bank_id_t    [ NumChannels-1:0]                   seal_bank_i,
     input  hist_len_e   [ NumChannels-1:0]                   seal_length_i,
+    input  bin_map_t    [ NumChannels-1:0]                   seal_map_i,
     input  logic        [ NumChannels-1:0][SlotSeqWidth-1:0] seal_seq_i,
     input  logic        [    NumBanks-1:0]                   draining_i,
     output logic                                             job_valid_o,
@@ -16,6 +17,7 @@ module pcs_bank_map_jobs
     output channel_id_t                                      job_channel_o,
     output bank_id_t                                         job_bank_o,
     output hist_len_e                                        job_length_o,
+    output bin_map_t                                         job_map_o,
     output logic        [SlotSeqWidth-1:0]                   job_seq_o,
     output logic                                             order_overflow_o,
     output logic        [ NumChannels-1:0]                   channel_overflow_o
@@ -30,6 +32,7 @@ module pcs_bank_map_jobs
   typedef struct packed {
     bank_id_t                bank;
     hist_len_e               length;
+    bin_map_t                map;
     logic [SlotSeqWidth-1:0] seq;
   } job_entry_t;
 
@@ -82,6 +85,7 @@ module pcs_bank_map_jobs
 
     assign entry.bank   = seal_bank_i[channel];
     assign entry.length = seal_length_i[channel];
+    assign entry.map    = seal_map_i[channel];
     assign entry.seq    = seal_seq_i[channel];
 
     pcs_fifo #(
@@ -174,6 +178,7 @@ module pcs_bank_map_jobs
   assign job_channel_o = job_channel_q;
   assign job_bank_o = job_entry_q.bank;
   assign job_length_o = job_entry_q.length;
+  assign job_map_o = job_entry_q.map;
   assign job_seq_o = job_entry_q.seq;
 
   assign order_overflow_o = order_full && (|seal_i) && !order_pop;

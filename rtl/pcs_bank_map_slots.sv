@@ -10,6 +10,7 @@ module pcs_bank_map_slots
     input  logic        [NumChannels-1:0]                   drained_i,
     input  logic        [NumChannels-1:0]                   next_enable_i,
     input  hist_len_e   [NumChannels-1:0]                   next_length_i,
+    input  bin_map_t    [NumChannels-1:0]                   next_map_i,
     input  logic                                            done_i,
     input  bank_id_t                                        done_bank_i,
     input  logic                                            init_i,
@@ -24,6 +25,7 @@ module pcs_bank_map_slots
     output logic        [NumChannels-1:0]                   ctx_in_slot_o,
     output logic        [NumChannels-1:0]                   ctx_enable_o,
     output hist_len_e   [NumChannels-1:0]                   ctx_length_o,
+    output bin_map_t    [NumChannels-1:0]                   ctx_map_o,
     output logic        [NumChannels-1:0]                   ctx_bank_valid_o,
     output bank_id_t    [NumChannels-1:0]                   ctx_bank_o,
     output logic        [NumChannels-1:0]                   seal_o,
@@ -37,6 +39,7 @@ module pcs_bank_map_slots
     output logic        [NumChannels-1:0]                   in_slot_o,
     output logic        [NumChannels-1:0]                   enable_o,
     output hist_len_e   [NumChannels-1:0]                   length_o,
+    output bin_map_t    [NumChannels-1:0]                   map_o,
     output logic        [NumChannels-1:0][SlotSeqWidth-1:0] seq_o,
     output logic        [NumChannels-1:0][            31:0] overruns_o,
     output logic        [NumChannels-1:0]                   accum_valid_o,
@@ -74,6 +77,8 @@ module pcs_bank_map_slots
   logic [NumChannels-1:0] enable_d;
   hist_len_e [NumChannels-1:0] length_q;
   hist_len_e [NumChannels-1:0] length_d;
+  bin_map_t [NumChannels-1:0] map_q;
+  bin_map_t [NumChannels-1:0] map_d;
   slot_seq_t [NumChannels-1:0] seq_q;
   slot_seq_t [NumChannels-1:0] seq_d;
   overrun_count_t [NumChannels-1:0] overruns_q;
@@ -129,6 +134,7 @@ module pcs_bank_map_slots
     assign ctx_in_slot_o[channel] = boundary_i[channel] || in_slot_q[channel];
     assign ctx_enable_o[channel] = boundary_i[channel] ? next_enable_i[channel] : enable_q[channel];
     assign ctx_length_o[channel] = boundary_i[channel] ? next_length_i[channel] : length_q[channel];
+    assign ctx_map_o[channel] = boundary_i[channel] ? next_map_i[channel] : map_q[channel];
     assign ctx_bank_valid_o[channel] = boundary_i[channel] ? next_valid_q[channel]
         : accum_valid_q[channel];
     assign ctx_bank_o[channel] = boundary_i[channel] ? next_bank_q[channel] : accum_bank_q[channel];
@@ -175,6 +181,7 @@ module pcs_bank_map_slots
       in_slot_d[channel] = in_slot_q[channel];
       enable_d[channel] = enable_q[channel];
       length_d[channel] = length_q[channel];
+      map_d[channel] = map_q[channel];
       seq_d[channel] = seq_q[channel];
       overruns_d[channel] = overruns_q[channel];
       accum_valid_d[channel] = accum_valid_q[channel];
@@ -191,6 +198,7 @@ module pcs_bank_map_slots
         in_slot_d[channel] = 1'b1;
         enable_d[channel] = next_enable_i[channel];
         length_d[channel] = next_length_i[channel];
+        map_d[channel] = next_map_i[channel];
         seq_d[channel] = in_slot_q[channel] ? seq_q[channel] + 1'b1 : '0;
         drain_wait_d[channel] = !drained_now[channel];
         drain_pending_d[channel] = seal[channel] && !drained_now[channel];
@@ -279,6 +287,7 @@ module pcs_bank_map_slots
         oldest_q[channel] <= bank_id_t'(2 * channel + 1);
         next_bank_q[channel] <= bank_id_t'(2 * channel);
         length_q[channel] <= Len1024;
+        map_q[channel] <= BinMapReset;
       end
       live_q <= '1;
       in_slot_q <= '0;
@@ -299,6 +308,7 @@ module pcs_bank_map_slots
       in_slot_q <= in_slot_d;
       enable_q <= enable_d;
       length_q <= length_d;
+      map_q <= map_d;
       seq_q <= seq_d;
       overruns_q <= overruns_d;
       accum_valid_q <= accum_valid_d;
@@ -323,6 +333,7 @@ module pcs_bank_map_slots
   assign in_slot_o = in_slot_q;
   assign enable_o = enable_q;
   assign length_o = length_q;
+  assign map_o = map_q;
   assign seq_o = seq_q;
   assign overruns_o = overruns_q;
   assign accum_valid_o = accum_valid_q;

@@ -47,6 +47,7 @@ module tb_bank_map #(
     int          channel;
     int          bank;
     hist_len_e   length;
+    bin_map_t    map;
     int unsigned seq;
   } job_t;
 
@@ -162,6 +163,7 @@ module tb_bank_map #(
   logic [NumChannels-1:0] drained;
   logic [NumChannels-1:0] next_enable;
   hist_len_e [NumChannels-1:0] next_length;
+  bin_map_t [NumChannels-1:0] next_map;
   logic rotation_enable;
   logic job_ready;
   logic job_done;
@@ -191,6 +193,7 @@ module tb_bank_map #(
   logic [NumChannels-1:0] ctx_in_slot;
   logic [NumChannels-1:0] ctx_enable;
   hist_len_e [NumChannels-1:0] ctx_length;
+  bin_map_t [NumChannels-1:0] ctx_map;
   logic [NumChannels-1:0] ctx_bank_valid;
   bank_id_t [NumChannels-1:0] ctx_bank;
 
@@ -200,12 +203,14 @@ module tb_bank_map #(
     assign ctx_in_slot[channel] = slot_bus[channel].in_slot;
     assign ctx_enable[channel] = slot_bus[channel].enable;
     assign ctx_length[channel] = slot_bus[channel].length;
+    assign ctx_map[channel] = slot_bus[channel].bin_map;
     assign ctx_bank_valid[channel] = slot_bus[channel].bank_valid;
     assign ctx_bank[channel] = slot_bus[channel].bank;
   end
 
   assign cfg_bus.next_enable = next_enable;
   assign cfg_bus.next_length = next_length;
+  assign cfg_bus.next_map = next_map;
   assign cfg_bus.rotation_enable = rotation_enable;
   assign cfg_bus.tte_enable = 1'b0;
   assign cfg_bus.scrub_enable = 1'b0;
@@ -243,6 +248,7 @@ module tb_bank_map #(
   bit m_in_slot[NumChannels];
   bit m_enable[NumChannels];
   hist_len_e m_length[NumChannels];
+  bin_map_t m_map[NumChannels];
   int unsigned m_seq[NumChannels];
   int m_accum[NumChannels];
   int m_readout[NumChannels][$];
@@ -376,6 +382,7 @@ module tb_bank_map #(
   int unsigned cov_engine_retests[NumSpares];
   int unsigned take_wait;
   int unsigned cov_length_change;
+  int unsigned cov_map_change;
   int unsigned cov_enable_commit;
   int unsigned cov_disable_commit;
   int unsigned cov_disabled_stalled;
@@ -537,6 +544,7 @@ module tb_bank_map #(
       m_in_slot[channel] = 0;
       m_enable[channel] = 0;
       m_length[channel] = Len1024;
+      m_map[channel] = BinMapReset;
       m_seq[channel] = 0;
       m_accum[channel] = 2 * channel;
       m_readout[channel].delete();
@@ -782,17 +790,20 @@ module tb_bank_map #(
       if (role_bus.in_slot[channel] != m_in_slot[channel]
           || role_bus.enable[channel] != m_enable[channel]
           || role_bus.length[channel] != m_length[channel]
+          || role_bus.bin_map[channel] != m_map[channel]
           || role_bus.slot_seq[channel] != SlotSeqWidth'(m_seq[channel])) begin
         fail($sformatf(
-             "channel %0d slot state %0b %0b %s %0d, expected %0b %0b %s %0d",
+             "channel %0d slot state %0b %0b %s %05x %0d, expected %0b %0b %s %05x %0d",
              channel,
              role_bus.in_slot[channel],
              role_bus.enable[channel],
              role_bus.length[channel].name(),
+             role_bus.bin_map[channel],
              role_bus.slot_seq[channel],
              m_in_slot[channel],
              m_enable[channel],
              m_length[channel].name(),
+             m_map[channel],
              m_seq[channel]
              ));
       end
@@ -1278,6 +1289,7 @@ module tb_bank_map #(
           job.channel = channel;
           job.bank = sealed;
           job.length = m_length[channel];
+          job.map = m_map[channel];
           job.seq = m_seq[channel];
           m_jobs.push_back(job);
           m_readout[channel].push_back(sealed);
@@ -1305,6 +1317,7 @@ module tb_bank_map #(
         m_drain_wait[channel] = !drained_now;
         m_drain_bank[channel] = (sealed >= 0 && !drained_now) ? sealed : -1;
         if (next_length[channel] != m_length[channel] && m_in_slot[channel]) cov_length_change++;
+        if (next_map[channel] != m_map[channel] && m_in_slot[channel]) cov_map_change++;
         if (next_enable[channel] && !m_enable[channel] && m_in_slot[channel]) cov_enable_commit++;
         if (!next_enable[channel] && m_enable[channel]) begin
           cov_disable_commit++;
@@ -1315,19 +1328,21 @@ module tb_bank_map #(
 
         // context of the boundary-cycle event
         if (!ctx_in_slot[channel] || ctx_enable[channel] != next_enable[channel]
-            || ctx_length[channel] != next_length[channel]
+            || ctx_length[channel] != next_length[channel] || ctx_map[channel] != next_map[channel]
             || ctx_bank_valid[channel] != (new_accum[channel] >= 0)
             || (new_accum[channel] >= 0 && int'(ctx_bank[channel]) != new_accum[channel])) begin
           fail($sformatf(
-               "channel %0d boundary context %0b %0b %s %0b/%0d, expected %0b %s %0d",
+               "channel %0d boundary context %0b %0b %s %05x %0b/%0d, expected %0b %s %05x %0d",
                channel,
                ctx_in_slot[channel],
                ctx_enable[channel],
                ctx_length[channel].name(),
+               ctx_map[channel],
                ctx_bank_valid[channel],
                ctx_bank[channel],
                next_enable[channel],
                next_length[channel].name(),
+               next_map[channel],
                new_accum[channel]
                ));
         end
@@ -1336,6 +1351,7 @@ module tb_bank_map #(
         m_in_slot[channel] = 1;
         m_enable[channel] = next_enable[channel];
         m_length[channel] = next_length[channel];
+        m_map[channel] = next_map[channel];
       end else begin
         if (drained[channel] && m_drain_wait[channel]) begin
           m_drain_wait[channel] = 0;
@@ -1349,20 +1365,22 @@ module tb_bank_map #(
           cov_dead_event_slot++;
         end
         if (ctx_in_slot[channel] != m_in_slot[channel] || ctx_enable[channel] != m_enable[channel]
-            || ctx_length[channel] != m_length[channel]
+            || ctx_length[channel] != m_length[channel] || ctx_map[channel] != m_map[channel]
             || ctx_bank_valid[channel] != (m_accum[channel] >= 0)
             || (m_accum[channel] >= 0 && int'(ctx_bank[channel]) != m_accum[channel])) begin
           fail($sformatf(
-               "channel %0d slot context %0b %0b %s %0b/%0d, expected %0b %0b %s %0d",
+               "channel %0d slot context %0b %0b %s %05x %0b/%0d, expected %0b %0b %s %05x %0d",
                channel,
                ctx_in_slot[channel],
                ctx_enable[channel],
                ctx_length[channel].name(),
+               ctx_map[channel],
                ctx_bank_valid[channel],
                ctx_bank[channel],
                m_in_slot[channel],
                m_enable[channel],
                m_length[channel].name(),
+               m_map[channel],
                m_accum[channel]
                ));
         end
@@ -1382,16 +1400,19 @@ module tb_bank_map #(
         job_t job;
         job = m_jobs.pop_front();
         if (int'(job_bus.job_channel) != job.channel || int'(job_bus.job_bank) != job.bank
-            || job_bus.job_length != job.length || job_bus.job_seq != SlotSeqWidth'(job.seq)) begin
+            || job_bus.job_length != job.length || job_bus.job_map != job.map
+            || job_bus.job_seq != SlotSeqWidth'(job.seq)) begin
           fail($sformatf(
-               "readout job %0d/%0d/%s/%0d, expected %0d/%0d/%s/%0d",
+               "readout job %0d/%0d/%s/%05x/%0d, expected %0d/%0d/%s/%05x/%0d",
                job_bus.job_channel,
                job_bus.job_bank,
                job_bus.job_length.name(),
+               job_bus.job_map,
                job_bus.job_seq,
                job.channel,
                job.bank,
                job.length.name(),
+               job.map,
                job.seq
                ));
         end
@@ -2120,6 +2141,10 @@ module tb_bank_map #(
         end
         if ($urandom_range(1, 0) == 0) next_length[channel] <= pick_length();
       end
+      // the bin map needs no commit and may change before any boundary
+      if (!fixed_phase() && $urandom_range(39, 0) == 0) begin
+        next_map[$urandom_range(NumChannels-1, 0)] <= bin_map_t'($urandom());
+      end
       if (!fixed_phase() && phase != PhaseFaults) begin
         if (upcoming == rotation_off_until) rotation_enable <= 1'b1;
         if ($urandom_range(9999, 0) == 0 && rotation_enable) begin
@@ -2377,6 +2402,7 @@ module tb_bank_map #(
     next_enable = '1;
     for (int channel = 0; channel < NumChannels; channel++) begin
       next_length[channel] = pick_length();
+      next_map[channel] = bin_map_t'($urandom());
       next_boundary[channel] = -1;
       last_boundary[channel] = -1000;
       drain_at[channel] = -1;
@@ -2562,8 +2588,9 @@ module tb_bank_map #(
         "coverage: armed bank done at boundary %0d, armed idle bank at boundary %0d, suspect armed %0d",
         cov_done_at_boundary, cov_done_before_boundary, cov_suspect_arm);
     $display(
-        "coverage: length changes %0d, enable commits %0d, disable commits %0d (stalled readout %0d)",
-        cov_length_change, cov_enable_commit, cov_disable_commit, cov_disabled_stalled);
+        "coverage: length changes %0d, map changes %0d, enable commits %0d, disable commits %0d (stalled readout %0d)",
+        cov_length_change, cov_map_change, cov_enable_commit, cov_disable_commit,
+        cov_disabled_stalled);
     $display(
         "coverage: jobs %0d, tests %0d, retired %0d, no spare %0d, longest arming wait %0d cycles",
         cov_jobs, m_tests_done, cov_retire, cov_no_spare, arm_wait_max);
@@ -2603,7 +2630,8 @@ module tb_bank_map #(
     end
 
     if (cov_overrun == 0 || cov_drained_at_boundary == 0 || cov_aligned == 0 || cov_multi_seal == 0
-        || cov_length_change == 0 || cov_disable_commit == 0 || cov_enable_commit == 0) begin
+        || cov_length_change == 0 || cov_map_change == 0 || cov_disable_commit == 0
+        || cov_enable_commit == 0) begin
       fail("a required case was not reached");
     end
     if (plan_spares > 0 && (cov_exchange == 0 || cov_retire != plan_spares || cov_no_spare != 1)) begin

@@ -197,6 +197,7 @@ module tb_rotation;
   // default configuration from the package, every channel enabled at 1,024 bins
   assign cfg_bus.next_enable = '1;
   assign cfg_bus.next_length = '0;
+  assign cfg_bus.next_map = '0;
   assign cfg_bus.rotation_enable = 1'b1;
   assign cfg_bus.tte_enable = 1'b0;
   assign cfg_bus.scrub_enable = 1'b0;
