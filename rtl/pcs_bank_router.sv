@@ -425,7 +425,7 @@ module pcs_bank_router
   logic unused_view;
   assign unused_view = ^{
     role.cleared, role.suspect, role.test_seq, role.armed_valid, role.armed_bank, role.no_spare,
-    role.tests_done, role.in_slot, role.enable, role.length, role.accum_valid, role.accum_bank,
+    role.tests_done, role.in_slot, role.enable, role.length, role.bin_map, role.accum_valid, role.accum_bank,
     role.slot_seq, role.overruns, role.power_suspect, role.waking, role.chosen_valid,
     role.chosen_bank, role.pace_cycles, role.slot_measured, role.slot_cycles, role.wake_fails,
     power.want, power.state, power.ret, power.fault, power.boot_done, power.boot_dead,

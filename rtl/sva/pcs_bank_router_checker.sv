@@ -57,6 +57,11 @@ module pcs_bank_router_checker
   logic [NumBanks-1:0][NumSources-1:0] rd_hit_q;
   logic drops_expected;
 
+  // the owner channel's accumulate engine of each bank, and its requests to that bank
+  source_set_t [NumBanks-1:0] owner_engine;
+  source_set_t [NumBanks-1:0] owner_rd_request;
+  source_set_t [NumBanks-1:0] owner_wr_request;
+
   initial drops_expected = $test$plusargs("pcs_router_drops");
 
   // failures are counted so that a testbench can report them
@@ -250,6 +255,50 @@ module pcs_bank_router_checker
         rd_kept[source] |= rd_hit_q[bank][source] && (power_on[bank] || in_service[bank]);
       end
     end
+  end
+
+  always_comb begin
+    for (int unsigned bank = 0; bank < NumBanks; bank++) begin
+      owner_engine[bank] = '0;
+      for (int unsigned source = 0; source < NumChannels; source++) begin
+        owner_engine[bank][source] = owner[bank] == channel_id_t'(source);
+      end
+      owner_rd_request[bank] = '0;
+      owner_wr_request[bank] = '0;
+      for (int unsigned source = 0; source < NumSources; source++) begin
+        owner_rd_request[bank][source] = owner_engine[bank][source] && src_rd_en[source]
+            && src_rd_bank[source] == bank_id_t'(bank);
+        owner_wr_request[bank][source] = owner_engine[bank][source] && src_wr_en[source]
+            && src_wr_bank[source] == bank_id_t'(bank);
+      end
+    end
+  end
+
+  for (genvar bank = 0; bank < NumBanks; bank++) begin : g_drain
+    // a draining bank is read and written by its owner channel's accumulate engine alone, so the
+    // events that reach the bank after the boundary never meet another engine on it
+    a_drain_exclusive :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        draining[bank] |-> ((rd_hit[bank] | wr_hit[bank]) & ~owner_engine[bank]) == '0)
+    else
+      flag($sformatf(
+           "draining bank %0d reached by an engine other than channel %0d's accumulate engine",
+           bank,
+           owner[bank]
+           ));
+
+    // and both of its ports stay with that engine until the drain ends
+    a_drain_read_kept :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        init_done_q && !boot_active && draining[bank] |->
+        (rd_hit[bank] & owner_engine[bank]) == owner_rd_request[bank])
+    else flag($sformatf("read of draining bank %0d by its accumulate engine dropped", bank));
+
+    a_drain_write_kept :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        init_done_q && !boot_active && draining[bank] |->
+        (wr_hit[bank] & owner_engine[bank]) == owner_wr_request[bank])
+    else flag($sformatf("write of draining bank %0d by its accumulate engine dropped", bank));
   end
 
   for (genvar bank = 0; bank < NumBanks; bank++) begin : g_power
