@@ -15,10 +15,26 @@
 #define REF_WORDS_PER_CHANNEL 1024
 #define SEQ_MASK 0xFFFFu
 #define TIMING_SLACK 3
+#define FINE_TIME_BITS 3
 #define INIT_MARGIN 32
 #define BOOT_WINDOW 4
 #define DEFAULT_DROP_SLACK 64
 #define MAX_PRINTED_ERRORS 20
+/* bin map registers and fields */
+#define MAP_BIN_BASE 0x900u
+#define MAP_ACTIVE_BASE 0x940u
+#define MAP_STRIDE 4u
+#define MAP_COARSE_SHIFT 0u
+#define MAP_ZOOM_SHIFT 4u
+#define MAP_FINE_SHIFT 8u
+#define MAP_WINDOW_SHIFT 16u
+#define MAP_WINDOW_WIDTH 15u
+#define MAP_MASK 0x7FFF0313u
+#define MAP_ACTIVE_LATENCY 3
+#define TIME_TICKS 32768
+#define COARSE_BINS 4096
+#define TUSER_MAP_SHIFT 17
+#define TUSER_WIDTH 37
 /* who expects a report: the block model, the power judge, a test, or the power judge and a test */
 #define REPORT_BLOCK 0
 #define REPORT_POWER 1
@@ -49,6 +65,9 @@ typedef struct slot {
   unsigned reports_bank_ue;
   unsigned reports_ref_ce;
   unsigned reports_ref_ue;
+  unsigned map;
+  long long fine_events;
+  long long coarse_zoomed;
 } slot_t;
 
 typedef struct {
@@ -85,6 +104,10 @@ typedef struct {
   slot_t *open;
   long long no_slot_events;
   long long offered;
+  unsigned bin_map;
+  unsigned bin_map_before;
+  long long bin_map_cycle;
+  unsigned last_map;
 } channel_t;
 
 typedef struct {
@@ -147,6 +170,10 @@ typedef struct {
   unsigned beat;
   int invalid;
   long long beats;
+  long long fine_beats;
+  long long two_read_beats;
+  long long no_read_beats;
+  long long map_changes;
 
   report_t *reports;
   size_t report_count;
@@ -616,6 +643,7 @@ static void reset_state(void) {
     model.channel[index].active_cfg = PCS_CH_CFG_RESET;
     model.channel[index].last_boundary = -100;
     model.channel[index].pending_changed = -100;
+    model.channel[index].bin_map_cycle = -100;
   }
   reset_registers();
   rotation_reset();
@@ -709,6 +737,11 @@ void pcs_model_boundary(int channel, long long cycle) {
   }
 
   state->open = new_slot(channel, cycle);
+  state->open->map = state->bin_map_cycle < cycle ? state->bin_map : state->bin_map_before;
+  if (state->open->map != state->last_map) {
+    model.map_changes++;
+  }
+  state->last_map = state->open->map;
   state->last_boundary = cycle;
   power_boundary(channel, cycle);
   if (model.verbose > 1) {
@@ -726,19 +759,151 @@ static uint64_t hist_read(slot_t *slot, int word) {
   return raw;
 }
 
+/* bin maps */
+
+static unsigned map_coarse(unsigned map) { return field(map, MAP_COARSE_SHIFT, 2); }
+
+static unsigned map_zoom(unsigned map) { return field(map, MAP_ZOOM_SHIFT, 1); }
+
+static unsigned map_fine(unsigned map) { return field(map, MAP_FINE_SHIFT, 2); }
+
+/* the window start with its low f bits taken as zero */
+static unsigned map_window(unsigned map) {
+  return field(map, MAP_WINDOW_SHIFT, MAP_WINDOW_WIDTH) & ~((1u << map_fine(map)) - 1u);
+}
+
+static unsigned map_stored(unsigned value) {
+  unsigned map = value & MAP_MASK;
+  return (map & ~(((1u << MAP_WINDOW_WIDTH) - 1u) << MAP_WINDOW_SHIFT)) | (map_window(map) << MAP_WINDOW_SHIFT);
+}
+
+static unsigned map_coarse_bins(unsigned map) { return (unsigned)COARSE_BINS >> map_coarse(map); }
+
+static unsigned map_fine_bins(unsigned map, unsigned length) {
+  unsigned coarse = map_coarse_bins(map);
+  return map_zoom(map) && length > coarse ? length - coarse : 0u;
+}
+
+/* the bin of a time under a map, before the range check */
+static unsigned map_bin(unsigned map, unsigned length, unsigned time) {
+  unsigned window = map_window(map);
+  unsigned fine = map_fine_bins(map, length);
+  if (fine > 0 && time >= window && ((time - window) >> map_fine(map)) < fine) {
+    return map_coarse_bins(map) + ((time - window) >> map_fine(map));
+  }
+  return (time >> FINE_TIME_BITS) >> map_coarse(map);
+}
+
+static int map_in_fine(unsigned map, unsigned length, unsigned bin) {
+  return map_fine_bins(map, length) > 0 && bin >= map_coarse_bins(map) && bin < length;
+}
+
+/* the coarse reference bin of a histogram bin, as reference word << 2 | lane, or -1 for a zero one */
+static int map_ref_source(unsigned map, unsigned length, unsigned bin) {
+  unsigned start;
+  if (bin >= length) {
+    return -1;
+  }
+  if (!map_in_fine(map, length, bin)) {
+    return (int)bin;
+  }
+  start = map_window(map) + ((bin - map_coarse_bins(map)) << map_fine(map));
+  if (start >= (unsigned)TIME_TICKS) {
+    return -1;
+  }
+  return (int)(start >> (map_coarse(map) + FINE_TIME_BITS));
+}
+
+static unsigned map_length(int length_code) { return (unsigned)BANK_WORDS << (length_code & 3); }
+
+int pcs_model_map_bin(int map_reg, int length_code, int time) {
+  unsigned map = map_stored((unsigned)map_reg);
+  unsigned length = map_length(length_code);
+  unsigned bin;
+  if (length_code < 0 || length_code > 2 || time < 0 || time >= TIME_TICKS) {
+    pcs_model_fail("map_bin of length code %d and time %d", length_code, time);
+    return -1;
+  }
+  bin = map_bin(map, length, (unsigned)time);
+  return bin < length ? (int)bin : -1;
+}
+
+int pcs_model_ref_source(int map_reg, int length_code, int bin) {
+  if (length_code < 0 || length_code > 2 || bin < 0) {
+    pcs_model_fail("ref_source of length code %d and bin %d", length_code, bin);
+    return -1;
+  }
+  return map_ref_source(map_stored((unsigned)map_reg), map_length(length_code), (unsigned)bin);
+}
+
+int pcs_model_map_next(int channel) {
+  if (channel < 0 || channel >= model.channels) {
+    pcs_model_fail("map_next of channel %d", channel);
+    return 0;
+  }
+  return (int)model.channel[channel].bin_map;
+}
+
+/* the bin map register format as it travels in tuser: {W, f, z, k} */
+static unsigned map_user(unsigned map) {
+  return map_coarse(map) | (map_zoom(map) << 2) | (map_fine(map) << 3) | (map_window(map) << 5);
+}
+
+long long pcs_model_zoom_stat(int which) {
+  size_t index;
+  long long total = 0;
+  switch (which) {
+    case MODEL_ZOOM_FINE_BEATS: return model.fine_beats;
+    case MODEL_ZOOM_TWO_READ_BEATS: return model.two_read_beats;
+    case MODEL_ZOOM_NO_READ_BEATS: return model.no_read_beats;
+    case MODEL_ZOOM_MAP_CHANGES: return model.map_changes;
+    default: break;
+  }
+  for (index = 0; index < model.slot_count; index++) {
+    const slot_t *slot = model.slots[index];
+    int counted = slot->enabled && slot->dropped != 1;
+    switch (which) {
+      case MODEL_ZOOM_FINE_EVENTS:
+        total += counted ? slot->fine_events : 0;
+        break;
+      case MODEL_ZOOM_COARSE_ZOOMED:
+        total += counted ? slot->coarse_zoomed : 0;
+        break;
+      case MODEL_ZOOM_MAPPED_SLOTS:
+        total += slot->map != 0;
+        break;
+      case MODEL_ZOOM_RANGE_ZOOMED:
+        total += counted && slot->map != 0 ? slot->total - slot->in_range : 0;
+        break;
+      default:
+        return -1;
+    }
+  }
+  return total;
+}
+
 void pcs_model_event(int channel, int bin, long long cycle) {
+  if (bin < 0 || bin >= COARSE_BINS) {
+    pcs_model_fail("event on channel %d with bin %d", channel, bin);
+    return;
+  }
+  pcs_model_event_time(channel, bin << FINE_TIME_BITS, cycle);
+}
+
+void pcs_model_event_time(int channel, int time, long long cycle) {
   channel_t *state;
   slot_t *slot;
   int word;
   int lane;
+  unsigned bin;
   uint64_t read;
   uint64_t written;
   secded_result_t decoded;
 
   leave_reset(cycle);
   power_advance(cycle);
-  if (channel < 0 || channel >= model.channels) {
-    pcs_model_fail("event on channel %d", channel);
+  if (channel < 0 || channel >= model.channels || time < 0 || time >= TIME_TICKS) {
+    pcs_model_fail("event on channel %d at time %d", channel, time);
     return;
   }
   state = &model.channel[channel];
@@ -749,10 +914,19 @@ void pcs_model_event(int channel, int bin, long long cycle) {
     return;
   }
   slot->total++;
-  if (!slot->enabled || slot->dropped == 1 || bin < 0 || (unsigned)bin >= slot->words * 4u) {
+  if (!slot->enabled || slot->dropped == 1) {
+    return;
+  }
+  bin = map_bin(slot->map, slot->words * 4u, (unsigned)time);
+  if (bin >= slot->words * 4u) {
     return;
   }
   slot->in_range++;
+  if (map_in_fine(slot->map, slot->words * 4u, bin)) {
+    slot->fine_events++;
+  } else if (map_zoom(slot->map)) {
+    slot->coarse_zoomed++;
+  }
   word = bin >> 2;
   lane = bin & 3;
   read = hist_read(slot, word);
@@ -1165,7 +1339,127 @@ long long pcs_model_ref_beat_stat(int which) {
   }
 }
 
-int pcs_model_beat(int tid, int tuser, int tlast, int data0, int data1, int data2, int data3,
+/* the decoded values that a read of a reference word may return between two cycles, with a read
+   injection applied */
+static int ref_candidates(int addr, long long from, long long to, secded_result_t *decoded, int limit) {
+  uint64_t words[16];
+  int count = 0;
+  int index;
+  size_t change;
+  uint64_t flip;
+  words[count++] = ref_at(addr, from);
+  change = model.ref_change_count;
+  while (change > 0 && model.ref_changes[change - 1].cycle > from) {
+    change--;
+  }
+  for (; change < model.ref_change_count && count < 16 && count < limit; change++) {
+    if (model.ref_changes[change].addr == addr && model.ref_changes[change].cycle <= to) {
+      words[count++] = model.ref_changes[change].after;
+    }
+  }
+  flip = ref_read_delivered(addr, 0);
+  for (index = 0; index < count; index++) {
+    decoded[index] = secded_decode(words[index] ^ flip, (unsigned)addr);
+  }
+  return count;
+}
+
+/* a beat of the fine region: each fine bin carries the coarse reference bin that holds its start, from one
+   or two reference words, and the beat's state is the highest state of the words read */
+static void fine_beat_check(slot_t *slot, unsigned word, uint64_t ref_bins, unsigned ref_state, long long cycle) {
+  unsigned length = slot->words * 4u;
+  int source[4];
+  int addr[2];
+  int reads = 0;
+  int lane;
+  int read;
+  secded_result_t candidates[2][16];
+  int counts[2] = {1, 1};
+  int pick[2] = {0, 0};
+  int first;
+  int second;
+  int found = 0;
+  int aliased = 0;
+  uint64_t expected = 0;
+  unsigned expected_state = PCS_STATE_CLEAN;
+
+  for (lane = 0; lane < 4; lane++) {
+    source[lane] = map_ref_source(slot->map, length, 4u * word + (unsigned)lane);
+    if (source[lane] >= 0) {
+      int ref_addr = slot->channel * REF_WORDS_PER_CHANNEL + (source[lane] >> 2);
+      if (reads == 0 || addr[reads - 1] != ref_addr) {
+        if (reads == 2) {
+          pcs_model_fail("channel %d seq %u word %u: fine bins over more than two reference words", slot->channel,
+                         slot->seq, word);
+          return;
+        }
+        addr[reads++] = ref_addr;
+      }
+    }
+  }
+  model.fine_beats++;
+  model.two_read_beats += reads == 2;
+  model.no_read_beats += reads == 0;
+  for (read = 0; read < reads; read++) {
+    counts[read] = ref_candidates(addr[read], slot->end, cycle, candidates[read], 16);
+    aliased |= ref_aliased(addr[read]);
+  }
+
+  /* one candidate of each word read must give the beat */
+  for (first = 0; first < counts[0] && !found; first++) {
+    for (second = 0; second < counts[1] && !found; second++) {
+      uint64_t bins = 0;
+      unsigned state = PCS_STATE_CLEAN;
+      pick[0] = first;
+      pick[1] = second;
+      for (read = 0; read < reads; read++) {
+        unsigned read_state = ref_aliased(addr[read]) ? PCS_STATE_UNCORRECTABLE : candidates[read][pick[read]].state;
+        state = read_state > state ? read_state : state;
+      }
+      for (lane = 0; lane < 4; lane++) {
+        if (source[lane] >= 0) {
+          int which = reads == 2 && addr[1] == slot->channel * REF_WORDS_PER_CHANNEL + (source[lane] >> 2);
+          uint64_t value = (candidates[which][pick[which]].data >> (12 * (source[lane] & 3))) & 0xFFFu;
+          if (ref_aliased(addr[which])) {
+            value = (ref_bins >> (12 * lane)) & 0xFFFu;
+          }
+          bins |= value << (12 * lane);
+        }
+      }
+      if (first == 0 && second == 0) {
+        expected = bins;
+        expected_state = state;
+      }
+      found = bins == ref_bins && (aliased ? state <= ref_state : state == ref_state);
+    }
+  }
+  if (!found) {
+    pick[0] = 0;
+    pick[1] = 0;
+    ref_beats_wrong++;
+    pcs_model_fail("%lld: channel %d seq %u word %u (fine): reference %012llx state %u, expected %012llx state %u "
+                   "from %d reference word%s",
+                   cycle, slot->channel, slot->seq, word, (unsigned long long)ref_bins, ref_state,
+                   (unsigned long long)expected, expected_state, reads, reads == 1 ? "" : "s");
+  }
+
+  /* every word read is decoded and logged; a read through a decoder fault is expected by the test */
+  for (read = 0; read < reads; read++) {
+    const secded_result_t *decoded = &candidates[read][pick[read]];
+    if (ref_aliased(addr[read])) {
+      model.invalid = 1;
+    } else if (decoded->state == PCS_STATE_CORRECTED) {
+      slot->reports_ref_ce++;
+      add_report(PCS_CLASS_REF_CE, (int)PCS_MEMORY_REF, addr[read], (int)decoded->syndrome, slot);
+    } else if (decoded->state >= PCS_STATE_UNCORRECTABLE) {
+      slot->reports_ref_ue++;
+      add_report(PCS_CLASS_REF_UE, (int)PCS_MEMORY_REF, addr[read], (int)decoded->syndrome, slot);
+      model.invalid = 1;
+    }
+  }
+}
+
+int pcs_model_beat(int tid, long long tuser, int tlast, int data0, int data1, int data2, int data3,
                    long long cycle) {
   slot_t *slot;
   unsigned d0 = (unsigned)data0, d1 = (unsigned)data1, d2 = (unsigned)data2, d3 = (unsigned)data3;
@@ -1177,7 +1471,8 @@ int pcs_model_beat(int tid, int tuser, int tlast, int data0, int data1, int data
   unsigned word = (d3 >> 4) & 0x3FFu;
   unsigned zero = d3 >> 14;
   unsigned seq = (unsigned)tuser & SEQ_MASK;
-  unsigned invalid = ((unsigned)tuser >> 16) & 1u;
+  unsigned invalid = (unsigned)(tuser >> 16) & 1u;
+  unsigned user_map = (unsigned)(tuser >> TUSER_MAP_SHIFT) & ((1u << (TUSER_WIDTH - TUSER_MAP_SHIFT)) - 1u);
   unsigned expected_word;
   int errors_before = error_count;
   secded_result_t hist = {0, 0, 0};
@@ -1232,6 +1527,12 @@ int pcs_model_beat(int tid, int tuser, int tlast, int data0, int data1, int data
     pcs_model_fail("%lld: channel %d seq %u word %u: bits 127:110 are 0x%x", cycle, slot->channel, slot->seq,
                    expected_word, zero);
   }
+  if (user_map != map_user(slot->map) || (tuser >> TUSER_WIDTH) != 0) {
+    pcs_model_fail("%lld: channel %d seq %u word %u: tuser 0x%010llx carries map 0x%05x, expected 0x%05x (register "
+                   "0x%08x)",
+                   cycle, slot->channel, slot->seq, expected_word, (unsigned long long)tuser, user_map,
+                   map_user(slot->map), slot->map);
+  }
 
   if (slot->image != NULL && expected_word < BANK_WORDS && suspect == 0) {
     hist = secded_decode(hist_read(slot, (int)expected_word), 0);
@@ -1252,7 +1553,9 @@ int pcs_model_beat(int tid, int tuser, int tlast, int data0, int data1, int data
 
   ref_addr = slot->channel * REF_WORDS_PER_CHANNEL + (int)expected_word;
   ref_beats_checked++;
-  if (ref_aliased(ref_addr)) {
+  if (expected_word < slot->words && map_in_fine(slot->map, slot->words * 4u, 4u * expected_word)) {
+    fine_beat_check(slot, expected_word, (uint64_t)ref_lo | ((uint64_t)ref_hi << 32), ref_state, cycle);
+  } else if (ref_aliased(ref_addr)) {
     /* every read through a one-bit decoder fault decodes uncorrectable; the testbench expects
        the report of each read of the address at the memory */
     if (!ref_alias_match(ref_addr, slot->end, cycle, ref_lo, ref_hi, ref_state, &ref)) {
@@ -1274,7 +1577,7 @@ int pcs_model_beat(int tid, int tuser, int tlast, int data0, int data1, int data
                    (unsigned long long)ref.data, ref.state);
   }
   /* reference words are never poisoned by the design, so a poisoned one is an uncorrectable report */
-  if (ref_aliased(ref_addr)) {
+  if (ref_aliased(ref_addr) || map_in_fine(slot->map, slot->words * 4u, 4u * expected_word)) {
   } else if (ref.state == PCS_STATE_CORRECTED) {
     slot->reports_ref_ce++;
     add_report(PCS_CLASS_REF_CE, (int)PCS_MEMORY_REF, ref_addr, (int)ref.syndrome, slot);
@@ -1282,7 +1585,8 @@ int pcs_model_beat(int tid, int tuser, int tlast, int data0, int data1, int data
     slot->reports_ref_ue++;
     add_report(PCS_CLASS_REF_UE, (int)PCS_MEMORY_REF, ref_addr, (int)ref.syndrome, slot);
   }
-  model.invalid |= !ref_aliased(ref_addr) && ref.state >= PCS_STATE_UNCORRECTABLE;
+  model.invalid |= !ref_aliased(ref_addr) && !map_in_fine(slot->map, slot->words * 4u, 4u * expected_word) &&
+                   ref.state >= PCS_STATE_UNCORRECTABLE;
 
   if ((unsigned)tlast != (expected_word + 1 == slot->words)) {
     pcs_model_fail("%lld: channel %d seq %u word %u of %u: tlast %d", cycle, slot->channel, slot->seq,
@@ -1392,7 +1696,9 @@ enum {
   REG_PWR_WAKES,
   REG_PWR_WAKE_FAILS,
   REG_PWR_ERRORS,
-  REG_BANK_POWER
+  REG_BANK_POWER,
+  REG_CH_BIN_MAP,
+  REG_CH_ACTIVE_MAP
 };
 
 enum { ACCESS_RO, ACCESS_RW, ACCESS_WO, ACCESS_W1C };
@@ -1467,6 +1773,14 @@ static int decode_register(unsigned addr, unsigned *index) {
     *index = (addr - PCS_ROW_MAP_BASE) / PCS_ROW_MAP_STRIDE;
     return REG_ROW_MAP;
   }
+  if (addr >= MAP_BIN_BASE && addr < MAP_BIN_BASE + MAP_STRIDE * (unsigned)model.channels) {
+    *index = (addr - MAP_BIN_BASE) / MAP_STRIDE;
+    return REG_CH_BIN_MAP;
+  }
+  if (addr >= MAP_ACTIVE_BASE && addr < MAP_ACTIVE_BASE + MAP_STRIDE * (unsigned)model.channels) {
+    *index = (addr - MAP_ACTIVE_BASE) / MAP_STRIDE;
+    return REG_CH_ACTIVE_MAP;
+  }
   if (addr >= PCS_CH_CFG_BASE && addr < PCS_CH_CFG_BASE + PCS_CH_CFG_STRIDE * (unsigned)model.channels) {
     *index = (addr - PCS_CH_CFG_BASE) / PCS_CH_CFG_STRIDE;
     return REG_CH_CFG;
@@ -1520,6 +1834,7 @@ static int register_access(int reg) {
     case REG_MARCH_CTRL:
     case REG_TTE_CTRL:
     case REG_CH_CFG:
+    case REG_CH_BIN_MAP:
     case REG_MARCH_ELEM:
     case REG_TTE_ELEM:
     case REG_PWR_CTRL:
@@ -1553,6 +1868,7 @@ static unsigned register_mask(int reg) {
     case REG_MARCH_CTRL: return 0x7F0Fu;
     case REG_TTE_CTRL: return 0x7F0Fu;
     case REG_CH_CFG: return 0x7u;
+    case REG_CH_BIN_MAP: return MAP_MASK;
     case REG_PWR_CTRL:
       return (1u << PCS_PWR_CTRL_GATE_SPARES_SHIFT) | (1u << PCS_PWR_CTRL_GATE_RETIRED_SHIFT);
     case REG_PWR_PACE: return (1u << PCS_PWR_PACE_WIDTH) - 1u;
@@ -1593,6 +1909,7 @@ static unsigned *register_store(int reg, unsigned index, unsigned addr) {
     case REG_MARCH_CTRL: return &model.march_ctrl;
     case REG_TTE_CTRL: return &model.tte_ctrl;
     case REG_CH_CFG: return &model.channel[index].shadow_cfg;
+    case REG_CH_BIN_MAP: return &model.channel[index].bin_map;
     case REG_MARCH_ELEM: return &model.march_elem[index];
     case REG_TTE_ELEM: return &model.tte_elem[index];
     case REG_PWR_CTRL: return &model.pwr_ctrl;
@@ -1756,7 +2073,14 @@ static void apply_write(int reg, unsigned index, unsigned addr, unsigned value, 
       break;
   }
   store = register_store(reg, index, addr);
+  if (reg == REG_CH_BIN_MAP) {
+    model.channel[index].bin_map_before = *store;
+    model.channel[index].bin_map_cycle = cycle;
+  }
   *store = ((*store & ~written_bits) | (value & written_bits)) & register_mask(reg);
+  if (reg == REG_CH_BIN_MAP) {
+    *store = map_stored(*store);
+  }
   if (reg == REG_FI_REF_ARM) {
     uint64_t mask = (uint64_t)model.rw[PCS_FI_REF_MASK0_OFFSET / 4] |
                     ((uint64_t)(model.rw[PCS_FI_REF_MASK1_OFFSET / 4] & 0x7FFFFFu) << 32);
@@ -1854,6 +2178,7 @@ static unsigned expected_read(int reg, unsigned index, unsigned addr, long long 
     case REG_MARCH_CTRL:
     case REG_TTE_CTRL:
     case REG_CH_CFG:
+    case REG_CH_BIN_MAP:
     case REG_REF_ADDR:
     case REG_REF_WDATA0:
     case REG_REF_WDATA1:
@@ -1905,6 +2230,8 @@ static unsigned expected_read(int reg, unsigned index, unsigned addr, long long 
       return (1u << PCS_CH_STATE_IN_SLOT_SHIFT) | (1u << PCS_CH_STATE_ENABLE_SHIFT) |
              (3u << PCS_CH_STATE_LENGTH_SHIFT) | (0xFFFFu << PCS_CH_STATE_SEQ_SHIFT);
     }
+    case REG_CH_ACTIVE_MAP:
+      return 0u;
     /* boot can leave entries in the CAM, in an order the specification leaves free */
     case REG_CAM_ENTRY:
       *value = PCS_CAM_ENTRY_RESET;
@@ -1973,8 +2300,32 @@ static const char *register_name(int reg) {
       "BOOT_STATUS",   "BOOT_FUSE",    "BOOT_REPAIR",  "BOOT_CYCLES",    "BOOT_RETIRED0",
       "BOOT_RETIRED1", "ROW_MAP",      "PWR_CTRL",     "PWR_PACE",       "PWR_TIMEOUT",
       "ACTIVE_PWR_CTRL", "PACE_STATUS", "PACE_SLOT",   "PWR_GATINGS",    "PWR_WAKES",
-      "PWR_WAKE_FAILS", "PWR_ERRORS",  "BANK_POWER"};
+      "PWR_WAKE_FAILS", "PWR_ERRORS",  "BANK_POWER",   "CH_BIN_MAP",     "CH_ACTIVE_MAP"};
   return names[reg];
+}
+
+/* a read that completes in cycle r shows the map of the latest slot that started in r - 3 or earlier, or
+   of one that started since */
+static void active_map_check(int channel, unsigned value, long long cycle) {
+  size_t index = model.slot_count;
+  unsigned shown = 0;
+  int allowed = 0;
+  while (index > 0) {
+    const slot_t *slot = model.slots[--index];
+    if (slot->channel != channel) {
+      continue;
+    }
+    if (slot->start > cycle - MAP_ACTIVE_LATENCY) {
+      allowed |= slot->map == value;
+      continue;
+    }
+    shown = slot->map;
+    break;
+  }
+  if (!allowed && value != shown) {
+    pcs_model_fail("%lld: APB read of CH_ACTIVE_MAP[%d] returned 0x%08x, expected 0x%08x", cycle, channel, value,
+                   shown);
+  }
 }
 
 int pcs_model_apb(int write, int addr, int wdata, int strb, int rdata, int slverr, long long cycle) {
@@ -2010,6 +2361,9 @@ int pcs_model_apb(int write, int addr, int wdata, int strb, int rdata, int slver
     if (((unsigned)rdata & mask) != (value & mask)) {
       pcs_model_fail("%lld: APB read of %s at 0x%03x returned 0x%08x, expected 0x%08x (checked bits 0x%08x)",
                      cycle, register_name(reg), address, (unsigned)rdata, value & mask, mask);
+    }
+    if (reg == REG_CH_ACTIVE_MAP) {
+      active_map_check((int)index, (unsigned)rdata, cycle);
     }
     if (reg == REG_CAM_STATUS && mask == 0u && !model.cam_open &&
         !(pcs_boot_cam_touched() && init_finished(cycle) != 1)) {

@@ -61,9 +61,24 @@ void pcs_model_track_boot(int enable);
 void pcs_model_boot_done(long long cycle);
 void pcs_model_boundary(int channel, long long cycle);
 void pcs_model_event(int channel, int bin, long long cycle);
+void pcs_model_event_time(int channel, int time, long long cycle);
 int pcs_model_apb(int write, int addr, int wdata, int strb, int rdata, int slverr, long long cycle);
-int pcs_model_beat(int tid, int tuser, int tlast, int data0, int data1, int data2, int data3,
+int pcs_model_beat(int tid, long long tuser, int tlast, int data0, int data1, int data2, int data3,
                    long long cycle);
+
+/* bin maps, in the CH_BIN_MAP format ([1:0] k, [4] zoom, [9:8] f, [30:16] W) */
+#define MODEL_ZOOM_FINE_EVENTS 0
+#define MODEL_ZOOM_COARSE_ZOOMED 1
+#define MODEL_ZOOM_FINE_BEATS 2
+#define MODEL_ZOOM_TWO_READ_BEATS 3
+#define MODEL_ZOOM_NO_READ_BEATS 4
+#define MODEL_ZOOM_MAPPED_SLOTS 5
+#define MODEL_ZOOM_RANGE_ZOOMED 6
+#define MODEL_ZOOM_MAP_CHANGES 7
+long long pcs_model_zoom_stat(int which);
+int pcs_model_map_bin(int map_reg, int length_code, int time);
+int pcs_model_ref_source(int map_reg, int length_code, int bin);
+int pcs_model_map_next(int channel);
 
 /* corruption applied by the testbench */
 int pcs_model_hist_flip(int channel, int word, long long mask, long long cycle);

@@ -123,7 +123,7 @@ static void beat(int channel, unsigned seq, int word, uint64_t bins, unsigned st
   unsigned d1 = (unsigned)((bins >> 32) & 0xFFFFu) | (unsigned)((ref_bins & 0xFFFFu) << 16);
   unsigned d2 = (unsigned)(ref_bins >> 16);
   unsigned d3 = state | (ref_state << 2) | ((unsigned)word << 4);
-  pcs_model_beat(channel, (int)(seq | ((unsigned)invalid << 16)), last, (int)d0, (int)d1, (int)d2, (int)d3,
+  pcs_model_beat(channel, (long long)(seq | ((unsigned)invalid << 16)), last, (int)d0, (int)d1, (int)d2, (int)d3,
                  cycle);
 }
 
