@@ -81,6 +81,9 @@ module pcs_regs
   logic [NumChannels-1:0] pending;
   logic global_pending;
 
+  // bin maps, in force from each channel's next boundary without a commit
+  bin_map_t [NumChannels-1:0] bin_map_q;
+
   ref_addr_t ref_addr_q;
   data_t ref_wdata_q;
   data_t ref_rdata_q;
@@ -222,6 +225,7 @@ module pcs_regs
       .read_value_o    (read_value),
       .ch_enable_i     (ch_enable_q),
       .ch_length_i     (ch_length_q),
+      .bin_map_i       (bin_map_q),
       .shadow_i        (shadow_q),
       .active_global_i (active_global),
       .pending_i       (pending),
@@ -383,6 +387,7 @@ module pcs_regs
     if (!rst_ni) begin
       ch_enable_q <= '1;
       ch_length_q <= {NumChannels{Len4096}};
+      bin_map_q <= {NumChannels{BinMapReset}};
       shadow_q <= reset_global();
       ref_addr_q <= '0;
       ref_wdata_q <= '0;
@@ -458,6 +463,10 @@ module pcs_regs
           ch_enable_q[channel_index] <= merged_q[0];
           ch_length_q[channel_index] <= hist_len_e'(merged_q[2:1]);
         end
+        if (word_index >= WordIndexWidth'(AddrChBinMap)
+            && word_index < WordIndexWidth'(AddrChBinMap + NumChannels)) begin
+          bin_map_q[channel_index] <= word_map(merged_q);
+        end
         if (word_index >= WordIndexWidth'(AddrMarchElem)
             && word_index < WordIndexWidth'(AddrMarchElem + MaxElements)) begin
           shadow_q.march_program[element_index] <= merged_q;
@@ -530,6 +539,7 @@ module pcs_regs
       .shadow_enable_i (ch_enable_q),
       .shadow_length_i (ch_length_q),
       .shadow_global_i (shadow_q),
+      .bin_map_i       (bin_map_q),
       .commit_i        (commit_write),
       .commit_mask_i   (command_q[NumChannels-1:0]),
       .pending_o       (pending),

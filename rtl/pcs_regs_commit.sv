@@ -12,6 +12,9 @@ module pcs_regs_commit
     input hist_len_e [NumChannels-1:0] shadow_length_i,
     input global_cfg_t shadow_global_i,
 
+    // bin maps as written, outside the commit
+    input bin_map_t [NumChannels-1:0] bin_map_i,
+
     // commit write, in its completion cycle
     input logic commit_i,
     input logic [NumChannels-1:0] commit_mask_i,
@@ -31,6 +34,7 @@ module pcs_regs_commit
   hist_len_e [NumChannels-1:0] active_length_q;
   logic [NumChannels-1:0] next_enable_q;
   hist_len_e [NumChannels-1:0] next_length_q;
+  bin_map_t [NumChannels-1:0] next_map_q;
 
   logic global_pending_q;
   logic global_pending_seen_q;
@@ -93,6 +97,16 @@ module pcs_regs_commit
     end
   end
 
+  // bin maps, one stage behind the register like the pending copies, so that a write completing
+  // in cycle c reaches boundaries whose slot start is in cycle c+1 or later and no earlier one
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      next_map_q <= {NumChannels{BinMapReset}};
+    end else begin
+      next_map_q <= bin_map_i;
+    end
+  end
+
   // global values, applied at the lowest channel's boundary
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -127,6 +141,7 @@ module pcs_regs_commit
 
   assign cfg.next_enable = next_enable_q;
   assign cfg.next_length = next_length_q;
+  assign cfg.next_map = next_map_q;
   assign cfg.rotation_enable = global_active_q.rotation_enable;
   assign cfg.tte_enable = global_active_q.tte_enable;
   assign cfg.scrub_enable = global_active_q.scrub_enable;

@@ -71,6 +71,35 @@ package pcs_regs_pkg;
   localparam int unsigned AddrCamEntry = 512;
   localparam int unsigned AddrCamStatus = 528;
   localparam int unsigned AddrRowMap = 544;
+  localparam int unsigned AddrChBinMap = 576;
+  localparam int unsigned AddrChActiveMap = 592;
+
+  // bin map register layout: [1:0] coarse, [4] zoom, [9:8] fine, [30:16] window
+  localparam int unsigned MapCoarseLsb = 0;
+  localparam int unsigned MapZoomBit = 4;
+  localparam int unsigned MapFineLsb = 8;
+  localparam int unsigned MapWindowLsb = 16;
+
+  function automatic logic [31:0] map_word(bin_map_t map);
+    logic [31:0] word;
+    word = '0;
+    word[MapCoarseLsb+:MapShiftWidth] = map.coarse;
+    word[MapZoomBit] = map.zoom;
+    word[MapFineLsb+:MapShiftWidth] = map.fine;
+    word[MapWindowLsb+:TimeWidth] = map.window;
+    return word;
+  endfunction
+
+  // the window is stored with its low fine bits zero, under the fine width of the same write
+  function automatic bin_map_t word_map(logic [31:0] word);
+    bin_map_t map;
+    map.coarse = word[MapCoarseLsb+:MapShiftWidth];
+    map.zoom   = word[MapZoomBit];
+    map.fine   = word[MapFineLsb+:MapShiftWidth];
+    map.window = word[MapWindowLsb+:TimeWidth];
+    map.window = map_window(map);
+    return map;
+  endfunction
 
   // global shadow and active values after reset
   function automatic global_cfg_t reset_global();

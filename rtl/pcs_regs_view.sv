@@ -26,6 +26,7 @@ module pcs_regs_view
     // shadow and control registers
     input logic [NumChannels-1:0] ch_enable_i,
     input hist_len_e [NumChannels-1:0] ch_length_i,
+    input bin_map_t [NumChannels-1:0] bin_map_i,
     input global_cfg_t shadow_i,
     // only the control fields in force are read back
     /* verilator lint_off UNUSEDSIGNAL */
@@ -167,10 +168,11 @@ module pcs_regs_view
     RegionInject,
     RegionCam,
     RegionCamStatus,
-    RegionRowMap
+    RegionRowMap,
+    RegionBinMap
   } region_e;
 
-  localparam int unsigned NumRegions = int'(RegionRowMap) + 1;
+  localparam int unsigned NumRegions = int'(RegionBinMap) + 1;
 
   logic [NumRegions-1:0] region_hit_q;
   logic [31:0] global_value;
@@ -214,6 +216,7 @@ module pcs_regs_view
     if (index[9:4] == 6'(AddrCamEntry >> 4)) found = RegionCam;
     if (index == WordIndexWidth'(AddrCamStatus)) found = RegionCamStatus;
     if (index[9:5] == 5'(AddrRowMap >> 5)) found = RegionRowMap;
+    if (index[9:5] == 5'(AddrChBinMap >> 5)) found = RegionBinMap;
     return found;
   endfunction
 
@@ -436,8 +439,13 @@ module pcs_regs_view
   // region select, an or of the regions, of which exactly one is hit
   logic [31:0] chcfg_value;
   logic [31:0] cam_value;
+  logic [31:0] map_value;
+  logic map_active;
 
   assign chcfg_value = {29'b0, ch_length_i[channel_index], ch_enable_i[channel_index]};
+  // the map as written, or in the upper half of the block the map of the current slot
+  assign map_active = read_index_q[4:0] >= 5'(AddrChActiveMap - AddrChBinMap);
+  assign map_value = map_word(map_active ? role.bin_map[channel_index] : bin_map_i[channel_index]);
   assign cam_value = {
     6'b0, cam_word_i[cam_index], 9'b0, cam_bank_i[cam_index], cam_valid_i[cam_index]
   };
@@ -513,6 +521,10 @@ module pcs_regs_view
     region_mapped[RegionRowMap] = 32'(table_index_q[4:0]) < RowMapWords;
     region_read_only[RegionRowMap] = 1'b1;
     region_value[RegionRowMap] = row_map_table[RowMapIndexWidth'(table_index_q[4:0])];
+
+    region_mapped[RegionBinMap] = 32'(read_index_q[3:0]) < NumChannels;
+    region_read_only[RegionBinMap] = map_active;
+    region_value[RegionBinMap] = map_value;
 
     mapped = |(region_hit_q & region_mapped);
     read_only = |(region_hit_q & region_read_only);

@@ -493,6 +493,31 @@
 #define PCS_ROW_SOURCE_SOFT 1u
 #define PCS_SPARE_ROWS 2u
 
+/* bin maps, in force from the channel's next boundary without a commit */
+#define PCS_CH_BIN_MAP_BASE 0x900u
+#define PCS_CH_BIN_MAP_STRIDE 4u
+#define PCS_CH_BIN_MAP_OFFSET(c) (PCS_CH_BIN_MAP_BASE + PCS_CH_BIN_MAP_STRIDE * (c))
+#define PCS_CH_BIN_MAP_RESET 0x00000000u
+#define PCS_CH_ACTIVE_MAP_BASE 0x940u
+#define PCS_CH_ACTIVE_MAP_STRIDE 4u
+#define PCS_CH_ACTIVE_MAP_OFFSET(c) (PCS_CH_ACTIVE_MAP_BASE + PCS_CH_ACTIVE_MAP_STRIDE * (c))
+#define PCS_CH_ACTIVE_MAP_RESET 0x00000000u
+#define PCS_BIN_MAP_COARSE_SHIFT 0u
+#define PCS_BIN_MAP_COARSE_WIDTH 2u
+#define PCS_BIN_MAP_COARSE_MASK 0x00000003u
+#define PCS_BIN_MAP_ZOOM_SHIFT 4u
+#define PCS_BIN_MAP_ZOOM_MASK 0x00000010u
+#define PCS_BIN_MAP_FINE_SHIFT 8u
+#define PCS_BIN_MAP_FINE_WIDTH 2u
+#define PCS_BIN_MAP_FINE_MASK 0x00000300u
+#define PCS_BIN_MAP_WINDOW_SHIFT 16u
+#define PCS_BIN_MAP_WINDOW_WIDTH 15u
+#define PCS_BIN_MAP_WINDOW_MASK 0x7fff0000u
+#define PCS_BIN_MAP_MASK 0x7fff0313u
+#define PCS_BIN_MAP_VALUE(k, z, f, w) \
+  ((((k) & 0x3u) << PCS_BIN_MAP_COARSE_SHIFT) | (((z) & 0x1u) << PCS_BIN_MAP_ZOOM_SHIFT) | \
+   (((f) & 0x3u) << PCS_BIN_MAP_FINE_SHIFT) | (((w) & 0x7fffu) << PCS_BIN_MAP_WINDOW_SHIFT))
+
 /* fuse records, one per spare row at fuse word 2 * bank + spare */
 #define PCS_FUSE_WORD(b, s) (2u * (b) + (s))
 #define PCS_FUSE_KIND_BLANK 0u
@@ -518,6 +543,14 @@
 #define PCS_BEAT_ZERO_SHIFT 110u
 #define PCS_TUSER_SEQ_WIDTH 16u
 #define PCS_TUSER_INVALID_SHIFT 16u
+#define PCS_TUSER_WIDTH 37u
+#define PCS_TUSER_COARSE_SHIFT 17u
+#define PCS_TUSER_COARSE_WIDTH 2u
+#define PCS_TUSER_ZOOM_SHIFT 19u
+#define PCS_TUSER_FINE_SHIFT 20u
+#define PCS_TUSER_FINE_WIDTH 2u
+#define PCS_TUSER_WINDOW_SHIFT 22u
+#define PCS_TUSER_WINDOW_WIDTH 15u
 
 /* word states */
 #define PCS_STATE_CLEAN 0u

@@ -209,6 +209,7 @@ module tb_regs_power #(
   assign role_bus.in_slot = '0;
   assign role_bus.enable = '0;
   assign role_bus.length = '0;
+  assign role_bus.bin_map = '0;
   assign role_bus.accum_valid = '0;
   assign role_bus.accum_bank = '0;
   assign role_bus.slot_seq = '0;
