@@ -6,12 +6,13 @@ module pcs_accum
     parameter int unsigned Channel = 0
     /* verilator lint_on UNUSEDPARAM */
 ) (
-    input logic                     clk_i,
-    input logic                     rst_ni,
-    input logic                     init_done_i,
-    input logic                     evt_valid_i,
-    input logic [BinIndexWidth-1:0] evt_bin_i,
-    input logic                     slot_start_i,
+    input logic                           clk_i,
+    input logic                           rst_ni,
+    input logic                           init_done_i,
+    input logic                           evt_valid_i,
+    input logic       [BinIndexWidth-1:0] evt_bin_i,
+    input fine_time_t                     evt_fine_i,
+    input logic                           slot_start_i,
 
     pcs_slot_if.engine slot,
     pcs_bank_if.engine bank,
@@ -20,17 +21,18 @@ module pcs_accum
 );
 
   // stage numbers, counted from the input register
-  localparam int unsigned ReadStage = 1;
+  localparam int unsigned MapStages = 2;
+  localparam int unsigned ReadStage = MapStages + 1;
   localparam int unsigned DataStage = ReadStage + BankReadLatency;
   localparam int unsigned WriteStage = DataStage + 4;
 
   // older operations whose writes a read cannot see yet
   localparam int unsigned WindowDepth = WriteStage + BankWriteLatency - ReadStage - 1;
 
-  // the last write of an event before the boundary is visible this many cycles after it
+  // the last read and write of an event before the boundary are done this many cycles after it
   localparam int unsigned DrainDelay = WriteStage + BankWriteLatency - 1;
 
-  localparam int unsigned HistLengthWidth = BinIndexWidth + 1;
+  localparam int unsigned EarlyReasons = RejectRange;
 
   typedef struct packed {
     bank_id_t             bank;
@@ -39,9 +41,10 @@ module pcs_accum
   } tag_t;
 
   // input register
-  logic                     in_valid;
-  logic                     in_start;
-  logic [BinIndexWidth-1:0] in_bin;
+  logic                           in_valid;
+  logic                           in_start;
+  logic       [BinIndexWidth-1:0] in_bin;
+  fine_time_t                     in_fine;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -54,32 +57,78 @@ module pcs_accum
   end
 
   always_ff @(posedge clk_i) begin
-    in_bin <= evt_bin_i;
+    in_bin  <= evt_bin_i;
+    in_fine <= evt_fine_i;
   end
 
   assign slot.boundary = in_start & init_done_i;
 
-  // acceptance, first failing condition wins
-  logic                        in_range;
-  logic [NumRejectReasons-1:0] reject;
-  logic                        accept;
-
-  assign in_range = {1'b0, in_bin} < HistLengthWidth'(hist_words(slot.length) * Lanes);
+  // acceptance conditions 1 to 3 on the slot context, first failing condition wins
+  logic [EarlyReasons-1:0] in_reject;
 
   always_comb begin
-    reject = '0;
+    in_reject = '0;
     if (!init_done_i || !slot.in_slot) begin
-      reject[RejectNoSlot] = in_valid;
+      in_reject[RejectNoSlot] = in_valid;
     end else if (!slot.enable) begin
-      reject[RejectDisabled] = in_valid;
+      in_reject[RejectDisabled] = in_valid;
     end else if (!slot.bank_valid) begin
-      reject[RejectNoBank] = in_valid;
-    end else if (!in_range) begin
-      reject[RejectRange] = in_valid;
+      in_reject[RejectNoBank] = in_valid;
     end
   end
 
-  assign accept = in_valid && (reject == '0);
+  // map stages, the event carried with its slot's bank
+  logic                         first_valid;
+  logic     [ EarlyReasons-1:0] first_reject;
+  bank_id_t                     first_bank;
+  logic                         second_valid;
+  logic     [ EarlyReasons-1:0] second_reject;
+  bank_id_t                     second_bank;
+  logic     [BinIndexWidth-1:0] map_bin;
+  logic                         map_in_range;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      first_valid   <= 1'b0;
+      first_reject  <= '0;
+      second_valid  <= 1'b0;
+      second_reject <= '0;
+    end else begin
+      first_valid   <= in_valid;
+      first_reject  <= in_reject;
+      second_valid  <= first_valid;
+      second_reject <= first_reject;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    first_bank  <= slot.bank;
+    second_bank <= first_bank;
+  end
+
+  pcs_accum_map u_map (
+      .clk_i     (clk_i),
+      .time_i    ({in_bin, in_fine}),
+      .map_i     (slot.bin_map),
+      .length_i  (slot.length),
+      .bin_o     (map_bin),
+      .in_range_o(map_in_range)
+  );
+
+  // acceptance at the end of the map stages
+  logic [NumRejectReasons-1:0] reject;
+  logic                        accept;
+
+  always_comb begin
+    reject = '0;
+    if (second_reject != '0) begin
+      reject[EarlyReasons-1:0] = second_reject;
+    end else if (!map_in_range) begin
+      reject[RejectRange] = second_valid;
+    end
+  end
+
+  assign accept = second_valid && (reject == '0);
 
   // event counters
   logic [    CounterWidth-1:0]                   accepted_count;
@@ -130,9 +179,9 @@ module pcs_accum
   end
 
   always_ff @(posedge clk_i) begin
-    rd_tag.bank <= slot.bank;
-    rd_tag.word <= in_bin[BinIndexWidth-1:LaneWidth];
-    rd_tag.lane <= in_bin[LaneWidth-1:0];
+    rd_tag.bank <= second_bank;
+    rd_tag.word <= map_bin[BinIndexWidth-1:LaneWidth];
+    rd_tag.lane <= map_bin[LaneWidth-1:0];
   end
 
   assign bank.rd_en   = rd_valid;
@@ -382,7 +431,7 @@ module pcs_accum
   assign bank.wr_addr = write_word;
   assign bank.wr_data = write_data;
 
-  // drain, a fixed delay covers the last write of the ending slot
+  // drain, a fixed delay covers the last read and write of the ending slot
   logic [DrainDelay-1:0] drain_pipe;
 
   always_ff @(posedge clk_i) begin

@@ -27,6 +27,7 @@ rtl/pcs_regs_pkg.sv
 rtl/pcs_regs_commit.sv
 rtl/pcs_regs_view.sv
 rtl/pcs_regs.sv
+rtl/pcs_accum_map.sv
 rtl/pcs_accum.sv
 rtl/pcs_power.sv
 rtl/pcs_bank_map_search.sv

@@ -1,4 +1,5 @@
 rtl/sva/pcs_accum_checker.sv
+rtl/sva/pcs_accum_map_checker.sv
 rtl/sva/pcs_bank_map_checker.sv
 rtl/sva/pcs_bank_map_spare_checker.sv
 rtl/sva/pcs_bank_router_checker.sv

@@ -5,8 +5,12 @@ module pcs_accum_checker
 ) (
     input logic                                                clk_i,
     input logic                                                rst_ni,
-    input logic                                                in_valid,
+    input logic                                                event_valid,
     input logic                                                accept,
+    input logic       [   BinIndexWidth-1:0]                   event_bin,
+    input evt_time_t                                           in_time,
+    input bin_map_t                                            slot_bin_map,
+    input hist_len_e                                           slot_length,
     input logic                                                inc_valid,
     input logic                                                inc_forward,
     input logic                                                poison_hit,
@@ -28,9 +32,11 @@ module pcs_accum_checker
     input logic       [    CounterWidth-1:0]                   poison_hits
 );
 
+  localparam int unsigned MapStages = 2;
+  localparam int unsigned InputToRead = MapStages + 1;
   localparam int unsigned ReadToWrite = 7;
-  localparam int unsigned AcceptToWrite = ReadToWrite + 1;
-  localparam int unsigned DrainDelay = AcceptToWrite + BankWriteLatency - 1;
+  localparam int unsigned InputToWrite = InputToRead + ReadToWrite;
+  localparam int unsigned DrainDelay = InputToWrite + BankWriteLatency - 1;
   localparam int unsigned DrainLimit = 16;
   localparam int unsigned ReadToIncrement = BankReadLatency + 2;
 
@@ -119,7 +125,7 @@ module pcs_accum_checker
 
   // pipeline timing
   assert property (@(posedge clk_i) disable iff (!rst_ni) accept |=> rd_en && (rd_bank == $past(
-      slot_bank
+      slot_bank, InputToRead
   )))
   else $error("channel %0d: accepted event without its read", Channel);
 
@@ -157,10 +163,10 @@ module pcs_accum_checker
       slot_drained |-> cycles_since_reset >= DrainDelay)
   else $error("channel %0d: drained for a boundary before reset", Channel);
 
-  // no write of the ending slot once drained
-  logic                     epoch;
-  logic [AcceptToWrite-1:0] epoch_pipe;
-  logic                     drained_seen;
+  // no read or write of the ending slot once drained
+  logic                    epoch;
+  logic [InputToWrite-1:0] epoch_pipe;
+  logic                    drained_seen;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -168,7 +174,7 @@ module pcs_accum_checker
       drained_seen <= 1'b0;
       epoch_pipe   <= '0;
     end else begin
-      epoch_pipe <= {epoch_pipe[AcceptToWrite-2:0], epoch ^ slot_boundary};
+      epoch_pipe <= {epoch_pipe[InputToWrite-2:0], epoch ^ slot_boundary};
       if (slot_boundary) begin
         epoch        <= !epoch;
         drained_seen <= 1'b0;
@@ -179,12 +185,81 @@ module pcs_accum_checker
   end
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      wr_en && (epoch_pipe[AcceptToWrite-1] != epoch) |-> !slot_drained && !drained_seen)
+      wr_en && (epoch_pipe[InputToWrite-1] != epoch) |-> !slot_drained && !drained_seen)
   else $error("channel %0d: write to the previous bank after drained", Channel);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rd_en && (epoch_pipe[InputToRead-1] != epoch) |-> !slot_drained && !drained_seen)
+  else $error("channel %0d: read of the previous bank after drained", Channel);
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       slot_boundary |-> ##[0:DrainLimit] slot_drained)
   else $error("channel %0d: drained later than %0d cycles", Channel, DrainLimit);
+
+  // bin bounds, against the map and length that the event had in the input stage
+  bin_map_t    map_history   [MapStages];
+  hist_len_e   length_history[MapStages];
+  evt_time_t   time_history  [MapStages];
+  bin_map_t    event_map;
+  evt_time_t   event_time;
+  evt_time_t   event_window;
+  int unsigned event_bins;
+  int unsigned event_coarse_bins;
+  int unsigned event_fine_bins;
+  int unsigned event_offset;
+
+  always_ff @(posedge clk_i) begin
+    map_history[0]    <= slot_bin_map;
+    length_history[0] <= slot_length;
+    time_history[0]   <= in_time;
+    for (int unsigned stage = 1; stage < MapStages; stage++) begin
+      map_history[stage]    <= map_history[stage-1];
+      length_history[stage] <= length_history[stage-1];
+      time_history[stage]   <= time_history[stage-1];
+    end
+  end
+
+  always_comb begin
+    event_map = map_history[MapStages-1];
+    event_time = time_history[MapStages-1];
+    event_window = (event_map.window >> event_map.fine) << event_map.fine;
+    case (length_history[MapStages-1])
+      Len1024: event_bins = 1024;
+      Len2048: event_bins = 2048;
+      default: event_bins = 4096;
+    endcase
+    event_coarse_bins = CoarseBins >> event_map.coarse;
+    event_fine_bins = (event_bins > event_coarse_bins) ? event_bins - event_coarse_bins : 0;
+    event_offset = int'(event_time) - int'(event_window);
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) accept |-> int'(event_bin) < event_bins)
+  else
+    $error(
+        "channel %0d: accepted bin %0d not below the length %0d",
+        Channel,
+        $sampled(
+            event_bin
+        ),
+        $sampled(
+            event_bins
+        )
+    );
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      accept && event_map.zoom && (int'(event_bin) >= event_coarse_bins) |->
+      (event_time >= event_window) && ((event_offset >> event_map.fine) < event_fine_bins))
+  else
+    $error(
+        "channel %0d: fine bin %0d from time %0d outside the window",
+        Channel,
+        $sampled(
+            event_bin
+        ),
+        $sampled(
+            event_time
+        )
+    );
 
   // counters
   logic [CounterWidth-1:0] rejected_total;
@@ -216,7 +291,7 @@ module pcs_accum_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni) ##1 (event_total - $past(
       event_total
   )) == CounterWidth'($past(
-      in_valid
+      event_valid
   )))
   else $error("channel %0d: an event was not counted exactly once", Channel);
 
@@ -256,8 +331,12 @@ bind pcs_accum pcs_accum_checker #(
 ) u_pcs_accum_checker (
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
-    .in_valid     (in_valid),
+    .event_valid  (second_valid),
     .accept       (accept),
+    .event_bin    (map_bin),
+    .in_time      ({in_bin, in_fine}),
+    .slot_bin_map (slot.bin_map),
+    .slot_length  (slot.length),
     .inc_valid    (inc_valid),
     .inc_forward  (inc_forward),
     .poison_hit   (poison_hit),

@@ -10,6 +10,11 @@ module tb_accum;
   localparam int unsigned SoakCycles = 40_000;
   localparam int unsigned Channel = 3;
 
+  // the accept and reject counts follow the input stage by the two map stages
+  localparam int unsigned MapStages = 2;
+  localparam int unsigned DrainDelay = 10;
+  localparam int unsigned TimeLimit = 32768;
+
   // same-word bursts run up to two past the forwarding window
   localparam int unsigned BurstMax = 9;
 
@@ -76,6 +81,7 @@ module tb_accum;
     hist_len_e length;
     logic      bank_valid;
     bank_id_t  bank;
+    bin_map_t  bin_map;
   } slot_context_t;
 
   typedef struct packed {
@@ -99,12 +105,13 @@ module tb_accum;
   } boundary_t;
 
   // clock, reset and ports
-  logic                     clk;
-  logic                     rst_n;
-  logic                     init_done;
-  logic                     evt_valid;
-  logic [BinIndexWidth-1:0] evt_bin;
-  logic                     slot_start;
+  logic                           clk;
+  logic                           rst_n;
+  logic                           init_done;
+  logic                           evt_valid;
+  logic       [BinIndexWidth-1:0] evt_bin;
+  fine_time_t                     evt_fine;
+  logic                           slot_start;
 
   pcs_slot_if slot_if ();
   pcs_bank_if bank_if ();
@@ -119,6 +126,7 @@ module tb_accum;
       .init_done_i (init_done),
       .evt_valid_i (evt_valid),
       .evt_bin_i   (evt_bin),
+      .evt_fine_i  (evt_fine),
       .slot_start_i(slot_start),
       .slot        (slot_if),
       .bank        (bank_if),
@@ -135,7 +143,7 @@ module tb_accum;
   longint      cycle = 0;
   int unsigned errors = 0;
   longint      count_accepted = 0;
-  longint      count_rejected       [NumRejectReasons] = '{default: 0};
+  longint      count_rejected        [NumRejectReasons] = '{default: 0};
   longint      count_poison = 0;
   longint      count_events = 0;
   longint      count_reports = 0;
@@ -148,6 +156,11 @@ module tb_accum;
   longint      count_drained = 0;
   longint      count_drain_lost = 0;
   longint      count_resets = 0;
+  longint      count_fine = 0;
+  longint      count_zoom_coarse = 0;
+  longint      count_fine_range = 0;
+  longint      count_maps = 0;
+  longint      count_edges           [               6] = '{default: 0};
   int unsigned window_measured = 0;
   int unsigned latency_min = '1;
   int unsigned latency_max = 0;
@@ -233,6 +246,34 @@ module tb_accum;
     endcase
   endfunction
 
+  // the bin of the definition: a fine bin for a time inside the window with zoom on, otherwise
+  // the coarse bin
+  function automatic int unsigned reference_bin(int unsigned time_value, bin_map_t map,
+                                                int unsigned length);
+    int unsigned coarse_bins = 4096 / (1 << map.coarse);
+    int unsigned fine_width = 1 << map.fine;
+    int unsigned window = int'(map.window) - int'(map.window) % fine_width;
+    int unsigned fine_bins = 0;
+    if (map.zoom && length > coarse_bins) begin
+      fine_bins = length - coarse_bins;
+    end
+    if (time_value >= window && (time_value - window) / fine_width < fine_bins) begin
+      return coarse_bins + (time_value - window) / fine_width;
+    end
+    return time_value / 8 / (1 << map.coarse);
+  endfunction
+
+  function automatic int unsigned window_start(bin_map_t map);
+    return int'(map.window) - int'(map.window) % (1 << map.fine);
+  endfunction
+
+  // first time past the fine region
+  function automatic int unsigned window_end(bin_map_t map, int unsigned length);
+    int unsigned coarse_bins = 4096 / (1 << map.coarse);
+    int unsigned fine_bins = (map.zoom && length > coarse_bins) ? length - coarse_bins : 0;
+    return window_start(map) + fine_bins * (1 << map.fine);
+  endfunction
+
   // bank port responder, read data three cycles after the request
   word_t memory[NumBankIds][BankWords];
   word_t expected[NumBankIds][BankWords];
@@ -303,6 +344,9 @@ module tb_accum;
                  op.bank,
                  op.word
                  ));
+          end
+          if (op.epoch < closed_epoch) begin
+            fail($sformatf("read of bank %0d word %0d after its slot drained", op.bank, op.word));
           end
           op.read_cycle   = cycle;
           op.hidden_write = 1'b0;
@@ -380,6 +424,7 @@ module tb_accum;
   assign slot_if.length = active_context.length;
   assign slot_if.bank_valid = active_context.bank_valid;
   assign slot_if.bank = active_context.bank;
+  assign slot_if.bin_map = active_context.bin_map;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -393,6 +438,7 @@ module tb_accum;
   logic                            model_valid;
   logic                            model_start;
   logic        [BinIndexWidth-1:0] model_bin;
+  fine_time_t                      model_fine;
   int unsigned                     epoch = 0;
   logic                            inject_random;
   report_t                         report_queue  [$];
@@ -405,8 +451,13 @@ module tb_accum;
       model_valid <= evt_valid;
       model_start <= slot_start;
     end
-    model_bin <= evt_bin;
+    model_bin  <= evt_bin;
+    model_fine <= evt_fine;
   end
+
+  // expected counts as they stood in the last cycles, the oldest first shown by the design
+  longint history_accepted[MapStages];
+  longint history_rejected[MapStages] [NumRejectReasons];
 
   function automatic void apply_event(bank_id_t bank, logic [BinIndexWidth-1:0] bin);
     bank_addr_t word = bin[BinIndexWidth-1:LaneWidth];
@@ -472,26 +523,40 @@ module tb_accum;
       count_accepted = 0;
       count_poison   = 0;
       foreach (count_rejected[reason]) count_rejected[reason] = 0;
+      for (int stage = 0; stage < MapStages; stage++) begin
+        history_accepted[stage] = 0;
+        foreach (count_rejected[reason]) history_rejected[stage][reason] = 0;
+      end
       report_queue.delete();
       drain_queue.delete();
     end else begin
       logic          boundary;
       slot_context_t context_now;
+      int unsigned   event_time;
+      int unsigned   event_bin;
 
-      // counters show every earlier event
-      if (stat_if.accepted !== count_accepted[CounterWidth-1:0]) begin
-        fail($sformatf("accepted %0d, expected %0d", stat_if.accepted, count_accepted));
+      // counters show every event that has left the map stages
+      if (stat_if.accepted !== history_accepted[MapStages-1][CounterWidth-1:0]) begin
+        fail($sformatf("accepted %0d, expected %0d", stat_if.accepted, history_accepted[MapStages-1]
+             ));
       end
       for (int reason = 0; reason < NumRejectReasons; reason++) begin
-        if (stat_if.rejected[reason] !== count_rejected[reason][CounterWidth-1:0]) begin
+        if (stat_if.rejected[reason] !== history_rejected[MapStages-1][reason][CounterWidth-1:0])
+        begin
           fail($sformatf(
                "rejected[%0d] %0d, expected %0d",
                reason,
                stat_if.rejected[reason],
-               count_rejected[reason]
+               history_rejected[MapStages-1][reason]
                ));
         end
       end
+      for (int stage = MapStages - 1; stage > 0; stage--) begin
+        history_accepted[stage] = history_accepted[stage-1];
+        history_rejected[stage] = history_rejected[stage-1];
+      end
+      history_accepted[0] = count_accepted;
+      foreach (count_rejected[reason]) history_rejected[0][reason] = count_rejected[reason];
 
       // reports in order
       if (err_if.valid) begin
@@ -535,6 +600,8 @@ module tb_accum;
         count_boundaries++;
         drain_queue.push_back('{cycle: cycle, epoch: epoch});
       end
+      event_time = {model_bin, model_fine};
+      event_bin  = reference_bin(event_time, context_now.bin_map, length_bins(context_now.length));
       if (model_valid) begin
         count_events++;
         if (!init_done || !context_now.in_slot) begin
@@ -543,19 +610,27 @@ module tb_accum;
           count_rejected[RejectDisabled]++;
         end else if (!context_now.bank_valid) begin
           count_rejected[RejectNoBank]++;
-        end else if (int'(model_bin) >= length_bins(context_now.length)) begin
+        end else if (event_bin >= length_bins(context_now.length)) begin
           count_rejected[RejectRange]++;
+          if (context_now.bin_map.zoom && event_time >= window_start(context_now.bin_map)) begin
+            count_fine_range++;
+          end
         end else begin
           op_t op;
           count_accepted++;
+          if (event_bin >= 4096 / (1 << context_now.bin_map.coarse)) begin
+            count_fine++;
+          end else if (context_now.bin_map.zoom) begin
+            count_zoom_coarse++;
+          end
           op.bank = context_now.bank;
-          op.word = model_bin[BinIndexWidth-1:LaneWidth];
+          op.word = bank_addr_t'(event_bin / Lanes);
           op.epoch = epoch;
           op.read_cycle = 0;
           op.hidden_write = 1'b0;
           accepted_queue.push_back(op);
           last_touch[op.bank][op.word] = cycle;
-          apply_event(op.bank, model_bin);
+          apply_event(op.bank, BinIndexWidth'(event_bin));
         end
       end
 
@@ -584,10 +659,18 @@ module tb_accum;
     end
   end
 
-  // drive helpers, each takes one cycle
+  // drive helpers, each takes one cycle; the fine time is random unless given
   task automatic drive(logic valid, int unsigned bin, logic start = 1'b0);
     evt_valid  <= valid;
     evt_bin    <= valid ? BinIndexWidth'(bin) : BinIndexWidth'(random_below(4096));
+    evt_fine   <= fine_time_t'(random_below(8));
+    slot_start <= start;
+    @(posedge clk);
+  endtask
+
+  task automatic drive_time(logic valid, int unsigned time_value, logic start = 1'b0);
+    evt_valid <= valid;
+    {evt_bin, evt_fine} <= valid ? evt_time_t'(time_value) : evt_time_t'(random_below(TimeLimit));
     slot_start <= start;
     @(posedge clk);
   endtask
@@ -601,20 +684,43 @@ module tb_accum;
   endtask
 
   function automatic slot_context_t make_context(bank_id_t bank, hist_len_e length = Len4096,
-                                                 logic enable = 1'b1, logic bank_valid = 1'b1);
+                                                 logic enable = 1'b1, logic bank_valid = 1'b1,
+                                                 bin_map_t bin_map = BinMapReset);
     slot_context_t value;
     value.in_slot = 1'b1;
     value.enable = enable;
     value.length = length;
     value.bank_valid = bank_valid;
     value.bank = bank;
+    value.bin_map = bin_map;
     return value;
+  endfunction
+
+  function automatic bin_map_t make_map(int unsigned coarse, logic zoom, int unsigned fine,
+                                        int unsigned window);
+    bin_map_t value;
+    value.coarse = map_shift_t'(coarse);
+    value.zoom   = zoom;
+    value.fine   = map_shift_t'(fine);
+    value.window = evt_time_t'(window);
+    return value;
+  endfunction
+
+  function automatic bin_map_t random_map();
+    return
+        make_map(random_below(4), random_below(4) != 0, random_below(4), random_below(TimeLimit));
   endfunction
 
   // slot start in the next driven cycle, with or without an event
   task automatic start_slot(slot_context_t context_next, logic valid = 1'b0, int unsigned bin = 0);
     next_context <= context_next;
     drive(valid, bin, 1'b1);
+  endtask
+
+  task automatic start_slot_time(slot_context_t context_next, logic valid, int unsigned time_value);
+    next_context <= context_next;
+    count_maps++;
+    drive_time(valid, time_value, 1'b1);
   endtask
 
   task automatic compare_memory(string label);
@@ -968,14 +1074,182 @@ module tb_accum;
     end
   endtask
 
+  // the reference against values worked by hand from the definition
+  task automatic case_map_reference();
+    bin_map_t wide = make_map(1, 1'b1, 0, 10000);
+    bin_map_t coarse = make_map(2, 1'b0, 3, 777);
+    bin_map_t no_fine = make_map(0, 1'b1, 1, 100);
+    bin_map_t unaligned = make_map(1, 1'b1, 2, 10003);
+    int unsigned checks[10][4] = '{
+        '{0, 9999, 4096, 624},
+        '{0, 10000, 4096, 2048},
+        '{0, 12047, 4096, 4095},
+        '{0, 12048, 4096, 753},
+        '{1, 32767, 1024, 1023},
+        '{2, 8192, 1024, 1024},
+        '{3, 9999, 4096, 624},
+        '{3, 10003, 4096, 2048},
+        '{3, 10004, 4096, 2049},
+        '{3, 18191, 4096, 4095}
+    };
+    foreach (checks[index]) begin
+      bin_map_t map;
+      int unsigned bin;
+      case (checks[index][0])
+        0: map = wide;
+        1: map = coarse;
+        2: map = no_fine;
+        default: map = unaligned;
+      endcase
+      bin = reference_bin(checks[index][1], map, checks[index][2]);
+      if (bin != checks[index][3]) begin
+        fail(
+            $sformatf(
+            "reference: time %0d gives bin %0d, worked %0d", checks[index][1], bin, checks[index][3]
+            ));
+      end
+    end
+  endtask
+
+  // a time of the fine region by fine bin index, or a random time where the region has none
+  function automatic int unsigned fine_time(bin_map_t map, hist_len_e length, int unsigned index);
+    int unsigned start = window_start(map) + index * (1 << map.fine);
+    if (start < window_end(map, length_bins(length)) && start < TimeLimit) begin
+      return start + random_below(1 << map.fine);
+    end
+    return random_below(TimeLimit);
+  endfunction
+
+  // every length, coarse width and fine width: the window edges, both ends of the range and
+  // unaligned window starts, zoom off, and maps without a fine region
+  task automatic case_map_edges();
+    bank_id_t banks[4] = '{BankA, BankB, BankC, BankD};
+    int unsigned slot_index = 0;
+    for (int unsigned length = 0; length < 3; length++) begin
+      for (int unsigned coarse = 0; coarse < 4; coarse++) begin
+        for (int unsigned fine = 0; fine < 4; fine++) begin
+          for (int unsigned variant = 0; variant < 3; variant++) begin
+            bin_map_t map;
+            int unsigned mask = (1 << fine) - 1;
+            int unsigned window;
+            int unsigned first;
+            int unsigned last;
+            int unsigned times[$];
+            if (variant == 1) begin
+              window = TimeLimit - 1 - random_below(64);
+            end else begin
+              window = random_below(TimeLimit) & ~mask;
+              if (mask != 0) window = window | (1 + random_below(mask));
+            end
+            map   = make_map(coarse, variant != 2, fine, window);
+            first = window_start(map);
+            last  = window_end(map, length_bins(hist_len_e'(length)));
+            times.push_back(0);
+            times.push_back(TimeLimit - 1);
+            count_edges[4]++;
+            count_edges[5]++;
+            if (first > 0) begin
+              times.push_back(first - 1);
+              count_edges[0]++;
+            end
+            times.push_back(first);
+            times.push_back(window);
+            count_edges[1]++;
+            if (window > 0) times.push_back(window - 1);
+            if (last > first && last - 1 < TimeLimit) begin
+              times.push_back(last - 1);
+              count_edges[2]++;
+            end
+            if (last > first && last < TimeLimit) begin
+              times.push_back(last);
+              count_edges[3]++;
+            end
+            repeat (3) times.push_back(random_below(TimeLimit));
+            start_slot_time(make_context(banks[slot_index%4], hist_len_e'(length), 1'b1, 1'b1, map),
+                            1'b1, times[0]);
+            foreach (times[index]) begin
+              if (index > 0) drive_time(1'b1, times[index]);
+            end
+            idle(64 - times.size());
+            slot_index++;
+          end
+        end
+      end
+    end
+    settle("map edges");
+  endtask
+
+  // random maps and lengths, with events in and around the window
+  task automatic case_map_random(int unsigned slots);
+    bank_id_t banks[4] = '{BankA, BankB, BankC, BankD};
+    for (int unsigned slot_index = 0; slot_index < slots; slot_index++) begin
+      bin_map_t map = random_map();
+      hist_len_e length = hist_len_e'(random_below(3));
+      int unsigned cycles = 64 + random_below(100);
+      start_slot_time(make_context(banks[slot_index%4], length, 1'b1, 1'b1, map), 1'b1, fine_time(
+                      map, length, random_below(4096)));
+      for (int unsigned index = 1; index < cycles; index++) begin
+        int unsigned pick = random_below(8);
+        logic valid = random_below(8) != 0;
+        if (pick < 4) begin
+          drive_time(valid, fine_time(map, length, random_below(64)));
+        end else if (pick < 6) begin
+          drive_time(valid, window_start(map) + random_below(64) - 32);
+        end else begin
+          drive_time(valid, random_below(TimeLimit));
+        end
+      end
+    end
+    settle("map random");
+  endtask
+
+  // map changes at boundaries, with full-rate bursts to one fine word up to the boundary and
+  // events in the boundary cycle mapped with the new map
+  task automatic case_map_boundary();
+    bank_id_t banks[4] = '{BankA, BankB, BankC, BankD};
+    bin_map_t map = make_map(1, 1'b1, 0, 4000);
+    hist_len_e length = Len4096;
+    start_slot_time(make_context(banks[0], length, 1'b1, 1'b1, map), 1'b0, 0);
+    idle(63);
+    for (int unsigned pair = 0; pair < 3 * (BurstMax + 1); pair++) begin
+      int unsigned distance = 1 + pair % (BurstMax + 1);
+      int unsigned word = random_below(16);
+      bin_map_t next_map = (pair % 3 == 0) ? BinMapReset : random_map();
+      hist_len_e next_length = hist_len_e'(random_below(3));
+      next_map.zoom = next_map.zoom || (pair % 3 == 1);
+      for (int unsigned index = 0; index < 8; index++) begin
+        drive_time(1'b1, fine_time(map, length, word * Lanes + index % Lanes));
+      end
+      idle(distance - 1);
+      start_slot_time(make_context(banks[(pair+1)%4], next_length, 1'b1, 1'b1, next_map),
+                      distance % 2 == 0 || pair % 5 == 0, fine_time(map, length, word * Lanes));
+      for (int unsigned index = 0; index < 10; index++) begin
+        if (index % 2 == 0) begin
+          drive_time(1'b1, fine_time(map, length, word * Lanes + index % Lanes));
+        end else begin
+          drive_time(1'b1, fine_time(next_map, next_length, word * Lanes + index % Lanes));
+        end
+      end
+      idle(54);
+      map = next_map;
+      length = next_length;
+    end
+    start_slot(make_context(banks[0]));
+    idle(70);
+    settle("map boundary");
+  endtask
+
   task automatic case_soak(int unsigned cycles);
     int unsigned next_boundary = 64 + random_below(300);
     int unsigned center = random_below(4096 - 16);
     bank_id_t banks[5] = '{BankA, BankB, BankC, BankD, 6'd17};
+    bin_map_t map = BinMapReset;
+    hist_len_e length = Len4096;
     inject_random = 1'b1;
     for (int unsigned index = 0; index < cycles; index++) begin
       int unsigned bin;
       logic valid = random_below(8) != 0;
+      logic in_window = map.zoom && random_below(3) == 0;
       case (random_below(
           4
       ))
@@ -988,9 +1262,12 @@ module tb_accum;
         bank_id_t bank;
         int unsigned pick = random_below(20);
         do bank = banks[random_below(5)]; while (bank == current_context.bank);
-        start_slot(make_context(bank, hist_len_e'(random_below(3)), pick != 0, pick != 1), valid,
-                   bin);
+        map = (random_below(2) == 0) ? BinMapReset : random_map();
+        length = hist_len_e'(random_below(3));
+        start_slot(make_context(bank, length, pick != 0, pick != 1, map), valid, bin);
         next_boundary = index + 64 + random_below(300);
+      end else if (in_window) begin
+        drive_time(valid, fine_time(map, length, random_below(16)));
       end else begin
         drive(valid, bin);
       end
@@ -1011,6 +1288,7 @@ module tb_accum;
     init_done = 1'b0;
     evt_valid = 1'b0;
     evt_bin = '0;
+    evt_fine = '0;
     slot_start = 1'b0;
     next_context = make_context(BankA);
 
@@ -1036,6 +1314,10 @@ module tb_accum;
     case_boundary();
     case_rejects();
     case_reset();
+    case_map_reference();
+    case_map_edges();
+    case_map_random(120);
+    case_map_boundary();
     case_soak(SoakCycles);
 
     $display("events %0d, accepted %0d after the last reset, rejected %0d/%0d/%0d/%0d",
@@ -1050,6 +1332,20 @@ module tb_accum;
              latency_max, window_measured);
     $display("boundaries %0d, drained %0d, drain delay %0d to %0d cycles, resets %0d, cycles %0d",
              count_boundaries, count_drained, drain_min, drain_max, count_resets, cycle);
+    $display("maps %0d, fine bins %0d, coarse bins with zoom %0d, range rejects at or past W %0d",
+             count_maps, count_fine, count_zoom_coarse, count_fine_range);
+    $display("edges: W-1 %0d, W %0d, last %0d, one past %0d, time 0 %0d, time 32767 %0d",
+             count_edges[0], count_edges[1], count_edges[2], count_edges[3], count_edges[4],
+             count_edges[5]);
+    if (count_fine == 0 || count_zoom_coarse == 0 || count_fine_range == 0) begin
+      fail("a map case was never reached");
+    end
+    foreach (count_edges[index]) begin
+      if (count_edges[index] == 0) fail($sformatf("window edge %0d never driven", index));
+    end
+    if (drain_min != DrainDelay || drain_max != DrainDelay) begin
+      fail($sformatf("drain delay %0d to %0d, expected %0d", drain_min, drain_max, DrainDelay));
+    end
     // every older write not yet visible to a read must have been met in traffic
     if (window_measured != latency_max + BankWriteLatency - 1) begin
       fail($sformatf("window %0d, read to write %0d", window_measured, latency_max));
