@@ -131,6 +131,400 @@ static void apb_write(int addr, unsigned data, long long cycle) {
   pcs_model_apb(1, addr, (int)data, 0xF, 0, 0, cycle);
 }
 
+/* bin maps in the CH_BIN_MAP format */
+#define MAP_REG(k, z, f, w) ((unsigned)(k) | (unsigned)(z) << 4 | (unsigned)(f) << 8 | (unsigned)(w) << 16)
+#define LENGTH_CODE_1024 0
+#define LENGTH_CODE_2048 1
+#define LENGTH_CODE_4096 2
+#define BIN_MAP_ADDR(c) (0x900 + 4 * (c))
+#define ACTIVE_MAP_ADDR(c) (0x940 + 4 * (c))
+
+typedef struct {
+  unsigned map;
+  int length_code;
+  int time;
+  int bin;
+} map_case_t;
+
+typedef struct {
+  unsigned map;
+  int length_code;
+  int bin;
+  int source;
+} source_case_t;
+
+/* bins worked out from the definition: B = 4096 >> k, F = L - B with zoom on, W with its low f bits zero */
+static const map_case_t map_cases[] = {
+    /* L 4,096, k 1, f 0, W 1000: 2,048 bins of 1 ns and 2,048 of 62.5 ps from W */
+    {MAP_REG(1, 1, 0, 1000), LENGTH_CODE_4096, 0, 0},
+    {MAP_REG(1, 1, 0, 1000), LENGTH_CODE_4096, 999, 62},
+    {MAP_REG(1, 1, 0, 1000), LENGTH_CODE_4096, 1000, 2048},
+    {MAP_REG(1, 1, 0, 1000), LENGTH_CODE_4096, 3047, 4095},
+    {MAP_REG(1, 1, 0, 1000), LENGTH_CODE_4096, 3048, 190},
+    {MAP_REG(1, 1, 0, 1000), LENGTH_CODE_4096, 32767, 2047},
+    /* L 1,024, k 2, zoom off: 1,024 bins of 2 ns, whatever f and W */
+    {MAP_REG(2, 0, 3, 0x1234), LENGTH_CODE_1024, 0, 0},
+    {MAP_REG(2, 0, 3, 0x1234), LENGTH_CODE_1024, 31, 0},
+    {MAP_REG(2, 0, 3, 0x1234), LENGTH_CODE_1024, 32, 1},
+    {MAP_REG(2, 0, 3, 0x1234), LENGTH_CODE_1024, 0x1234, 145},
+    {MAP_REG(2, 0, 3, 0x1234), LENGTH_CODE_1024, 32767, 1023},
+    /* L 1,024, k 0, zoom on: B = 4,096 >= L, no fine region, range reject from bin 1,024 */
+    {MAP_REG(0, 1, 0, 0), LENGTH_CODE_1024, 0, 0},
+    {MAP_REG(0, 1, 2, 0), LENGTH_CODE_1024, 8191, 1023},
+    {MAP_REG(0, 1, 2, 0), LENGTH_CODE_1024, 8192, -1},
+    {MAP_REG(0, 1, 0, 9000), LENGTH_CODE_1024, 9000, -1},
+    /* F = 0 with B = L: zoom has no effect */
+    {MAP_REG(1, 1, 0, 100), LENGTH_CODE_2048, 100, 6},
+    {MAP_REG(1, 1, 0, 100), LENGTH_CODE_2048, 32767, 2047},
+    {MAP_REG(2, 1, 0, 0), LENGTH_CODE_1024, 0, 0},
+    {MAP_REG(2, 1, 0, 0), LENGTH_CODE_1024, 32767, 1023},
+    /* F < 0 (B > L): coarse bins only, range reject past L */
+    {MAP_REG(1, 1, 0, 0), LENGTH_CODE_1024, 0, 0},
+    {MAP_REG(1, 1, 0, 0), LENGTH_CODE_1024, 16383, 1023},
+    {MAP_REG(1, 1, 0, 0), LENGTH_CODE_1024, 16384, -1},
+    /* L 2,048, k 2, f 0, W 0: fine bins from t = 0 */
+    {MAP_REG(2, 1, 0, 0), LENGTH_CODE_2048, 0, 1024},
+    {MAP_REG(2, 1, 0, 0), LENGTH_CODE_2048, 1023, 2047},
+    {MAP_REG(2, 1, 0, 0), LENGTH_CODE_2048, 1024, 32},
+    /* k 0 at L 4,096 has no fine region */
+    {MAP_REG(0, 1, 0, 4661), LENGTH_CODE_4096, 4661, 582},
+    {MAP_REG(0, 1, 3, 4661), LENGTH_CODE_4096, 32767, 4095},
+    /* every k from 1 and every f, W 4,661 written unaligned (4,661, 4,660, 4,660, 4,656 in force):
+       W - 1, W, the last tick of the window and one past it */
+    {MAP_REG(1, 1, 0, 4661), LENGTH_CODE_4096, 4660, 291},
+    {MAP_REG(1, 1, 0, 4661), LENGTH_CODE_4096, 4661, 2048},
+    {MAP_REG(1, 1, 0, 4661), LENGTH_CODE_4096, 6708, 4095},
+    {MAP_REG(1, 1, 0, 4661), LENGTH_CODE_4096, 6709, 419},
+    {MAP_REG(1, 1, 1, 4661), LENGTH_CODE_4096, 4659, 291},
+    {MAP_REG(1, 1, 1, 4661), LENGTH_CODE_4096, 4660, 2048},
+    {MAP_REG(1, 1, 1, 4661), LENGTH_CODE_4096, 4661, 2048},
+    {MAP_REG(1, 1, 1, 4661), LENGTH_CODE_4096, 8755, 4095},
+    {MAP_REG(1, 1, 1, 4661), LENGTH_CODE_4096, 8756, 547},
+    {MAP_REG(1, 1, 2, 4661), LENGTH_CODE_4096, 4659, 291},
+    {MAP_REG(1, 1, 2, 4661), LENGTH_CODE_4096, 4660, 2048},
+    {MAP_REG(1, 1, 2, 4661), LENGTH_CODE_4096, 4665, 2049},
+    {MAP_REG(1, 1, 2, 4661), LENGTH_CODE_4096, 12851, 4095},
+    {MAP_REG(1, 1, 2, 4661), LENGTH_CODE_4096, 12852, 803},
+    {MAP_REG(1, 1, 3, 4661), LENGTH_CODE_4096, 4655, 290},
+    {MAP_REG(1, 1, 3, 4661), LENGTH_CODE_4096, 4656, 2048},
+    {MAP_REG(1, 1, 3, 4661), LENGTH_CODE_4096, 21039, 4095},
+    {MAP_REG(1, 1, 3, 4661), LENGTH_CODE_4096, 21040, 1315},
+    {MAP_REG(2, 1, 0, 4661), LENGTH_CODE_4096, 4660, 145},
+    {MAP_REG(2, 1, 0, 4661), LENGTH_CODE_4096, 4661, 1024},
+    {MAP_REG(2, 1, 0, 4661), LENGTH_CODE_4096, 7732, 4095},
+    {MAP_REG(2, 1, 0, 4661), LENGTH_CODE_4096, 7733, 241},
+    {MAP_REG(2, 1, 1, 4661), LENGTH_CODE_4096, 4659, 145},
+    {MAP_REG(2, 1, 1, 4661), LENGTH_CODE_4096, 4660, 1024},
+    {MAP_REG(2, 1, 1, 4661), LENGTH_CODE_4096, 10803, 4095},
+    {MAP_REG(2, 1, 1, 4661), LENGTH_CODE_4096, 10804, 337},
+    {MAP_REG(2, 1, 2, 4661), LENGTH_CODE_4096, 4659, 145},
+    {MAP_REG(2, 1, 2, 4661), LENGTH_CODE_4096, 4660, 1024},
+    {MAP_REG(2, 1, 2, 4661), LENGTH_CODE_4096, 16947, 4095},
+    {MAP_REG(2, 1, 2, 4661), LENGTH_CODE_4096, 16948, 529},
+    {MAP_REG(2, 1, 3, 4661), LENGTH_CODE_4096, 4655, 145},
+    {MAP_REG(2, 1, 3, 4661), LENGTH_CODE_4096, 4656, 1024},
+    {MAP_REG(2, 1, 3, 4661), LENGTH_CODE_4096, 4673, 1026},
+    {MAP_REG(2, 1, 3, 4661), LENGTH_CODE_4096, 29231, 4095},
+    {MAP_REG(2, 1, 3, 4661), LENGTH_CODE_4096, 29232, 913},
+    {MAP_REG(3, 1, 0, 4661), LENGTH_CODE_4096, 4660, 72},
+    {MAP_REG(3, 1, 0, 4661), LENGTH_CODE_4096, 4661, 512},
+    {MAP_REG(3, 1, 0, 4661), LENGTH_CODE_4096, 8244, 4095},
+    {MAP_REG(3, 1, 0, 4661), LENGTH_CODE_4096, 8245, 128},
+    {MAP_REG(3, 1, 1, 4661), LENGTH_CODE_4096, 4659, 72},
+    {MAP_REG(3, 1, 1, 4661), LENGTH_CODE_4096, 4660, 512},
+    {MAP_REG(3, 1, 1, 4661), LENGTH_CODE_4096, 11827, 4095},
+    {MAP_REG(3, 1, 1, 4661), LENGTH_CODE_4096, 11828, 184},
+    {MAP_REG(3, 1, 2, 4661), LENGTH_CODE_4096, 4659, 72},
+    {MAP_REG(3, 1, 2, 4661), LENGTH_CODE_4096, 4660, 512},
+    {MAP_REG(3, 1, 2, 4661), LENGTH_CODE_4096, 18995, 4095},
+    {MAP_REG(3, 1, 2, 4661), LENGTH_CODE_4096, 18996, 296},
+    /* k 3, f 3: the window reaches past t = 32,767, the last tick lands in fine bin 3,513 */
+    {MAP_REG(3, 1, 3, 4661), LENGTH_CODE_4096, 4655, 72},
+    {MAP_REG(3, 1, 3, 4661), LENGTH_CODE_4096, 4656, 512},
+    {MAP_REG(3, 1, 3, 4661), LENGTH_CODE_4096, 32767, 4025},
+    /* a window at the end of the range with zoom off and on */
+    {MAP_REG(3, 0, 3, 32767), LENGTH_CODE_4096, 32767, 511},
+    {MAP_REG(3, 1, 0, 32767), LENGTH_CODE_4096, 32766, 511},
+    {MAP_REG(3, 1, 0, 32767), LENGTH_CODE_4096, 32767, 512},
+    {MAP_REG(3, 1, 3, 32767), LENGTH_CODE_4096, 32759, 511},
+    {MAP_REG(3, 1, 3, 32767), LENGTH_CODE_4096, 32760, 512},
+};
+
+/* reference bins as coarse bin index (word << 2 | lane), or -1 for a fine bin starting at or past
+   t = 32,768 */
+static const source_case_t source_cases[] = {
+    {MAP_REG(1, 1, 0, 1000), LENGTH_CODE_4096, 100, 100},
+    {MAP_REG(1, 1, 0, 1000), LENGTH_CODE_4096, 2047, 2047},
+    {MAP_REG(1, 1, 0, 1000), LENGTH_CODE_4096, 2048, 62},
+    {MAP_REG(1, 1, 0, 1000), LENGTH_CODE_4096, 4095, 190},
+    {MAP_REG(1, 1, 0, 1000), LENGTH_CODE_4096, 4096, -1},
+    /* a fine word across two reference words: s = 1,022 to 1,025 */
+    {MAP_REG(1, 1, 0, 1022), LENGTH_CODE_4096, 2048, 63},
+    {MAP_REG(1, 1, 0, 1022), LENGTH_CODE_4096, 2049, 63},
+    {MAP_REG(1, 1, 0, 1022), LENGTH_CODE_4096, 2050, 64},
+    {MAP_REG(1, 1, 0, 1022), LENGTH_CODE_4096, 2051, 64},
+    /* W written unaligned: f 2 takes 4,660, so bin 1,034 starts at 4,700 */
+    {MAP_REG(2, 1, 2, 4661), LENGTH_CODE_4096, 1034, 146},
+    {MAP_REG(2, 1, 2, 4661), LENGTH_CODE_4096, 1023, 1023},
+    /* past the end of the range */
+    {MAP_REG(3, 1, 3, 4661), LENGTH_CODE_4096, 4025, 511},
+    {MAP_REG(3, 1, 3, 4661), LENGTH_CODE_4096, 4026, -1},
+    {MAP_REG(3, 1, 3, 4661), LENGTH_CODE_4096, 4095, -1},
+    {MAP_REG(2, 1, 1, 32000), LENGTH_CODE_2048, 1407, 1023},
+    {MAP_REG(2, 1, 1, 32000), LENGTH_CODE_2048, 1408, -1},
+    /* no fine region: every bin is its own reference bin */
+    {MAP_REG(0, 1, 0, 4661), LENGTH_CODE_4096, 1234, 1234},
+    {MAP_REG(2, 0, 3, 100), LENGTH_CODE_1024, 1023, 1023},
+    {MAP_REG(1, 1, 0, 0), LENGTH_CODE_2048, 2047, 2047},
+};
+
+/* the beat of a zoomed slot from the rule of the specification, over a reference store in which coarse
+   reference bin c of channel 0 holds c: each fine bin carries the coarse bin that holds its start */
+typedef struct {
+  uint64_t ref_bins;
+  int reads;
+  int words[4];
+} zoom_beat_t;
+
+static zoom_beat_t zoom_beat(int k, int z, int f, int window, int length, int word) {
+  zoom_beat_t result = {0, 0, {0, 0, 0, 0}};
+  int coarse = 4096 >> k;
+  int fine = z && length > coarse ? length - coarse : 0;
+  int start_window = window & ~((1 << f) - 1);
+  int lane;
+  if (fine == 0 || 4 * word < coarse) {
+    for (lane = 0; lane < 4; lane++) {
+      result.ref_bins |= (uint64_t)(4 * word + lane) << (12 * lane);
+    }
+    result.reads = 1;
+    result.words[0] = word;
+    return result;
+  }
+  for (lane = 0; lane < 4; lane++) {
+    int start = start_window + ((4 * word + lane - coarse) << f);
+    if (start < 32768) {
+      result.ref_bins |= (uint64_t)(start >> (k + 3)) << (12 * lane);
+      if (result.reads == 0 || result.words[result.reads - 1] != start >> (k + 5)) {
+        result.words[result.reads++] = start >> (k + 5);
+      }
+    }
+  }
+  return result;
+}
+
+static long long zoom_beat_send(unsigned seq, unsigned user_map, int word, int words, uint64_t bins,
+                                zoom_beat_t expected, int corrupt_word, long long cycle) {
+  unsigned ref_state = 0;
+  int read;
+  unsigned d0 = (unsigned)bins;
+  unsigned d1;
+  unsigned d2;
+  unsigned d3;
+  for (read = 0; read < expected.reads; read++) {
+    ref_state |= expected.words[read] == corrupt_word ? PCS_STATE_CORRECTED : 0u;
+  }
+  d1 = (unsigned)((bins >> 32) & 0xFFFFu) | (unsigned)((expected.ref_bins & 0xFFFFu) << 16);
+  d2 = (unsigned)(expected.ref_bins >> 16);
+  d3 = (ref_state << 2) | ((unsigned)word << 4);
+  pcs_model_beat(0, (long long)seq | (long long)user_map << 17, word == words - 1, (int)d0, (int)d1, (int)d2,
+                 (int)d3, cycle);
+  return cycle + 1;
+}
+
+static void check_zoom_slots(void) {
+  long long cycle = 2000;
+  long long start;
+  int word;
+  int lane;
+  int taken;
+  int errors;
+  zoom_beat_t expected;
+  /* {W 1022, f 1, zoom, k 1} as it travels in tuser */
+  unsigned user_map = 1u | 1u << 2 | 1u << 3 | 1022u << 5;
+  unsigned user_far = 3u | 1u << 2 | 3u << 3 | 4656u << 5;
+  uint64_t hist[1024] = {0};
+  uint64_t flipped;
+
+  pcs_model_configure(1, 2, 1200);
+  pcs_model_set_verbose(-1);
+  pcs_model_reset(0);
+  pcs_model_reset(1);
+  pcs_model_report_clear();
+
+  /* coarse reference bin c holds c */
+  for (word = 0; word < 1024; word++) {
+    uint64_t data = 0;
+    for (lane = 0; lane < 4; lane++) {
+      data |= (uint64_t)(4 * word + lane) << (12 * lane);
+    }
+    pcs_model_ref_poke(word, pcs_model_encode((long long)data, word), 1500);
+  }
+  apb_write((int)PCS_CH_CFG_OFFSET(0), PCS_LENGTH_4096 << 1 | 1, cycle++);
+  apb_write((int)PCS_COMMIT_OFFSET, 1, cycle++);
+
+  /* a map written in the cycle of the slot start is not in force for that slot */
+  pcs_model_boundary(0, cycle);
+  apb_write(BIN_MAP_ADDR(0), MAP_REG(1, 1, 1, 1023), cycle);
+  start = cycle;
+  pcs_model_apb(0, ACTIVE_MAP_ADDR(0), 0, 0, 0, 0, start + 3);
+  EXPECT(pcs_model_errors() == 0, "map written in the boundary cycle: %s", pcs_model_first_error());
+  pcs_model_apb(0, BIN_MAP_ADDR(0), 0, 0, (int)MAP_REG(1, 1, 1, 1022), 0, start + 10);
+  EXPECT(pcs_model_errors() == 0, "low f bits of W stored: %s", pcs_model_first_error());
+  pcs_model_apb(0, BIN_MAP_ADDR(0), 0, 0, (int)MAP_REG(1, 1, 1, 1023), 0, start + 13);
+  EXPECT(pcs_model_errors() == 1, "map read with its low W bit set accepted");
+  pcs_model_clear_errors();
+
+  /* byte strobes: byte 0 alone sets k 2 and zoom off, and a write to the read-only view is an error */
+  pcs_model_apb(1, BIN_MAP_ADDR(0), 0x2, 0x1, 0, 0, start + 20);
+  pcs_model_apb(0, BIN_MAP_ADDR(0), 0, 0, (int)MAP_REG(2, 0, 1, 1022), 0, start + 23);
+  EXPECT(pcs_model_map_next(0) == (int)MAP_REG(2, 0, 1, 1022), "map for the next boundary 0x%08x",
+         (unsigned)pcs_model_map_next(0));
+  pcs_model_apb(1, ACTIVE_MAP_ADDR(0), 0, 0xF, 0, 1, start + 26);
+  EXPECT(pcs_model_errors() == 0, "map strobes or read-only view: %s", pcs_model_first_error());
+  apb_write(BIN_MAP_ADDR(0), MAP_REG(1, 1, 1, 1023), start + 30);
+  EXPECT(pcs_model_map_next(0) == (int)MAP_REG(1, 1, 1, 1022), "map for the next boundary 0x%08x",
+         (unsigned)pcs_model_map_next(0));
+
+  /* slot 1 takes the map; the view may lag by two cycles */
+  cycle = start + 100;
+  pcs_model_boundary(0, cycle);
+  pcs_model_apb(0, ACTIVE_MAP_ADDR(0), 0, 0, 0, 0, cycle + 2);
+  pcs_model_apb(0, ACTIVE_MAP_ADDR(0), 0, 0, (int)MAP_REG(1, 1, 1, 1022), 0, cycle + 2);
+  pcs_model_apb(0, ACTIVE_MAP_ADDR(0), 0, 0, (int)MAP_REG(1, 1, 1, 1022), 0, cycle + 3);
+  EXPECT(pcs_model_errors() == 0, "map in force: %s", pcs_model_first_error());
+  pcs_model_apb(0, ACTIVE_MAP_ADDR(0), 0, 0, 0, 0, cycle + 3);
+  EXPECT(pcs_model_errors() == 1, "old map in force shown three cycles after the slot start");
+  pcs_model_clear_errors();
+
+  /* events under k 1, f 1 and W 1022: W - 1, W, W + 1, W + 2, the last tick, one past, the last time */
+  pcs_model_event_time(0, 1021, cycle + 10);
+  pcs_model_event_time(0, 1022, cycle + 11);
+  pcs_model_event_time(0, 1023, cycle + 12);
+  pcs_model_event_time(0, 1024, cycle + 13);
+  pcs_model_event_time(0, 1022 + 4095, cycle + 14);
+  pcs_model_event_time(0, 1022 + 4096, cycle + 15);
+  pcs_model_event_time(0, 32767, cycle + 16);
+  hist[15] = 1ull << 36;
+  hist[512] = 2ull | 1ull << 12;
+  hist[1023] = 1ull << 36;
+  hist[79] = 1ull << 36;
+  hist[511] = 1ull << 36;
+
+  /* the packet of slot 0, unmapped, sent while slot 1 accumulates */
+  for (word = 0; word < 1024; word++) {
+    expected = zoom_beat(0, 0, 0, 0, 4096, word);
+    zoom_beat_send(0, 0, word, 1024, 0, expected, -1, cycle + 100 + word);
+  }
+  EXPECT(pcs_model_errors() == 0, "unmapped packet: %s", pcs_model_first_error());
+
+  /* a corrected reference word 20, read by the coarse beat of word 20 and by nine fine beats */
+  flipped = (uint64_t)pcs_model_ref_word(20) ^ (1ull << 5);
+  pcs_model_ref_poke(20, (long long)flipped, cycle + 1500);
+  cycle += 2000;
+  pcs_model_boundary(0, cycle);
+  expected = zoom_beat(1, 1, 1, 1023, 4096, 544);
+  EXPECT(expected.reads == 2 && expected.words[0] == 19 && expected.words[1] == 20 &&
+             expected.ref_bins == (79ull | 80ull << 12 | 80ull << 24 | 80ull << 36),
+         "fine word 544 worked out as reference words 19 and 20");
+  expected = zoom_beat(1, 1, 1, 1023, 4096, 512);
+  EXPECT(expected.reads == 2 && expected.ref_bins == (63ull | 64ull << 12 | 64ull << 24 | 64ull << 36),
+         "fine word 512 worked out as reference bins 63, 64, 64, 64");
+  for (word = 0; word < 1024; word++) {
+    expected = zoom_beat(1, 1, 1, 1023, 4096, word);
+    zoom_beat_send(1, user_map, word, 1024, hist[word], expected, 20, cycle + 10 + word);
+  }
+  EXPECT(pcs_model_errors() == 0, "zoomed packet: %s", pcs_model_first_error());
+  EXPECT(pcs_model_zoom_stat(MODEL_ZOOM_FINE_BEATS) == 512 && pcs_model_zoom_stat(MODEL_ZOOM_TWO_READ_BEATS) == 64 &&
+             pcs_model_zoom_stat(MODEL_ZOOM_NO_READ_BEATS) == 0,
+         "fine beats %lld, two reads %lld, none %lld", pcs_model_zoom_stat(MODEL_ZOOM_FINE_BEATS),
+         pcs_model_zoom_stat(MODEL_ZOOM_TWO_READ_BEATS), pcs_model_zoom_stat(MODEL_ZOOM_NO_READ_BEATS));
+  EXPECT(pcs_model_zoom_stat(MODEL_ZOOM_FINE_EVENTS) == 4 && pcs_model_zoom_stat(MODEL_ZOOM_COARSE_ZOOMED) == 3 &&
+             pcs_model_zoom_stat(MODEL_ZOOM_RANGE_ZOOMED) == 0,
+         "fine events %lld, coarse events %lld, range rejects %lld", pcs_model_zoom_stat(MODEL_ZOOM_FINE_EVENTS),
+         pcs_model_zoom_stat(MODEL_ZOOM_COARSE_ZOOMED), pcs_model_zoom_stat(MODEL_ZOOM_RANGE_ZOOMED));
+  for (taken = 0; pcs_model_report_take((int)PCS_CLASS_REF_CE, (int)PCS_MEMORY_REF, 20,
+                                        pcs_model_decode_syndrome((long long)flipped, 20));
+       taken++) {
+  }
+  EXPECT(taken == 10 && pcs_model_class_count((int)PCS_CLASS_REF_CE) == 10,
+         "reference word 20 read by ten beats gave %d reports, %lld counted", taken,
+         pcs_model_class_count((int)PCS_CLASS_REF_CE));
+
+  /* slot 2 keeps the map: a beat with the wrong map and a fine beat with a wrong reference bin are caught */
+  pcs_model_ref_poke(20, pcs_model_encode((long long)pcs_model_decode_data((long long)flipped, 20), 20), cycle + 1100);
+  apb_write(BIN_MAP_ADDR(0), MAP_REG(3, 1, 3, 4661), cycle + 1200);
+  cycle += 2000;
+  pcs_model_boundary(0, cycle);
+  for (word = 0; word < 1024; word++) {
+    expected = zoom_beat(1, 1, 1, 1023, 4096, word);
+    if (word == 700) {
+      expected.ref_bins ^= 1ull << 40;
+    }
+    zoom_beat_send(2, word == 3 ? user_map ^ 1u : user_map, word, 1024, 0, expected, -1, cycle + 10 + word);
+  }
+  errors = pcs_model_errors();
+  EXPECT(errors == 2, "wrong map and wrong fine reference bin gave %d errors", errors);
+  pcs_model_clear_errors();
+
+  /* slot 3: k 3, f 3, W 4,656, a window past the end of the range */
+  cycle += 2000;
+  pcs_model_boundary(0, cycle);
+  expected = zoom_beat(3, 1, 3, 4661, 4096, 1006);
+  EXPECT(expected.reads == 1 && expected.ref_bins == (511ull | 511ull << 12), "word 1006 worked out as 511, 511, 0, 0");
+  expected = zoom_beat(3, 1, 3, 4661, 4096, 1007);
+  EXPECT(expected.reads == 0 && expected.ref_bins == 0, "word 1007 worked out with no reads");
+  for (word = 0; word < 1024; word++) {
+    expected = zoom_beat(3, 1, 3, 4661, 4096, word);
+    zoom_beat_send(3, user_far, word, 1024, 0, expected, -1, cycle + 10 + word);
+  }
+  EXPECT(pcs_model_errors() == 0, "packet with a window past the range: %s", pcs_model_first_error());
+  EXPECT(pcs_model_zoom_stat(MODEL_ZOOM_FINE_BEATS) == 512 * 2 + 896 &&
+             pcs_model_zoom_stat(MODEL_ZOOM_TWO_READ_BEATS) == 64 * 2 + 109 &&
+             pcs_model_zoom_stat(MODEL_ZOOM_NO_READ_BEATS) == 17,
+         "fine beats %lld, two reads %lld, none %lld", pcs_model_zoom_stat(MODEL_ZOOM_FINE_BEATS),
+         pcs_model_zoom_stat(MODEL_ZOOM_TWO_READ_BEATS), pcs_model_zoom_stat(MODEL_ZOOM_NO_READ_BEATS));
+
+  /* slots 1 to 5 mapped, with three changes of map; a range reject in a mapped slot */
+  apb_write((int)PCS_CH_CFG_OFFSET(0), PCS_LENGTH_1024 << 1 | 1, cycle + 1100);
+  apb_write((int)PCS_COMMIT_OFFSET, 1, cycle + 1103);
+  apb_write(BIN_MAP_ADDR(0), MAP_REG(0, 1, 0, 0), cycle + 1106);
+  cycle += 2000;
+  pcs_model_boundary(0, cycle);
+  pcs_model_event_time(0, 8191, cycle + 1);
+  pcs_model_event_time(0, 8192, cycle + 2);
+  pcs_model_event_time(0, 0, cycle + 3);
+  EXPECT(pcs_model_zoom_stat(MODEL_ZOOM_MAPPED_SLOTS) == 5 && pcs_model_zoom_stat(MODEL_ZOOM_MAP_CHANGES) == 3 &&
+             pcs_model_zoom_stat(MODEL_ZOOM_RANGE_ZOOMED) == 1 && pcs_model_zoom_stat(MODEL_ZOOM_COARSE_ZOOMED) == 5,
+         "mapped slots %lld, changes %lld, range rejects %lld, coarse events %lld",
+         pcs_model_zoom_stat(MODEL_ZOOM_MAPPED_SLOTS), pcs_model_zoom_stat(MODEL_ZOOM_MAP_CHANGES),
+         pcs_model_zoom_stat(MODEL_ZOOM_RANGE_ZOOMED), pcs_model_zoom_stat(MODEL_ZOOM_COARSE_ZOOMED));
+
+  /* reset clears the map and the view */
+  pcs_model_reset(cycle + 100);
+  pcs_model_reset(cycle + 101);
+  pcs_model_apb(0, BIN_MAP_ADDR(0), 0, 0, 0, 0, cycle + 200);
+  pcs_model_apb(0, ACTIVE_MAP_ADDR(0), 0, 0, 0, 0, cycle + 203);
+  EXPECT(pcs_model_errors() == 0 && pcs_model_map_next(0) == 0, "map after reset: %s", pcs_model_first_error());
+  pcs_model_clear_errors();
+  pcs_model_report_clear();
+}
+
+static void check_map_definition(void) {
+  size_t index;
+  for (index = 0; index < sizeof(map_cases) / sizeof(map_cases[0]); index++) {
+    const map_case_t *item = &map_cases[index];
+    int bin = pcs_model_map_bin((int)item->map, item->length_code, item->time);
+    EXPECT(bin == item->bin, "map 0x%08x length code %d time %d: bin %d, worked out %d", item->map,
+           item->length_code, item->time, bin, item->bin);
+  }
+  for (index = 0; index < sizeof(source_cases) / sizeof(source_cases[0]); index++) {
+    const source_case_t *item = &source_cases[index];
+    int source = pcs_model_ref_source((int)item->map, item->length_code, item->bin);
+    EXPECT(source == item->source, "map 0x%08x length code %d bin %d: reference bin %d, worked out %d", item->map,
+           item->length_code, item->bin, source, item->source);
+  }
+}
+
 /* transparent test patterns against the table of the interface specification */
 static void check_tte_patterns(void) {
   static const uint64_t background[7] = {0x00000000000000ull, 0x6AAAAAAAAAAAAAull, 0x0CCCCCCCCCCCCCull,
@@ -856,6 +1250,8 @@ int pcs_model_selftest(void) {
   check_code();
   check_tte_patterns();
   check_histograms();
+  check_map_definition();
+  check_zoom_slots();
   check_march();
   check_boot_fuses();
   check_boot_repair();
