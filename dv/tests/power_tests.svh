@@ -14,12 +14,14 @@
   `include "../tests/test_pwr_live_toggle.svh"
   `include "../tests/test_pwr_reset.svh"
   `include "../tests/test_pwr_stress.svh"
+  `include "../tests/test_pwr_cam_retire.svh"
 
   function automatic bit power_test_known(string name);
     return name inside {"pwr_gating", "pwr_timeout", "pwr_no_ack", "pwr_last_spare", "pwr_pg2_fall",
                         "pwr_pg2_rise", "pwr_alarm", "pwr_retired_off", "pwr_pace_long", "pwr_pg5_pace",
                         "pwr_wake_edge", "pwr_pg1_stall", "pwr_wake_fail_cam", "pwr_wake_fail_retire",
-                        "pwr_pg4_ue", "pwr_pg4_off", "pwr_live_toggle", "pwr_reset", "pwr_stress"};
+                        "pwr_pg4_ue", "pwr_pg4_off", "pwr_live_toggle", "pwr_reset", "pwr_stress",
+                        "pwr_cam_retire"};
   endfunction
 
   // one process per test, as in tb_top
@@ -44,5 +46,6 @@
       if (name == "pwr_live_toggle") test_pwr_live_toggle();
       if (name == "pwr_reset") test_pwr_reset();
       if (name == "pwr_stress") test_pwr_stress();
+      if (name == "pwr_cam_retire") test_pwr_cam_retire();
     join
   endtask
