@@ -89,8 +89,10 @@ elab-%:
 
 # tests
 
+# RUN_OPTIONS and MUTANT_OPTIONS pass more options to the runners, such as --more-jobs
+RUN_OPTIONS ?=
 RUN_TESTS = python3 dv/run_tests.py --list dv/tests.list --known dv/known_issues.list \
-  --jobs $(JOBS) --timeout $(TEST_TIMEOUT) $(if $(TESTS),--tests $(TESTS))
+  --jobs $(JOBS) --timeout $(TEST_TIMEOUT) $(if $(TESTS),--tests $(TESTS)) $(RUN_OPTIONS)
 
 test:
 	$(RUN_TESTS) --one-cpu --sim "$(SIM_CMD)" --build $(BUILD)/test
@@ -117,11 +119,12 @@ model-check:
 # baseline run of their own; IDS runs only the named rows, comma-separated
 MUTANT_BASELINE ?=
 IDS ?=
+MUTANT_OPTIONS ?=
 MUTANTS = python3 dv/mutants/run.py --table dv/mutants/table.tsv --tests dv/tests.list \
   --sim "$(SIM_CMD)" --check "$(SIM_CHECK_CMD)" --build $(BUILD)/mutants --jobs $(JOBS) \
   --proofs dv/mutants/proofs.list --checker equiv="$(EQUIV_CMD)" --checker eqy=formal/mutants/equiv.sh \
   --timeout $(TEST_TIMEOUT) --known dv/known_issues.list $(if $(MUTANT_BASELINE),--baseline $(MUTANT_BASELINE)) \
-  $(if $(IDS),--ids $(IDS))
+  $(if $(IDS),--ids $(IDS)) $(MUTANT_OPTIONS)
 
 mutants:
 	$(MUTANTS)
@@ -129,10 +132,15 @@ mutants:
 # continuous integration
 
 # coverage, whose top-level builds and runs are the longest path, runs beside the other steps,
-# which take half the jobs; every step runs, and the target fails if any of them failed
+# which take half the jobs until coverage ends and every job after it; every step runs, and the
+# target fails if any of them failed
 # the coverage log is printed once it ends, and the test and coverage summaries come last,
 # because they are the lines that report the run
 CHECK_JOBS = $(shell echo $$(( $(JOBS) > 1 ? $(JOBS) / 2 : 1 )))
+CI_COVERAGE_DONE = $(BUILD)/ci-coverage.status
+CI_MORE_JOBS = --more-jobs $(JOBS) --after $(CI_COVERAGE_DONE)
+# the jobs of a step that takes its count at its start
+ci_jobs = $$([ -f $(CI_COVERAGE_DONE) ] && echo $(JOBS) || echo $(CHECK_JOBS))
 
 ci: tools-check
 	@mkdir -p $(BUILD); rm -f $(BUILD)/ci-coverage.status $(BUILD)/ci-checks.status
@@ -153,16 +161,19 @@ ci-coverage:
 	@status=0; $(MAKE) --no-print-directory coverage >$(BUILD)/ci-coverage.log 2>&1 || status=1; \
 	echo $$status >$(BUILD)/ci-coverage.status
 
-# the mutants take their baseline from the test step of the same run
+# the mutants take their baseline from the test step of the same run; the formal proofs come
+# before the mutants, and the mutants start with their equivalence proofs, so that the long single
+# runs are not left to the end, where the other jobs would wait idle
 ci-checks:
 	@status=0; \
-	$(MAKE) -k -j$(CHECK_JOBS) lint || status=1; \
-	{ $(MAKE) test JOBS=$(CHECK_JOBS) 2>&1 | tee $(BUILD)/ci-test.log; } || status=1; \
-	$(MAKE) -k -j$(CHECK_JOBS) elab || status=1; \
-	$(MAKE) mutants JOBS=$(CHECK_JOBS) MUTANT_BASELINE=$(BUILD)/test/results.tsv || status=1; \
-	$(MAKE) -k -j$(CHECK_JOBS) formal || status=1; \
-	$(MAKE) campaign-march-ci JOBS=$(CHECK_JOBS) || status=1; \
-	$(MAKE) campaign-tte-ci JOBS=$(CHECK_JOBS) || status=1; \
+	$(MAKE) -k -j$(ci_jobs) lint || status=1; \
+	{ $(MAKE) test JOBS=$(CHECK_JOBS) RUN_OPTIONS="$(CI_MORE_JOBS)" 2>&1 | tee $(BUILD)/ci-test.log; } || status=1; \
+	$(MAKE) -k -j$(ci_jobs) elab || status=1; \
+	$(MAKE) -k -j$(ci_jobs) formal || status=1; \
+	$(MAKE) mutants JOBS=$(CHECK_JOBS) MUTANT_OPTIONS="$(CI_MORE_JOBS)" \
+	  MUTANT_BASELINE=$(BUILD)/test/results.tsv || status=1; \
+	$(MAKE) campaign-march-ci JOBS=$(ci_jobs) || status=1; \
+	$(MAKE) campaign-tte-ci JOBS=$(ci_jobs) || status=1; \
 	echo $$status >$(BUILD)/ci-checks.status
 
 # everything that CI takes from the machine: the commands that its steps call, Python 3.9 or

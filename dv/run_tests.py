@@ -51,6 +51,62 @@ class CpuPool:
 CPUS = CpuPool()
 
 
+class JobGate:
+    """At most jobs runs at once, and at most more_jobs once the file after exists.
+
+    CI starts its checks beside coverage on half the jobs and lets them take every job once
+    coverage has written its status file. Runs start in the order they ask for a place.
+    """
+
+    def __init__(self, jobs, more_jobs=0, after=None):
+        self.jobs = max(1, jobs)
+        self.more_jobs = max(self.jobs, more_jobs)
+        self.after = Path(after) if after else None
+        self.running = 0
+        self.tickets = 0
+        self.serving = 0
+        self.condition = threading.Condition()
+
+    @property
+    def workers(self):
+        return self.more_jobs
+
+    def limit(self):
+        if self.more_jobs > self.jobs and self.after is not None and self.after.exists():
+            return self.more_jobs
+        return self.jobs
+
+    def __enter__(self):
+        with self.condition:
+            ticket = self.tickets
+            self.tickets += 1
+            # the file is polled, because it is written by another process
+            while ticket != self.serving or self.running >= self.limit():
+                self.condition.wait(timeout=2)
+            self.serving += 1
+            self.running += 1
+            self.condition.notify_all()
+
+    def __exit__(self, *_):
+        with self.condition:
+            self.running -= 1
+            self.condition.notify_all()
+
+    def run(self, function, *arguments):
+        with self:
+            return function(*arguments)
+
+
+def add_job_arguments(parser):
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
+    parser.add_argument("--more-jobs", type=int, default=0, help="jobs once the file of --after exists")
+    parser.add_argument("--after", help="file whose existence lets the run take --more-jobs")
+
+
+def job_gate(args):
+    return JobGate(args.jobs, args.more_jobs, args.after)
+
+
 def require_taskset():
     if shutil.which("taskset") is None:
         sys.exit("taskset not found: it holds each simulator run to one CPU")
@@ -197,7 +253,7 @@ def main():
     parser.add_argument("--sim", required=True, help="simulator command prefix")
     parser.add_argument("--build", required=True)
     parser.add_argument("--root", default=".")
-    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
+    add_job_arguments(parser)
     parser.add_argument("--timeout", type=int, default=600)
     parser.add_argument("--tests", default="", help="comma-separated subset")
     parser.add_argument("--one-cpu", action="store_true", help="hold each run to one CPU")
@@ -232,8 +288,9 @@ def main():
     Path(args.build).mkdir(parents=True, exist_ok=True)
     if results_path.exists():
         results_path.unlink()
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        futures = [pool.submit(run_test, test, args) for test in longest_first(tests, args.root)]
+    gate = job_gate(args)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=gate.workers) as pool:
+        futures = [pool.submit(gate.run, run_test, test, args) for test in longest_first(tests, args.root)]
         for future in concurrent.futures.as_completed(futures):
             name, status, reason, elapsed = future.result()
             results[name] = (status, reason, elapsed)

@@ -177,7 +177,7 @@ def main():
     parser.add_argument("--checker", action="append", default=[], help="NAME=COMMAND of a proof checker")
     parser.add_argument("--ids", default="", help="comma-separated rows to run")
     parser.add_argument("--known", help="known issues list; a row named there may survive and is reported")
-    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
+    run_tests.add_job_arguments(parser)
     parser.add_argument("--timeout", type=int, default=600)
     args = parser.parse_args()
     run_tests.require_taskset()
@@ -215,9 +215,10 @@ def main():
         earlier = run_tests.read_results(args.baseline)
         baseline = {name: "pass" for name in needed if earlier.get(name) == "pass"}
         print(f"mutants: {len(baseline)} of {len(needed)} baseline tests passed in {args.baseline}")
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+    gate = run_tests.job_gate(args)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=gate.workers) as pool:
         missing = [name for name in needed if name not in baseline]
-        for name, status, reason, _ in pool.map(lambda name: run_baseline(tests[name], args), missing):
+        for name, status, reason, _ in pool.map(lambda name: gate.run(run_baseline, tests[name], args), missing):
             baseline[name] = status
             if status != "pass":
                 print(f"baseline {name}: {status} {reason}")
@@ -253,12 +254,13 @@ def main():
 
     runnable.sort(key=cost, reverse=True)
     control_results = {}
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+    # the proofs, the longest single runs, start first with their controls
+    with concurrent.futures.ThreadPoolExecutor(max_workers=gate.workers) as pool:
         control_futures = {
-            pool.submit(run_proof, row, name, args, f"control-{name}"): name
+            pool.submit(gate.run, run_proof, row, name, args, f"control-{name}"): name
             for name, row in controls.items() if row is not None
         }
-        futures = [pool.submit(run_mutant, row, tests, args) for row in runnable]
+        futures = [pool.submit(gate.run, run_mutant, row, tests, args) for row in runnable]
         for future in concurrent.futures.as_completed(futures):
             identifier, outcome = future.result()
             results[identifier] = outcome
