@@ -1,6 +1,7 @@
 # formal proofs with SymbiYosys, one work folder per proof
 
-FORMAL_PROOFS := pcs_bank_map pcs_bank_map_cover pcs_accum pcs_accum_cover pcs_ref_arbiter pcs_ref_arbiter_cover
+FORMAL_PROOFS := pcs_bank_map pcs_bank_map_cover pcs_accum pcs_accum_cover pcs_accum_map pcs_accum_map_cover
+FORMAL_PROOFS += pcs_ref_arbiter pcs_ref_arbiter_cover
 FORMAL_PROOFS += pcs_bank_router pcs_bank_router_cover
 FORMAL_PROOFS += pcs_power pcs_power_cover
 FORMAL_BUILD := $(BUILD)/formal

@@ -6,7 +6,7 @@ depth 24
 smtbmc bitwuzla
 
 [script]
-read_slang --top pcs_accum_formal pcs_pkg.sv pcs_secded_pkg.sv pcs_secded_enc.sv pcs_secded_syndrome.sv pcs_secded_correct.sv pcs_bank_if.sv pcs_slot_if.sv pcs_err_if.sv pcs_stat_if.sv pcs_accum.sv pcs_accum_formal.sv
+read_slang --top pcs_accum_formal pcs_pkg.sv pcs_secded_pkg.sv pcs_secded_enc.sv pcs_secded_syndrome.sv pcs_secded_correct.sv pcs_bank_if.sv pcs_slot_if.sv pcs_err_if.sv pcs_stat_if.sv pcs_accum_map.sv pcs_accum.sv pcs_accum_formal.sv
 prep -top pcs_accum_formal
 
 [files]
@@ -19,5 +19,6 @@ prep -top pcs_accum_formal
 ../rtl/if/pcs_slot_if.sv
 ../rtl/if/pcs_err_if.sv
 ../rtl/if/pcs_stat_if.sv
+../rtl/pcs_accum_map.sv
 ../rtl/pcs_accum.sv
 pcs_accum_formal.sv
