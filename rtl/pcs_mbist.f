@@ -40,6 +40,7 @@ rtl/pcs_bank_map.sv
 rtl/pcs_bank_router_cam.sv
 rtl/pcs_bank_router_port.sv
 rtl/pcs_bank_router.sv
+rtl/pcs_readout_plan.sv
 rtl/pcs_readout.sv
 rtl/pcs_march.sv
 rtl/pcs_repair.sv

@@ -3,7 +3,7 @@ module pcs_readout
 #(
     parameter int unsigned NumBanks = 34,
     localparam int unsigned BeatWidth = 128,
-    localparam int unsigned BeatUserWidth = SlotSeqWidth + 1
+    localparam int unsigned BeatUserWidth = SlotSeqWidth + 1 + BinMapWidth
 ) (
     input  logic                                   clk_i,
     input  logic                                   rst_ni,
@@ -28,7 +28,8 @@ module pcs_readout
   localparam int unsigned BeatRefStateLsb = 98;
   localparam int unsigned BeatIndexLsb = 100;
 
-  // beat buffer depth covers the eight-cycle credit loop of both read paths
+  // beat buffer depth covers the eight-cycle credit loop of both read paths; a word of two
+  // reference reads keeps its credit one cycle longer, as it keeps the port one cycle longer
   localparam int unsigned BufferDepth = 8;
   localparam int unsigned CreditWidth = $clog2(BufferDepth + 1);
   localparam int unsigned WordCountWidth = BankAddrWidth + 1;
@@ -42,6 +43,18 @@ module pcs_readout
   } decoded_t;
 
   localparam int unsigned DecodedWidth = $bits(decoded_t);
+  localparam int unsigned ReadCountWidth = 2;
+
+  // reference reads of one word and the source of each reference bin, the held first of two
+  // responses or the response of the cycle
+  typedef struct packed {
+    logic [ReadCountWidth-1:0]       reads;
+    logic [Lanes-1:0]                held;
+    logic [Lanes-1:0][LaneWidth-1:0] lane;
+    logic [Lanes-1:0]                valid;
+  } ref_plan_t;
+
+  localparam int unsigned RefPlanWidth = $bits(ref_plan_t);
 
   // job context
   logic                             active_q;
@@ -50,6 +63,7 @@ module pcs_readout
   logic        [WordCountWidth-1:0] words_q;
   bank_addr_t                       last_word_q;
   logic        [  SlotSeqWidth-1:0] seq_q;
+  bin_map_t                         map_q;
   logic                             job_take;
 
   // bank reads
@@ -68,12 +82,36 @@ module pcs_readout
   check_t                           read_syndrome;
   decoded_t                         hist_decoded;
 
+  // reference plan
+  logic        [WordCountWidth-1:0] plan_word;
+  ref_plan_t                        plan;
+  bank_addr_t                       plan_first_word;
+  bank_addr_t                       plan_second_word;
+  logic                             plan_pending;
+  logic                             plan_advance;
+
   // reference reads
-  logic        [WordCountWidth-1:0] ref_count_q;
   logic        [   CreditWidth-1:0] ref_credit_q;
+  logic                             ref_port_free;
+  logic                             word_start;
+  logic                             second_due_q;
   logic                             ref_load;
   logic                             ref_req_q;
   ref_addr_t                        ref_addr_q;
+
+  // reference word assembly
+  ref_plan_t                        plan_head;
+  logic                             plan_empty;
+  // the credits bound the plan occupancy, so the flag and count stay unused
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                             plan_full;
+  logic        [   CreditWidth-1:0] plan_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                             rsp_first;
+  logic                             held_q;
+  decoded_t                         held_word_q;
+  word_state_e                      first_state;
+  logic                             ref_push;
 
   // beat buffers
   decoded_t                         hist_head;
@@ -137,6 +175,7 @@ module pcs_readout
       words_q <= '0;
       last_word_q <= '0;
       seq_q <= '0;
+      map_q <= BinMapReset;
     end else if (job_take) begin
       active_q <= 1'b1;
       channel_q <= job.job_channel;
@@ -144,6 +183,12 @@ module pcs_readout
       words_q <= WordCountWidth'(hist_words(job.job_length));
       last_word_q <= bank_addr_t'(hist_words(job.job_length) - 1);
       seq_q <= job.job_seq;
+      map_q <= '{
+          window: map_window(job.job_map),
+          fine: job.job_map.fine,
+          zoom: job.job_map.zoom,
+          coarse: job.job_map.coarse
+      };
     end else if (finish) begin
       active_q <= 1'b0;
     end
@@ -238,26 +283,49 @@ module pcs_readout
   assign err.addr = ref_addr_t'(err_addr_q);
   assign err.syndrome = err_syndrome_q;
 
-  // reference read requests, held until granted
-  assign ref_load = active_q && (ref_count_q != words_q) && (ref_credit_q != CreditLimit) &&
-      (!ref_req_q || ref_port.rd_gnt);
+  // reference plan of the next word to start
+  pcs_readout_plan u_plan (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .start_i      (job_take),
+      .map_i        (map_q),
+      .words_i      (words_q),
+      .advance_i    (plan_advance),
+      .word_o       (plan_word),
+      .read_count_o (plan.reads),
+      .first_word_o (plan_first_word),
+      .second_word_o(plan_second_word),
+      .bin_held_o   (plan.held),
+      .bin_lane_o   (plan.lane),
+      .bin_valid_o  (plan.valid)
+  );
+
+  // reference read requests, held until granted; a word takes one credit for its one or two
+  // reads, and a word with none starts without the port
+  assign plan_pending = active_q && (plan_word != words_q);
+  assign ref_port_free = !ref_req_q || ref_port.rd_gnt;
+  assign word_start = plan_pending && !second_due_q && (ref_credit_q != CreditLimit) &&
+      ((plan.reads == '0) || ref_port_free);
+  assign ref_load = ref_port_free && ((word_start && (plan.reads != '0)) || second_due_q);
+  assign plan_advance = (word_start && (plan.reads != ReadCountWidth'(2))) ||
+      (second_due_q && ref_port_free);
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      ref_count_q <= '0;
       ref_credit_q <= '0;
+      second_due_q <= 1'b0;
       ref_req_q <= 1'b0;
       ref_addr_q <= '0;
     end else begin
-      if (job_take) begin
-        ref_count_q <= '0;
-      end else if (ref_load) begin
-        ref_count_q <= ref_count_q + 1'b1;
+      ref_credit_q <= ref_credit_q + CreditWidth'(word_start) - CreditWidth'(beat_pop);
+      if (word_start && (plan.reads == ReadCountWidth'(2))) begin
+        second_due_q <= 1'b1;
+      end else if (ref_port_free) begin
+        second_due_q <= 1'b0;
       end
-      ref_credit_q <= ref_credit_q + CreditWidth'(ref_load) - CreditWidth'(beat_pop);
       if (ref_load) begin
         ref_req_q  <= 1'b1;
-        ref_addr_q <= {channel_q, ref_count_q[BankAddrWidth-1:0]};
+        ref_addr_q <= {channel_q, second_due_q ? plan_second_word : plan_first_word};
       end else if (ref_port.rd_gnt) begin
         ref_req_q <= 1'b0;
       end
@@ -271,10 +339,68 @@ module pcs_readout
   assign ref_port.wr_word = '0;
   assign ref_port.wr_cond = 1'b0;
 
-  // beat buffers
-  assign ref_entry.state  = ref_port.rsp_state;
-  assign ref_entry.data   = ref_port.rsp_data;
+  // plans of the words whose reads are in flight, in read order
+  pcs_fifo #(
+      .Width(RefPlanWidth),
+      .Depth(BufferDepth)
+  ) u_plan_fifo (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (word_start),
+      .data_i (plan),
+      .full_o (plan_full),
+      .pop_i  (ref_push),
+      .data_o (plan_head),
+      .empty_o(plan_empty),
+      .count_o(plan_count)
+  );
 
+  // one reference entry per word from its responses; the first of two is held
+  assign rsp_first = ref_port.rsp_valid && (plan_head.reads == ReadCountWidth'(2)) && !held_q;
+  assign ref_push  = ref_port.rsp_valid ? !rsp_first : (!plan_empty && (plan_head.reads == '0));
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      held_q <= 1'b0;
+    end else if (rsp_first) begin
+      held_q <= 1'b1;
+    end else if (ref_push) begin
+      held_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rsp_first) begin
+      held_word_q.state <= ref_port.rsp_state;
+      held_word_q.data  <= ref_port.rsp_data;
+    end
+  end
+
+  always_comb begin
+    // highest state of the words read, clean when none
+    first_state = (plan_head.reads == ReadCountWidth'(2)) ? held_word_q.state : ref_port.rsp_state;
+    if (plan_head.reads == '0) begin
+      ref_entry.state = WsClean;
+    end else if (ref_port.rsp_state > first_state) begin
+      ref_entry.state = ref_port.rsp_state;
+    end else begin
+      ref_entry.state = first_state;
+    end
+
+    for (int unsigned bin = 0; bin < Lanes; bin++) begin
+      if (!plan_head.valid[bin]) begin
+        ref_entry.data[bin*BinWidth+:BinWidth] = '0;
+      end else if (plan_head.held[bin]) begin
+        ref_entry.data[bin*BinWidth+:BinWidth] =
+            held_word_q.data[plan_head.lane[bin]*BinWidth+:BinWidth];
+      end else begin
+        ref_entry.data[bin*BinWidth+:BinWidth] =
+            ref_port.rsp_data[plan_head.lane[bin]*BinWidth+:BinWidth];
+      end
+    end
+  end
+
+  // beat buffers
   pcs_fifo #(
       .Width(DecodedWidth),
       .Depth(BufferDepth)
@@ -296,7 +422,7 @@ module pcs_readout
   ) u_ref_fifo (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .push_i (ref_port.rsp_valid),
+      .push_i (ref_push),
       .data_i (ref_entry),
       .full_o (ref_full),
       .pop_i  (beat_pop),
@@ -374,7 +500,7 @@ module pcs_readout
         tdata_q <= beat_data;
         tlast_q <= beat_last;
         tid_q <= channel_q;
-        tuser_q <= {beat_last && (invalid_q || beat_bad || suspect_q || suspect_now), seq_q};
+        tuser_q <= {map_q, beat_last && (invalid_q || beat_bad || suspect_q || suspect_now), seq_q};
       end else if (m_axis_tready) begin
         tvalid_q <= 1'b0;
       end

@@ -7,6 +7,7 @@ rtl/if/pcs_job_if.sv
 rtl/if/pcs_bank_if.sv
 rtl/if/pcs_ref_if.sv
 rtl/if/pcs_err_if.sv
+rtl/pcs_readout_plan.sv
 rtl/pcs_readout.sv
 rtl/sva/pcs_fifo_checker.sv
 rtl/sva/pcs_readout_checker.sv

@@ -6,20 +6,32 @@ module tb_readout;
   localparam int unsigned RefWords = RefWordsPerChannel * MaxChannels;
   localparam int unsigned RandomJobs = 48;
   localparam int unsigned BeatIndexLsb = 100;
+  localparam int unsigned UserWidth = SlotSeqWidth + 1 + BinMapWidth;
+  localparam int unsigned TimeRange = 2 ** TimeWidth;
+  localparam int unsigned ZoomJobs = 64;
 
   typedef struct {
     channel_id_t             channel;
     bank_id_t                bank;
     hist_len_e               length;
     logic [SlotSeqWidth-1:0] seq;
+    bin_map_t                map;
   } job_t;
 
   typedef struct {
-    logic [127:0] data;
-    logic         last;
-    channel_id_t  id;
-    logic [16:0]  user;
+    logic [127:0]         data;
+    logic                 last;
+    channel_id_t          id;
+    logic [UserWidth-1:0] user;
+    int unsigned          reads;
   } beat_t;
+
+  // reference bins of one word as the bin map defines them
+  typedef struct {
+    data_t       data;
+    word_state_e state;
+    int unsigned reads;
+  } reference_t;
 
   typedef struct {
     err_class_e class_code;
@@ -50,25 +62,25 @@ module tb_readout;
   logic [127:0] m_axis_tdata;
   logic m_axis_tlast;
   logic [3:0] m_axis_tid;
-  logic [16:0] m_axis_tuser;
+  logic [UserWidth-1:0] m_axis_tuser;
   logic [NumBanks-1:0] bank_suspect;
 
   pcs_readout #(
       .NumBanks(NumBanks)
   ) u_dut (
-      .clk_i        (clk),
-      .rst_ni       (rst_n),
-      .job          (job),
-      .bank         (bank),
-      .ref_port     (ref_bus),
-      .err          (err_bus),
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .job           (job),
+      .bank          (bank),
+      .ref_port      (ref_bus),
+      .err           (err_bus),
       .bank_suspect_i(bank_suspect),
-      .m_axis_tvalid(m_axis_tvalid),
-      .m_axis_tready(m_axis_tready),
-      .m_axis_tdata (m_axis_tdata),
-      .m_axis_tlast (m_axis_tlast),
-      .m_axis_tid   (m_axis_tid),
-      .m_axis_tuser (m_axis_tuser)
+      .m_axis_tvalid (m_axis_tvalid),
+      .m_axis_tready (m_axis_tready),
+      .m_axis_tdata  (m_axis_tdata),
+      .m_axis_tlast  (m_axis_tlast),
+      .m_axis_tid    (m_axis_tid),
+      .m_axis_tuser  (m_axis_tuser)
   );
 
   // stimulus and expectations
@@ -95,7 +107,10 @@ module tb_readout;
   int unsigned first_beat_cycle;
   int unsigned last_beat_cycle;
   int unsigned accept_cycle;
+  int unsigned previous_beat_cycle;
+  int unsigned pace_violations;
   logic measuring;
+  logic pace_check;
   int unsigned max_grant_wait;
 
   initial begin
@@ -253,6 +268,19 @@ module tb_readout;
         fail("beat without an expected beat");
       end else begin
         expected = expected_beats.pop_front();
+        // with tready high and immediate grants a beat of at most one reference read follows
+        // its predecessor in the next cycle, and a beat of two reads at most one cycle later
+        if (pace_check && m_axis_tdata[BeatIndexLsb+:BankAddrWidth] != '0 &&
+            cycles - previous_beat_cycle > ((expected.reads == 2) ? 2 : 1)) begin
+          pace_violations++;
+          fail($sformatf(
+               "beat %0d of %0d reads came %0d cycles after the one before",
+               m_axis_tdata[BeatIndexLsb+:BankAddrWidth],
+               expected.reads,
+               cycles - previous_beat_cycle
+               ));
+        end
+        previous_beat_cycle = cycles;
         if (m_axis_tdata !== expected.data || m_axis_tlast !== expected.last ||
             m_axis_tid !== expected.id || m_axis_tuser !== expected.user) begin
           fail($sformatf(
@@ -324,6 +352,63 @@ module tb_readout;
     end
   end
 
+  // reference bins of word w: in the fine region each bin takes the coarse reference bin that
+  // holds its start, and the beat reads every distinct reference word of the starts in range
+  function automatic reference_t expected_reference(job_t spec, int unsigned word);
+    reference_t result;
+    int unsigned coarse_bins;
+    int unsigned length;
+    int unsigned fine_width;
+    int unsigned coarse_width;
+    int unsigned window;
+    int unsigned words_read[$];
+    logic seen;
+    ref_addr_t addr;
+    coarse_bins = CoarseBins / (2 ** spec.map.coarse);
+    length = hist_words(spec.length) * Lanes;
+    fine_width = 2 ** spec.map.fine;
+    coarse_width = 8 * (2 ** spec.map.coarse);
+    result.data = '0;
+    result.state = WsClean;
+    if (!spec.map.zoom || length <= coarse_bins || word * Lanes < coarse_bins) begin
+      addr = {spec.channel, bank_addr_t'(word)};
+      result.data = ref_data[addr];
+      result.state = ref_state[addr];
+      result.reads = 1;
+      return result;
+    end
+    window = (int'(spec.map.window) / fine_width) * fine_width;
+    for (int unsigned lane = 0; lane < Lanes; lane++) begin
+      int unsigned start;
+      int unsigned coarse;
+      start = window + (word * Lanes + lane - coarse_bins) * fine_width;
+      if (start < TimeRange) begin
+        coarse = start / coarse_width;
+        addr = {spec.channel, bank_addr_t'(coarse / Lanes)};
+        result.data[lane*BinWidth+:BinWidth] = ref_data[addr][(coarse%Lanes)*BinWidth+:BinWidth];
+        seen = 1'b0;
+        foreach (words_read[index]) begin
+          seen |= (words_read[index] == coarse / Lanes);
+        end
+        if (!seen) begin
+          words_read.push_back(coarse / Lanes);
+          if (ref_state[addr] > result.state) begin
+            result.state = ref_state[addr];
+          end
+        end
+      end
+    end
+    result.reads = words_read.size();
+    return result;
+  endfunction
+
+  function automatic bin_map_t aligned_map(bin_map_t map);
+    bin_map_t aligned;
+    aligned = map;
+    aligned.window = evt_time_t'((int'(map.window) / (2 ** map.fine)) * (2 ** map.fine));
+    return aligned;
+  endfunction
+
   // fill a bank and build the expected packet and reports of a job; a suspect packet sees its
   // bank's power loss while it is read
   function automatic void prepare(job_t spec, mix_t mix, bit suspect = 1'b0);
@@ -368,21 +453,22 @@ module tb_readout;
       banks[spec.bank][word] = stored;
       if (word < words) begin
         beat_t beat;
-        ref_addr_t ref_addr;
-        ref_addr = {spec.channel, bank_addr_t'(word)};
+        reference_t reference;
+        reference = expected_reference(spec, word);
         if (state inside {WsUncorrectable, WsPoisoned} ||
-            ref_state[ref_addr] inside {WsUncorrectable, WsPoisoned}) begin
+            reference.state inside {WsUncorrectable, WsPoisoned}) begin
           invalid = 1'b1;
         end
         beat.data = '0;
         beat.data[47:0] = shown;
-        beat.data[95:48] = ref_data[ref_addr];
+        beat.data[95:48] = reference.data;
         beat.data[97:96] = state;
-        beat.data[99:98] = ref_state[ref_addr];
+        beat.data[99:98] = reference.state;
         beat.data[BeatIndexLsb+:BankAddrWidth] = bank_addr_t'(word);
         beat.last = (word == words - 1);
         beat.id = spec.channel;
-        beat.user = {beat.last && invalid, spec.seq};
+        beat.user = {aligned_map(spec.map), beat.last && invalid, spec.seq};
+        beat.reads = reference.reads;
         expected_beats.push_back(beat);
         if (state inside {WsCorrected, WsUncorrectable}) begin
           report_t report;
@@ -419,6 +505,7 @@ module tb_readout;
     job.job_bank = spec.bank;
     job.job_length = spec.length;
     job.job_seq = spec.seq;
+    job.job_map = spec.map;
     while (!job.job_ready) begin
       @(negedge clk);
     end
@@ -433,10 +520,27 @@ module tb_readout;
     spec.channel = channel_id_t'($urandom_range(0, MaxChannels - 1));
     spec.length = hist_len_e'($urandom_range(0, 2));
     spec.seq = SlotSeqWidth'($urandom());
+    spec.map = BinMapReset;
     do begin
       spec.bank = bank_id_t'($urandom_range(0, NumBanks - 1));
     end while (bank_busy[spec.bank]);
     return spec;
+  endfunction
+
+  // any coarse width, zoom mostly on, and a window anywhere, unaligned or reaching past the range
+  function automatic bin_map_t random_map();
+    bin_map_t map;
+    map.coarse = map_shift_t'($urandom_range(0, 3));
+    map.zoom   = ($urandom_range(0, 3) != 0);
+    map.fine   = map_shift_t'($urandom_range(0, 3));
+    case ($urandom_range(
+        0, 3
+    ))
+      0: map.window = evt_time_t'($urandom_range(0, 255));
+      1: map.window = evt_time_t'(TimeRange - 1 - $urandom_range(0, 4095));
+      default: map.window = evt_time_t'($urandom());
+    endcase
+    return map;
   endfunction
 
   task automatic wait_idle();
@@ -490,6 +594,7 @@ module tb_readout;
     job.job_bank = '0;
     job.job_length = Len1024;
     job.job_seq = '0;
+    job.job_map = BinMapReset;
     bank_suspect = '0;
     for (int unsigned index = 0; index < NumBanks; index++) begin
       bank_busy[index] = 1'b0;
@@ -499,6 +604,9 @@ module tb_readout;
     grant_pct = 100;
     grant_stall_max = 0;
     measuring = 1'b0;
+    pace_check = 1'b0;
+    previous_beat_cycle = 0;
+    pace_violations = 0;
     max_grant_wait = 0;
     fill_references(0);
 
@@ -507,7 +615,7 @@ module tb_readout;
     rst_n = 1'b1;
 
     // throughput at full rate, one 4,096-bin packet
-    spec  = '{channel: 4'd5, bank: 6'd2, length: Len4096, seq: 16'h1234};
+    spec  = '{channel: 4'd5, bank: 6'd2, length: Len4096, seq: 16'h1234, map: BinMapReset};
     prepare(spec, clean_mix);
     measuring = 1'b1;
     first_beat_cycle = 0;
@@ -525,17 +633,17 @@ module tb_readout;
 
     // invalid flag: clean packet, then a bad reference word on the last beat only
     fill_references(0);
-    spec = '{channel: 4'd0, bank: 6'd1, length: Len1024, seq: 16'h0001};
+    spec = '{channel: 4'd0, bank: 6'd1, length: Len1024, seq: 16'h0001, map: BinMapReset};
     prepare(spec, clean_mix);
     push_job(spec);
     wait_idle();
     ref_state[{4'd3, 10'd255}] = WsUncorrectable;
-    spec = '{channel: 4'd3, bank: 6'd4, length: Len1024, seq: 16'h0002};
+    spec = '{channel: 4'd3, bank: 6'd4, length: Len1024, seq: 16'h0002, map: BinMapReset};
     prepare(spec, clean_mix);
     push_job(spec);
     wait_idle();
     ref_state[{4'd3, 10'd255}] = WsClean;
-    spec = '{channel: 4'd3, bank: 6'd4, length: Len2048, seq: 16'h0003};
+    spec = '{channel: 4'd3, bank: 6'd4, length: Len2048, seq: 16'h0003, map: BinMapReset};
     prepare(spec, clean_mix);
     banks[4][0] = banks[4][0] ^ {PoisonSyndrome, data_t'(0)};
     expected_beats[0].data[97:96] = WsPoisoned;
@@ -546,14 +654,14 @@ module tb_readout;
     // power loss of the bank: held over the packet, on another bank, a pulse inside the packet,
     // a pulse before the job and one after its last beat
     fill_references(0);
-    spec = '{channel: 4'd2, bank: 6'd4, length: Len1024, seq: 16'h0010};
+    spec = '{channel: 4'd2, bank: 6'd4, length: Len1024, seq: 16'h0010, map: BinMapReset};
     bank_suspect[4] = 1'b1;
     prepare(spec, clean_mix, 1'b1);
     push_job(spec);
     wait_idle();
     bank_suspect[4] = 1'b0;
     bank_suspect[3] = 1'b1;
-    spec = '{channel: 4'd2, bank: 6'd4, length: Len2048, seq: 16'h0011};
+    spec = '{channel: 4'd2, bank: 6'd4, length: Len2048, seq: 16'h0011, map: BinMapReset};
     prepare(spec, clean_mix);
     push_job(spec);
     wait_idle();
@@ -561,7 +669,13 @@ module tb_readout;
     ready_pct = 60;
     for (int unsigned pulse = 0; pulse < 6; pulse++) begin
       int unsigned delay;
-      spec = '{channel: 4'(pulse), bank: 6'(pulse), length: hist_len_e'(pulse % 3), seq: 16'(pulse)};
+      spec = '{
+          channel: 4'(pulse),
+          bank: 6'(pulse),
+          length: hist_len_e'(pulse % 3),
+          seq: 16'(pulse),
+          map: BinMapReset
+      };
       // a packet cannot build its last beat before as many cycles as it has beats
       delay = (pulse == 0) ? 1 : (pulse == 1) ? hist_words(spec.length) - 1 :
           $urandom_range(1, hist_words(spec.length) - 1);
@@ -574,7 +688,7 @@ module tb_readout;
       wait_idle();
     end
     ready_pct = 100;
-    spec = '{channel: 4'd7, bank: 6'd6, length: Len1024, seq: 16'h0020};
+    spec = '{channel: 4'd7, bank: 6'd6, length: Len1024, seq: 16'h0020, map: BinMapReset};
     prepare(spec, clean_mix);
     @(negedge clk);
     bank_suspect[6] = 1'b1;
@@ -585,11 +699,53 @@ module tb_readout;
     bank_suspect[6] = 1'b1;
     repeat (3) @(negedge clk);
     bank_suspect[6] = 1'b0;
-    spec = '{channel: 4'd7, bank: 6'd6, length: Len1024, seq: 16'h0021};
+    spec = '{channel: 4'd7, bank: 6'd6, length: Len1024, seq: 16'h0021, map: BinMapReset};
     prepare(spec, clean_mix);
     push_job(spec);
     wait_idle();
     $display("readout: suspect bank flags checked on %0d directed packets", 11);
+
+    // zoomed 4,096-bin packets at full rate, every coarse and fine width
+    fill_references(0);
+    for (int unsigned coarse = 0; coarse < 4; coarse++) begin
+      for (int unsigned fine = 0; fine < 4; fine++) begin
+        int unsigned span;
+        int unsigned two_reads;
+        int unsigned no_reads;
+        int unsigned first_expected;
+        spec = random_job();
+        spec.length = Len4096;
+        spec.map = '{
+            window: evt_time_t'((coarse * 4 + fine) * 2011 + 13),
+            fine: map_shift_t'(fine),
+            zoom: 1'b1,
+            coarse: map_shift_t'(coarse)
+        };
+        first_expected = expected_beats.size();
+        prepare(spec, clean_mix);
+        two_reads = 0;
+        no_reads  = 0;
+        for (int unsigned index = first_expected; index < expected_beats.size(); index++) begin
+          two_reads += (expected_beats[index].reads == 2);
+          no_reads += (expected_beats[index].reads == 0);
+        end
+        measuring = 1'b1;
+        pace_check = 1'b1;
+        first_beat_cycle = 0;
+        push_job(spec);
+        wait_idle();
+        measuring = 1'b0;
+        pace_check = 1'b0;
+        span = last_beat_cycle - first_beat_cycle + 1;
+        $display(
+            "readout: zoomed 4096-bin packet k %0d f %0d W %0d: 1024 beats in %0d cycles, %0d beats of two reference reads, %0d of none, first beat %0d cycles after accept",
+            coarse, fine, spec.map.window, span, two_reads, no_reads,
+            first_beat_cycle - accept_cycle);
+        if (span > BankWords + two_reads) begin
+          fail($sformatf("zoomed packet took %0d cycles for %0d two-read beats", span, two_reads));
+        end
+      end
+    end
 
     // random jobs under backpressure, grant delays and word errors
     fill_references(6);
@@ -632,6 +788,48 @@ module tb_readout;
     end
     wait_idle();
 
+    // random bin maps under the same conditions
+    for (int unsigned round = 0; round < ZoomJobs; round++) begin
+      case (round % 4)
+        0: begin
+          ready_pct = 100;
+          stall_pct = 0;
+          grant_pct = 100;
+          grant_stall_max = 0;
+        end
+        1: begin
+          ready_pct = 50;
+          stall_pct = 0;
+          grant_pct = 60;
+          grant_stall_max = 60;
+        end
+        2: begin
+          ready_pct = 90;
+          stall_pct = 2;
+          grant_pct = 90;
+          grant_stall_max = 20;
+        end
+        default: begin
+          ready_pct = 20;
+          stall_pct = 1;
+          grant_pct = 30;
+          grant_stall_max = 63;
+        end
+      endcase
+      spec = random_job();
+      spec.map = random_map();
+      if (round % 3 == 2) begin
+        prepare(spec, error_mix, 1'b1);
+        push_job(spec);
+        pulse_suspect(spec.bank, $urandom_range(1, hist_words(spec.length) - 1));
+      end else begin
+        prepare(spec, error_mix);
+        push_job(spec);
+      end
+    end
+    wait_idle();
+    $display("readout: %0d packets with random bin maps checked", ZoomJobs);
+
     // reset in the middle of a packet, then a job in the first cycle after reset
     ready_pct = 70;
     stall_pct = 0;
@@ -639,6 +837,9 @@ module tb_readout;
     grant_stall_max = 0;
     spec = random_job();
     spec.length = Len4096;
+    spec.map = random_map();
+    spec.map.coarse = 2'd3;
+    spec.map.zoom = 1'b1;
     prepare(spec, error_mix);
     push_job(spec);
     reset_cycle = cycles + 300;
@@ -653,12 +854,14 @@ module tb_readout;
       fail("tvalid high during reset");
     end
     spec = random_job();
+    spec.map = random_map();
     prepare(spec, error_mix);
     job.job_valid = 1'b1;
     job.job_channel = spec.channel;
     job.job_bank = spec.bank;
     job.job_length = spec.length;
     job.job_seq = spec.seq;
+    job.job_map = spec.map;
     rst_n = 1'b1;
     #1;
     if (!job.job_ready) begin
@@ -671,6 +874,7 @@ module tb_readout;
     job.job_valid = 1'b0;
     for (int unsigned round = 0; round < 6; round++) begin
       spec = random_job();
+      spec.map = random_map();
       prepare(spec, error_mix);
       push_job(spec);
     end
