@@ -1,6 +1,8 @@
 module pcs_mbist #(
-    parameter int unsigned NumChannels = 16,
-    parameter int unsigned NumSpares   = 2
+    parameter  int unsigned NumChannels   = 16,
+    parameter  int unsigned NumSpares     = 2,
+    localparam int unsigned FineWidth     = NumChannels * pcs_pkg::FineTimeWidth,
+    localparam int unsigned BeatUserWidth = pcs_pkg::SlotSeqWidth + 1 + pcs_pkg::BinMapWidth
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -8,15 +10,16 @@ module pcs_mbist #(
     // tdc events
     input logic [NumChannels-1:0]                        evt_valid_i,
     input logic [NumChannels-1:0][pcs_pkg::BinWidth-1:0] evt_bin_i,
+    input logic [  FineWidth-1:0]                        evt_fine_i,
     input logic [NumChannels-1:0]                        slot_start_i,
 
     // readout stream
-    output logic         m_axis_tvalid,
-    input  logic         m_axis_tready,
-    output logic [127:0] m_axis_tdata,
-    output logic         m_axis_tlast,
-    output logic [  3:0] m_axis_tid,
-    output logic [ 16:0] m_axis_tuser,
+    output logic                     m_axis_tvalid,
+    input  logic                     m_axis_tready,
+    output logic [            127:0] m_axis_tdata,
+    output logic                     m_axis_tlast,
+    output logic [              3:0] m_axis_tid,
+    output logic [BeatUserWidth-1:0] m_axis_tuser,
 
     // apb4
     input  logic        psel_i,
@@ -148,6 +151,7 @@ module pcs_mbist #(
         .init_done_i (accum_init_done),
         .evt_valid_i (evt_valid_i[channel]),
         .evt_bin_i   (evt_bin_i[channel]),
+        .evt_fine_i  (evt_fine_i[pcs_pkg::FineTimeWidth*channel+:pcs_pkg::FineTimeWidth]),
         .slot_start_i(slot_start_i[channel]),
         .slot        (slot_bus[channel]),
         .bank        (accum_bank_bus[channel]),

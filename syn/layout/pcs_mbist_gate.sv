@@ -1,7 +1,9 @@
 // the synthesized netlist under the parameters of the RTL top, for the top-level testbench
 module pcs_mbist #(
-    parameter int unsigned NumChannels = 4,
-    parameter int unsigned NumSpares   = 2
+    parameter  int unsigned NumChannels   = 4,
+    parameter  int unsigned NumSpares     = 2,
+    localparam int unsigned FineWidth     = NumChannels * pcs_pkg::FineTimeWidth,
+    localparam int unsigned BeatUserWidth = pcs_pkg::SlotSeqWidth + 1 + pcs_pkg::BinMapWidth
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -9,15 +11,16 @@ module pcs_mbist #(
     // tdc events
     input logic [NumChannels-1:0]                        evt_valid_i,
     input logic [NumChannels-1:0][pcs_pkg::BinWidth-1:0] evt_bin_i,
+    input logic [  FineWidth-1:0]                        evt_fine_i,
     input logic [NumChannels-1:0]                        slot_start_i,
 
     // readout stream
-    output logic         m_axis_tvalid,
-    input  logic         m_axis_tready,
-    output logic [127:0] m_axis_tdata,
-    output logic         m_axis_tlast,
-    output logic [  3:0] m_axis_tid,
-    output logic [ 16:0] m_axis_tuser,
+    output logic                     m_axis_tvalid,
+    input  logic                     m_axis_tready,
+    output logic [            127:0] m_axis_tdata,
+    output logic                     m_axis_tlast,
+    output logic [              3:0] m_axis_tid,
+    output logic [BeatUserWidth-1:0] m_axis_tuser,
 
     // apb4
     input  logic        psel_i,
@@ -65,6 +68,7 @@ module pcs_mbist #(
       .rst_ni        (rst_ni),
       .evt_valid_i   (evt_valid_i),
       .evt_bin_i     (evt_bin_i),
+      .evt_fine_i    (evt_fine_i),
       .slot_start_i  (slot_start_i),
       .m_axis_tvalid (m_axis_tvalid),
       .m_axis_tready (m_axis_tready),

@@ -13,13 +13,14 @@ module tb_gate_reset;
   logic rst_n;
   logic [NumChannels-1:0] evt_valid;
   logic [NumChannels-1:0][11:0] evt_bin;
+  logic [NumChannels-1:0][2:0] evt_fine;
   logic [NumChannels-1:0] slot_start;
   logic m_axis_tvalid;
   logic m_axis_tready;
   logic [127:0] m_axis_tdata;
   logic m_axis_tlast;
   logic [3:0] m_axis_tid;
-  logic [16:0] m_axis_tuser;
+  logic [36:0] m_axis_tuser;
   logic psel;
   logic penable;
   logic pwrite;
@@ -52,6 +53,7 @@ module tb_gate_reset;
       .rst_ni        (rst_n),
       .evt_valid_i   (evt_valid),
       .evt_bin_i     (evt_bin),
+      .evt_fine_i    (evt_fine),
       .slot_start_i  (slot_start),
       .m_axis_tvalid (m_axis_tvalid),
       .m_axis_tready (m_axis_tready),
@@ -158,6 +160,7 @@ module tb_gate_reset;
     rst_n = 1'b0;
     evt_valid = '0;
     evt_bin = '0;
+    evt_fine = '0;
     slot_start = '0;
     m_axis_tready = 1'b1;
     psel = 1'b0;
