@@ -17,13 +17,14 @@ module tb_regs #(
   logic rst_ni = 1'b0;
   logic [NumChannels-1:0] evt_valid_i = '0;
   logic [NumChannels*12-1:0] evt_bin_i = '0;
+  logic [NumChannels*3-1:0] evt_fine_i = '0;
   logic [NumChannels-1:0] slot_start_i = '0;
   logic m_axis_tvalid;
   logic m_axis_tready = 1'b1;
   logic [127:0] m_axis_tdata;
   logic m_axis_tlast;
   logic [3:0] m_axis_tid;
-  logic [16:0] m_axis_tuser;
+  logic [36:0] m_axis_tuser;
   logic psel_i = 1'b0;
   logic penable_i = 1'b0;
   logic pwrite_i = 1'b0;
@@ -54,6 +55,7 @@ module tb_regs #(
       .rst_ni(rst_ni),
       .evt_valid_i(evt_valid_i),
       .evt_bin_i(evt_bin_i),
+      .evt_fine_i(evt_fine_i),
       .slot_start_i(slot_start_i),
       .m_axis_tvalid(m_axis_tvalid),
       .m_axis_tready(m_axis_tready),
@@ -132,6 +134,7 @@ module tb_regs #(
   bit [NumChannels-1:0] stim_slot[longint];
   bit [NumChannels-1:0] stim_valid[longint];
   bit [NumChannels*12-1:0] stim_bins[longint];
+  bit [NumChannels*3-1:0] stim_fine[longint];
 
   function automatic bit in_reset(longint t);
     return t >= rst_from && t < rst_until;
@@ -143,32 +146,38 @@ module tb_regs #(
     stim_slot[t][channel] = 1'b1;
   endfunction
 
-  function automatic void schedule_event(longint t, int channel, int bin);
+  function automatic void schedule_event(longint t, int channel, int bin, int fine = 0);
     if (t <= cycle) fail($sformatf("event scheduled for past cycle %0d", t));
     if (!stim_valid.exists(t)) begin
       stim_valid[t] = '0;
       stim_bins[t]  = '0;
+      stim_fine[t]  = '0;
     end
     stim_valid[t][channel] = 1'b1;
     stim_bins[t][12*channel+:12] = 12'(bin);
+    stim_fine[t][3*channel+:3] = 3'(fine);
   endfunction
 
   always @(negedge clk_i) begin
     bit [NumChannels-1:0] slots;
     bit [NumChannels-1:0] valids;
     bit [NumChannels*12-1:0] packed_bins;
+    bit [NumChannels*3-1:0] packed_fine;
     slots = stim_slot.exists(cycle) ? stim_slot[cycle] : '0;
     valids = stim_valid.exists(cycle) ? stim_valid[cycle] : '0;
     packed_bins = stim_bins.exists(cycle) ? stim_bins[cycle] : '0;
+    packed_fine = stim_fine.exists(cycle) ? stim_fine[cycle] : '0;
     if (stim_slot.exists(cycle)) stim_slot.delete(cycle);
     if (stim_valid.exists(cycle)) begin
       stim_valid.delete(cycle);
       stim_bins.delete(cycle);
+      stim_fine.delete(cycle);
     end
     rst_ni = !in_reset(cycle);
     slot_start_i = slots;
     evt_valid_i = valids;
     evt_bin_i = packed_bins;
+    evt_fine_i = packed_fine;
   end
 
   // the model takes the cycle's inputs at the rising edge, after every access that completed in
@@ -177,7 +186,7 @@ module tb_regs #(
     if (!in_reset(cycle)) begin
       for (int c = 0; c < NumChannels; c++) if (slot_start_i[c]) model_boundary(c, cycle);
       for (int c = 0; c < NumChannels; c++) begin
-        if (evt_valid_i[c]) model_event(c, int'(evt_bin_i[12*c+:12]));
+        if (evt_valid_i[c]) model_event(c, int'(evt_bin_i[12*c+:12]), int'(evt_fine_i[3*c+:3]));
       end
     end
   end
@@ -261,6 +270,7 @@ module tb_regs #(
     int channel;
     int seq;
     int words;
+    logic [31:0] map;
     int hist[int];
   endclass
 
@@ -296,6 +306,18 @@ module tb_regs #(
                ));
         end
         if (m_axis_tuser[16] !== 1'b0) fail("invalid-point flag set on a clean packet");
+        if (m_axis_tuser[36:17] !== map_tuser(current_packet.map)) begin
+          fail($sformatf(
+               "channel %0d slot %0d beat %0d map 0x%05x in m_axis_tuser, expected 0x%05x",
+               current_packet.channel,
+               current_packet.seq,
+               beat_index,
+               m_axis_tuser[36:17],
+               map_tuser(
+                   current_packet.map
+               )
+               ));
+        end
         if (m_axis_tdata[109:100] != 10'(beat_index) || m_axis_tdata[127:110] != '0) begin
           fail($sformatf(
                "channel %0d beat %0d word field %0d",
@@ -358,6 +380,7 @@ module tb_regs #(
   bit m_in_slot[NumChannels];
   bit m_enable[NumChannels];
   int m_length[NumChannels];
+  logic [31:0] m_map[NumChannels];
   int m_seq[NumChannels];
   int m_hist[NumChannels][int];
   bit m_pending[NumChannels];
@@ -408,6 +431,7 @@ module tb_regs #(
       m_in_slot[c] = 1'b0;
       m_enable[c] = 1'b1;
       m_length[c] = 2;
+      m_map[c] = 32'h0;
       m_seq[c] = 0;
       m_hist[c].delete();
       m_pending[c] = 1'b0;
@@ -443,6 +467,14 @@ module tb_regs #(
       for (int b = 0; b < 4; b++) merged[8*b+:8] = strobes[b] ? data[8*b+:8] : old[8*b+:8];
       entry.t = t;
       entry.value = merged;
+      shadow_log[addr].push_back(entry);
+    end
+    // a bin map write is in force for the boundaries whose slot start follows its completion
+    if (is_bin_map(addr) && addr < RegChBinMap + 4 * NumChannels) begin
+      logic [31:0] old = shadow_at(addr, t + 1);
+      shadow_write_t entry;
+      entry.t = t;
+      entry.value = bin_map_stored(merge(old, data, strobes));
       shadow_log[addr].push_back(entry);
     end
     if (addr == RegCommit) begin
@@ -501,6 +533,7 @@ module tb_regs #(
       packet.channel = c;
       packet.seq = m_seq[c];
       packet.words = length_bins(m_length[c]) / 4;
+      packet.map = m_map[c];
       packet.hist = m_hist[c];
       expected_packets.push_back(packet);
     end
@@ -508,11 +541,14 @@ module tb_regs #(
     m_in_slot[c] = 1'b1;
     m_enable[c] = enable;
     m_length[c] = length;
+    m_map[c] = shadow_at(RegChBinMap + 4 * c, t);
     m_hist[c].delete();
     m_boundary_t[c] = t;
   endfunction
 
-  function automatic void model_event(int c, int bin);
+  function automatic void model_event(int c, int time_bin, int fine);
+    int bin;
+    bin = int'(map_bin(time_bin, fine, m_map[c], length_bins(m_length[c])));
     if (!model_init_done || !m_in_slot[c]) m_noslot[c]++;
     else if (!m_enable[c]) m_disabled[c]++;
     else if (bin >= length_bins(m_length[c])) m_range[c]++;
@@ -1104,6 +1140,40 @@ module tb_regs #(
     values.push_back(32'h10);
     names.push_back("PCS_MEMORY_REF");
     values.push_back(MemRef);
+    names.push_back("PCS_CH_BIN_MAP_BASE");
+    values.push_back(RegChBinMap);
+    names.push_back("PCS_CH_BIN_MAP_STRIDE");
+    values.push_back(4);
+    names.push_back("PCS_CH_BIN_MAP_RESET");
+    values.push_back(0);
+    names.push_back("PCS_CH_ACTIVE_MAP_BASE");
+    values.push_back(RegChActiveMap);
+    names.push_back("PCS_CH_ACTIVE_MAP_STRIDE");
+    values.push_back(4);
+    names.push_back("PCS_CH_ACTIVE_MAP_RESET");
+    values.push_back(0);
+    names.push_back("PCS_BIN_MAP_COARSE_SHIFT");
+    values.push_back(0);
+    names.push_back("PCS_BIN_MAP_ZOOM_SHIFT");
+    values.push_back(4);
+    names.push_back("PCS_BIN_MAP_FINE_SHIFT");
+    values.push_back(8);
+    names.push_back("PCS_BIN_MAP_WINDOW_SHIFT");
+    values.push_back(16);
+    names.push_back("PCS_BIN_MAP_WINDOW_WIDTH");
+    values.push_back(15);
+    names.push_back("PCS_BIN_MAP_MASK");
+    values.push_back(BinMapMask);
+    names.push_back("PCS_TUSER_WIDTH");
+    values.push_back(37);
+    names.push_back("PCS_TUSER_COARSE_SHIFT");
+    values.push_back(17);
+    names.push_back("PCS_TUSER_ZOOM_SHIFT");
+    values.push_back(19);
+    names.push_back("PCS_TUSER_FINE_SHIFT");
+    values.push_back(20);
+    names.push_back("PCS_TUSER_WINDOW_SHIFT");
+    values.push_back(22);
     for (int e = 0; e < 8; e++) begin
       names.push_back($sformatf("PCS_MARCH_ELEM_RESET_%0d", e));
       values.push_back(default_march(e));
@@ -1177,12 +1247,14 @@ module tb_regs #(
       value = legal_value(regs[i].offset);
       wr_ok(regs[i].offset, value);
       current = value & regs[i].mask;
+      if (is_bin_map(regs[i].offset)) current = bin_map_stored(current);
       rd_check(regs[i].offset, current, $sformatf(
                "%s after full write of 0x%08x", regs[i].name, value));
       foreach (strobe_list[k]) begin
         value = legal_value(regs[i].offset);
         wr_ok(regs[i].offset, value, strobe_list[k]);
         current = merge(current, value, strobe_list[k]) & regs[i].mask;
+        if (is_bin_map(regs[i].offset)) current = bin_map_stored(current);
         rd_check(regs[i].offset, current, $sformatf(
                  "%s after write of 0x%08x with pstrb %b", regs[i].name, value, strobe_list[k]));
         writes++;
@@ -1451,7 +1523,8 @@ module tb_regs #(
         unmapped_count++;
         if ((addr >= RegChCfg && addr < RegChCfg + 64) || (addr >= RegBankState && addr < RegRotStatus) ||
             (addr >= RegBankPower && addr < RegChCounters) ||
-            (addr >= RegChCounters && addr < RegChCounters + 16 * ChStride)) begin
+            (addr >= RegChCounters && addr < RegChCounters + 16 * ChStride) ||
+            (addr >= RegChBinMap && addr < RegChActiveMap + 64)) begin
           beyond_build++;
         end
         if (!err) fail($sformatf("read of unmapped address 0x%03x gave no pslverr", addr));
@@ -1983,6 +2056,268 @@ module tb_regs #(
     $display("commit test: %0d packets checked", packets_seen);
   endtask
 
+  // bin maps
+
+  // k = 1 with a 2,048-bin window of 62.5 ps from t = 4096, and k = 2 without zoom
+  localparam logic [31:0] MapZoom = 32'h1000_0011;
+  localparam logic [31:0] MapWide = 32'h0000_0002;
+
+  task automatic map_readback_checks();
+    int x = NumChannels - 1;
+    logic [31:0] all_ones[4] = '{32'h7fff_0013, 32'h7ffe_0113, 32'h7ffc_0213, 32'h7ff8_0313};
+    bit err;
+
+    // unused bits read zero and the low f bits of the window are stored as zero, at every f
+    for (int f = 0; f < 4; f++) begin
+      wr_ok(RegChBinMap + 4 * x, 32'hffff_fcff | (32'(f) << 8));
+      rd_check(RegChBinMap + 4 * x, all_ones[f], $sformatf("CH_BIN_MAP[%0d] all ones, f %0d", x, f
+               ));
+    end
+
+    // byte strobes: the rule applies to the merged value, with the new f
+    wr_ok(RegChBinMap + 4 * x, 32'h1235_0000);
+    rd_check(RegChBinMap + 4 * x, 32'h1235_0000, "CH_BIN_MAP window 0x1235, f 0");
+    wr_ok(RegChBinMap + 4 * x, 32'hffff_03ff, 4'h2);
+    rd_check(RegChBinMap + 4 * x, 32'h1230_0300, "CH_BIN_MAP f 3 written alone");
+    wr_ok(RegChBinMap + 4 * x, 32'h0000_0000, 4'h2);
+    rd_check(RegChBinMap + 4 * x, 32'h1230_0000, "CH_BIN_MAP f back to 0, cleared bits stay zero");
+    wr_ok(RegChBinMap + 4 * x, 32'h0007_0212, 4'hd);
+    rd_check(RegChBinMap + 4 * x, 32'h0007_0012, "CH_BIN_MAP window 0x0007 with f 0 kept");
+    wr_ok(RegChBinMap + 4 * x, 32'hffff_0200, 4'h2);
+    rd_check(RegChBinMap + 4 * x, 32'h0004_0212, "CH_BIN_MAP f 2 on window 0x0007");
+    wr_ok(RegChBinMap + 4 * x, 32'hff33_ffff, 4'h4);
+    rd_check(RegChBinMap + 4 * x, 32'h0030_0212, "CH_BIN_MAP window byte 2 written with f 2");
+    wr_ok(RegChBinMap + 4 * x, 32'hffff_ffff, 4'h0);
+    rd_check(RegChBinMap + 4 * x, 32'h0030_0212, "CH_BIN_MAP after a write with pstrb 0");
+    if (x != 0) rd_check(RegChBinMap, 32'h0, "CH_BIN_MAP[0] after writes to another channel");
+    rd_check(RegChActiveMap + 4 * x, 32'h0, "CH_ACTIVE_MAP before any boundary");
+    wr_err(RegChActiveMap + 4 * x, 32'h0000_0001, "write to CH_ACTIVE_MAP");
+    rd_check(RegChActiveMap + 4 * x, 32'h0, "CH_ACTIVE_MAP after a refused write");
+    wr_ok(RegChBinMap + 4 * x, 32'h0);
+
+    // both registers exist for the channels of the build alone
+    for (int c = NumChannels; c < 16; c++) begin
+      logic [31:0] data;
+      rd(RegChBinMap + 4 * c, data, err);
+      if (!err) fail($sformatf("read of CH_BIN_MAP[%0d] beyond the build gave no pslverr", c));
+      wr(RegChBinMap + 4 * c, 32'h0000_0011, err);
+      if (!err) fail($sformatf("write of CH_BIN_MAP[%0d] beyond the build gave no pslverr", c));
+      rd(RegChActiveMap + 4 * c, data, err);
+      if (!err) fail($sformatf("read of CH_ACTIVE_MAP[%0d] beyond the build gave no pslverr", c));
+    end
+    for (int unsigned addr = RegChActiveMap + 64; addr < RegChActiveMap + 128; addr += 4) begin
+      logic [31:0] data;
+      rd(addr, data, err);
+      if (!err) fail($sformatf("read of 0x%03x after the map registers gave no pslverr", addr));
+    end
+    $display(
+        "bin maps: window rule at every f and under byte strobes, %0d channels beyond the build refused",
+        16 - NumChannels);
+  endtask
+
+  // every shadow register, read back
+  task automatic read_shadows(output logic [31:0] values[int unsigned]);
+    int unsigned addrs[$] = '{
+        RegTestCtrl,
+        RegScrubInterval,
+        RegMarchCtrl,
+        RegTteCtrl,
+        RegPwrCtrl,
+        RegPwrPace,
+        RegPwrTimeout
+    };
+    values.delete();
+    for (int c = 0; c < NumChannels; c++) addrs.push_back(RegChCfg + 4 * c);
+    for (int e = 0; e < 16; e++) begin
+      addrs.push_back(RegMarchElem + 4 * e);
+      addrs.push_back(RegTteElem + 4 * e);
+    end
+    foreach (addrs[i]) begin
+      logic [31:0] data;
+      rd_ok(addrs[i], data);
+      values[addrs[i]] = data;
+    end
+  endtask
+
+  // a map write commits nothing: staged shadow values stay staged through the boundary that
+  // puts the map in force
+  task automatic map_no_commit_case();
+    int x = (NumChannels > 5) ? 5 : 1;
+    logic [31:0] staged_before[int unsigned];
+    logic [31:0] staged_after[int unsigned];
+    wr_ok(RegChCfg + 4 * x, 32'h3);
+    wr_ok(RegMarchCtrl, 32'h7f03);
+    wr_ok(RegTestCtrl, 32'h5);
+    read_shadows(staged_before);
+    rd_check(RegCommitPending, 32'h0, "COMMIT_PENDING with staged values");
+    wr_ok(RegChBinMap + 4 * x, MapZoom);
+    rd_check(RegCommitPending, 32'h0, "COMMIT_PENDING after a CH_BIN_MAP write");
+    rd_check(RegStatus, 32'h0, "STATUS.global_pending after a CH_BIN_MAP write", 32'h4);
+    read_shadows(staged_after);
+    foreach (staged_before[addr]) begin
+      if (staged_after[addr] !== staged_before[addr]) begin
+        fail($sformatf(
+             "shadow 0x%03x 0x%08x after a CH_BIN_MAP write, was 0x%08x",
+             addr,
+             staged_after[addr],
+             staged_before[addr]
+             ));
+      end
+    end
+    boundary(x, 600);
+    expect_model(m_map[x] == MapZoom && m_length[x] == 2, "map in force, staged length not");
+    rd_check(RegChActiveMap + 4 * x, MapZoom, "CH_ACTIVE_MAP after the boundary");
+    check_channel(x, "boundary after a CH_BIN_MAP write with staged values");
+    check_commit_state("boundary after a CH_BIN_MAP write with staged values");
+    read_shadows(staged_after);
+    foreach (staged_before[addr]) begin
+      if (staged_after[addr] !== staged_before[addr]) begin
+        fail($sformatf(
+             "shadow 0x%03x 0x%08x after the boundary, was 0x%08x",
+             addr,
+             staged_after[addr],
+             staged_before[addr]
+             ));
+      end
+    end
+
+    // with a commit pending the map write leaves it pending, and the boundary applies both
+    wr_ok(RegMarchCtrl, 32'h7f07);
+    wr_ok(RegTestCtrl, 32'h1);
+    wr_ok(RegCommit, 32'h1 << x);
+    wr_ok(RegChBinMap + 4 * x, MapWide);
+    check_commit_state("CH_BIN_MAP write with a commit pending");
+    quiet();
+    boundary(x, 600);
+    expect_model(m_map[x] == MapWide && m_length[x] == 1 && !m_pending[x],
+                 "map and committed length in force");
+    rd_check(RegChActiveMap + 4 * x, MapWide, "CH_ACTIVE_MAP after the committed boundary");
+    check_channel(x, "committed boundary with a CH_BIN_MAP write");
+    check_commit_state("committed boundary with a CH_BIN_MAP write");
+    wr_ok(RegChCfg + 4 * x, 32'h5);
+    wr_ok(RegCommit, 32'h1 << x);
+    wr_ok(RegChBinMap + 4 * x, 32'h0);
+    quiet();
+    boundary(x);
+    check_channel(x, "restore after the map commit cases");
+    $display("bin maps: a CH_BIN_MAP write committed nothing and changed no shadow value");
+  endtask
+
+  // a map write that completes in cycle c, with the slot start of the channel in c + offset, and
+  // events under both maps around the boundary
+  task automatic map_boundary_case(int offset, logic [31:0] new_map);
+    int x = (NumChannels > 5) ? 5 : 1;
+    logic [31:0] old_map = shadow_at(RegChBinMap + 4 * x, cycle + 1);
+    longint start;
+    longint done;
+    longint b;
+    bit applied;
+    quiet();
+    start = cycle + 8;
+    done = start + 2 + write_wait_states;
+    b = done + offset;
+    for (longint t = b - 2; t <= b + 2; t++) schedule_event(t, x, 600, 5);
+    schedule_event(b + 3, x, 3000, 1);
+    schedule_slot(b, x);
+    wait_until(start);
+    wr_ok(RegChBinMap + 4 * x, new_map);
+    if (last_done != done)
+      fail($sformatf("CH_BIN_MAP write completed in cycle %0d, planned %0d", last_done, done));
+    wait_until(b + 8);
+    applied = (m_map[x] == new_map);
+    expect_model(applied == (offset >= 1), $sformatf("map offset %0d", offset));
+    rd_check(RegChActiveMap + 4 * x, applied ? new_map : old_map, $sformatf(
+             "CH_ACTIVE_MAP, write at c, slot start at c%s", sgn(offset)));
+    check_channel(x, $sformatf("map write at c, slot start at c%s", sgn(offset)));
+    $display(
+        "CH_BIN_MAP 0x%08x -> 0x%08x written in cycle %0d, slot start in %0d (c%s): %s map in force",
+        old_map, new_map, done, b, sgn(offset), applied ? "new" : "old");
+    if (!applied) begin
+      quiet();
+      boundary(x, 600);
+      expect_model(m_map[x] == new_map, $sformatf("map offset %0d next boundary", offset));
+      rd_check(RegChActiveMap + 4 * x, new_map, $sformatf(
+               "CH_ACTIVE_MAP, write at c, slot start at c%s, next boundary", sgn(offset)));
+      check_channel(x, $sformatf("map write at c%s, next boundary", sgn(offset)));
+    end
+  endtask
+
+  // CH_ACTIVE_MAP read that completes in cycle r after a slot start in r + offset
+  task automatic map_view_case(int offset, logic [31:0] new_map);
+    int x = (NumChannels > 5) ? 5 : 1;
+    logic [31:0] old_map = m_map[x];
+    logic [31:0] seen;
+    longint start;
+    longint done;
+    longint b;
+    wr_ok(RegChBinMap + 4 * x, new_map);
+    quiet();
+    start = cycle + 8;
+    done = start + 2 + write_wait_states;
+    b = done + offset;
+    schedule_slot(b, x);
+    wait_until(start);
+    rd_ok(RegChActiveMap + 4 * x, seen);
+    if (last_done != done)
+      fail($sformatf("CH_ACTIVE_MAP read completed in cycle %0d, planned %0d", last_done, done));
+    if (offset <= -3 && seen !== new_map) begin
+      fail($sformatf(
+           "CH_ACTIVE_MAP read in cycle r shows 0x%08x after a slot start in r%s, expected 0x%08x",
+           seen,
+           sgn(
+               offset
+           ),
+           new_map
+           ));
+    end else if (offset >= 1 && seen !== old_map) begin
+      fail($sformatf(
+           "CH_ACTIVE_MAP read in cycle r shows 0x%08x before a slot start in r%s, expected 0x%08x",
+           seen,
+           sgn(
+               offset
+           ),
+           old_map
+           ));
+    end else if (seen !== old_map && seen !== new_map) begin
+      fail($sformatf(
+           "CH_ACTIVE_MAP read in cycle r shows 0x%08x with a slot start in r%s", seen, sgn(offset)
+           ));
+    end
+    $display("CH_ACTIVE_MAP read in cycle r with the slot start in r%s shows the %s map", sgn(
+             offset), seen === new_map ? "new" : "old");
+    wait_until(b + 8);
+  endtask
+
+  task automatic test_bin_map();
+    int x = (NumChannels > 5) ? 5 : 1;
+    logic [31:0] maps[2] = '{MapZoom, MapWide};
+    watchdog_limit = 600_000;
+    do_reset(4);
+    wait_init();
+    wr_ok(RegErrThresh + 4 * 15, 32'h0);
+    write_wait_states = last_waits;
+    for (int c = 0; c < NumChannels; c++) rd_check(RegChBinMap + 4 * c, 32'h0, "CH_BIN_MAP reset");
+    for (int c = 0; c < NumChannels; c++)
+      rd_check(RegChActiveMap + 4 * c, 32'h0, "CH_ACTIVE_MAP reset");
+    map_readback_checks();
+    boundary(x, 600);
+    check_channel(x, "first boundary");
+    map_no_commit_case();
+    for (int offset = -2; offset <= 2; offset++) begin
+      map_boundary_case(offset, maps[(offset+2)%2]);
+    end
+    for (int offset = -4; offset <= 1; offset++) begin
+      map_view_case(offset, (m_map[x] == MapZoom) ? MapWide : MapZoom);
+    end
+    wr_ok(RegChBinMap + 4 * x, 32'h0);
+    quiet();
+    boundary(x);
+    quiet();
+    for (int c = 0; c < NumChannels; c++) check_channel(c, "end of test");
+    check_commit_state("end of test");
+    $display("bin map test: %0d packets checked", packets_seen);
+  endtask
+
   // accesses in the first cycle after reset and reset in the middle of an access
 
   task automatic first_cycle_case(bit write);
@@ -2354,6 +2689,7 @@ module tb_regs #(
       "regs_commit": test_commit();
       "regs_first_cycle": test_first_cycle();
       "regs_fault_path": test_fault_path();
+      "regs_bin_map": test_bin_map();
       default: fail($sformatf("unknown test %s", selected));
     endcase
     tick(4);

@@ -97,6 +97,9 @@ package tb_regs_pkg;
   localparam int unsigned RegCamEntry = 32'h800;
   localparam int unsigned RegCamStatus = 32'h840;
   localparam int unsigned RegRowMap = 32'h880;
+  localparam int unsigned RegChBinMap = 32'h900;
+  localparam int unsigned RegChActiveMap = 32'h940;
+  localparam logic [31:0] BinMapMask = 32'h7fff_0313;
 
   localparam logic [31:0] IdValue = 32'h5043_5331;
   localparam int unsigned MemRef = 63;
@@ -205,6 +208,40 @@ package tb_regs_pkg;
       6: return 32'h0000_0010;
       default: return 32'h0;
     endcase
+  endfunction
+
+  // a bin map word as stored: unused bits zero and the low f bits of the window zero, under the
+  // fine width f of the same word
+  function automatic logic [31:0] bin_map_stored(logic [31:0] value);
+    logic [31:0] stored = value & BinMapMask;
+    int unsigned fine = stored[9:8];
+    for (int unsigned b = 0; b < fine; b++) stored[16+b] = 1'b0;
+    return stored;
+  endfunction
+
+  function automatic bit is_bin_map(int unsigned offset);
+    return offset >= RegChBinMap && offset < RegChBinMap + 64;
+  endfunction
+
+  // the bin of an event under a bin map word, by the definitions of the specification, for a
+  // slot of the given length in bins
+  function automatic int unsigned map_bin(int unsigned bin, int unsigned fine_time,
+                                          logic [31:0] map, int unsigned length);
+    int unsigned k = map[1:0];
+    bit zoom = map[4];
+    int unsigned f = map[9:8];
+    int unsigned w = bin_map_stored(map) >> 16;
+    int unsigned t = bin * 8 + fine_time;
+    int unsigned coarse_bins = 4096 >> k;
+    int unsigned fine_bins = (length > coarse_bins) ? length - coarse_bins : 0;
+    if (zoom && t >= w && ((t - w) >> f) < fine_bins) return coarse_bins + ((t - w) >> f);
+    return bin >> k;
+  endfunction
+
+  // the map field of m_axis_tuser[36:17] for a bin map word: k, zoom, f and the window
+  function automatic logic [19:0] map_tuser(logic [31:0] map);
+    logic [31:0] stored = bin_map_stored(map);
+    return {stored[30:16], stored[9:8], stored[4], stored[1:0]};
   endfunction
 
   // version 1.0, major and minor in one nibble each
@@ -380,6 +417,13 @@ package tb_regs_pkg;
                      ));
     end
     regs.push_back(make_reg("CAM_STATUS", RegCamStatus, AccessRo, 32'h10, '0));
+    // no slot starts in the reset-value test, so the map in force stays at its reset value
+    for (int unsigned c = 0; c < channels; c++) begin
+      regs.push_back(
+          make_reg($sformatf("CH_BIN_MAP[%0d]", c), RegChBinMap + 4 * c, AccessRw, 0, BinMapMask));
+      regs.push_back(make_reg(
+                     $sformatf("CH_ACTIVE_MAP[%0d]", c), RegChActiveMap + 4 * c, AccessRo, 0, '0));
+    end
     for (int unsigned k = 0; k < (banks + 1) / 2; k++) begin
       regs.push_back(make_reg(
                      $sformatf(
