@@ -532,7 +532,8 @@ of reference word ``1024c + (s >> (k + 5))``. A fine bin that starts at or
 past the end of the range (s >= 32,768) has reference bin zero. The four
 fine bins of one word lie in one or two reference words, so the readout
 reads one or two reference words for a fine beat, and none when all four fine
-bins start past the end of the range. The reference word state of a fine
+bins start past the end of the range. Of two, the word of the beat's first
+fine bin is read first. The reference word state of a fine
 beat is the highest state code of the reference words read for it (clean 0,
 corrected 1, uncorrectable 2, poisoned 3), and clean when none was read.
 Every reference word read for a beat is decoded and logged as described under
