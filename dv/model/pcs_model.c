@@ -3001,6 +3001,7 @@ typedef struct {
   long long not_armed_seen;
   int retire_expected;
   long long retired_seen;
+  long long retired_read;
 
   /* gating and wake */
   long long gated;
@@ -3602,10 +3603,14 @@ static int cam_held(int bank) {
    retired before a snapshot shows it */
 static int cam_freed(int bank, long long cycle) {
   const power_bank_t *state = &power.bank[bank];
-  if (state->retired_seen >= 0 && cycle > state->retired_seen + PWR_READ_SLACK) {
+  long long seen = state->retired_seen;
+  if (state->retired_read >= 0 && (seen < 0 || state->retired_read < seen)) {
+    seen = state->retired_read;
+  }
+  if (seen >= 0 && cycle > seen + PWR_READ_SLACK) {
     return 1;
   }
-  if (state->retired_seen >= 0 || state->error != 0 || state->retire_expected) {
+  if (seen >= 0 || state->error != 0 || state->retire_expected) {
     return -1;
   }
   return 0;
@@ -4096,6 +4101,9 @@ static void power_read_rot_status(unsigned value, long long cycle) {
 static void power_read_bank_state(int bank, unsigned value, long long cycle) {
   int suspect = (int)((value >> PCS_BANK_STATE_SUSPECT_SHIFT) & 1u);
   unsigned role = rot_role(value);
+  if (role == PCS_ROLE_RETIRED && power.bank[bank].retired_read < 0) {
+    power.bank[bank].retired_read = cycle;
+  }
   if ((value >> PCS_BANK_STATE_ARMED_SHIFT) & 1u) {
     arming_seen(bank, cycle);
   } else if (role <= PCS_ROLE_READOUT) {
@@ -4533,6 +4541,7 @@ static void power_reset(void) {
     state->not_ready_seen = -1;
     state->not_armed_seen = -1;
     state->retired_seen = -1;
+    state->retired_read = -1;
     state->gated = -1;
     state->wake = -1;
     state->wake_outcome = -2;
