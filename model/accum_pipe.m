@@ -5,8 +5,14 @@ const
   NEVENT: 4;
   NBOUNDARY: 2;
   NFAULT: 1;
+  -- true keeps only the draining bank's write port on the engine, as before the map stages,
+  -- which must fail with them; the read port then goes to the readout where the router's
+  -- registered select takes the new role, two cycles after the boundary rule
+  WRITE_ONLY_DRAIN: false;
+  HANDOVER_DELAY: 2;
   -- stage ages in cycles after the input register, write history after the write
-  READ_AGE: 1;
+  MAP_STAGES: 2;
+  READ_AGE: MAP_STAGES + 1;
   READ_LATENCY: 3;
   SELECT_AGE: READ_AGE + READ_LATENCY + 2;
   WRITE_AGE: SELECT_AGE + 2;
@@ -58,6 +64,10 @@ var
   memory: array [bank_t] of array [word_t] of stored_word;
   tag: bank_t;
   draining: bank_t;
+  -- bank ports held by the accumulate engine, the rest by the readout
+  read_port: array [bank_t] of boolean;
+  write_port: array [bank_t] of boolean;
+  handover: 1..HANDOVER_DELAY;
   events_left: count_t;
   boundaries_left: 0..NBOUNDARY;
   faults_left: 0..NFAULT;
@@ -174,6 +184,11 @@ begin
   end;
   tag := 0;
   undefine draining;
+  undefine handover;
+  for b: bank_t do
+    read_port[b] := b = 0;
+    write_port[b] := b = 0;
+  end;
   events_left := NEVENT;
   boundaries_left := NBOUNDARY;
   faults_left := NFAULT;
@@ -210,6 +225,8 @@ begin
     "drain done differs from the last visible write";
   if drain_done() then
     check_bank(draining);
+    read_port[draining] := false;
+    write_port[draining] := false;
     undefine draining;
   end;
 
@@ -217,6 +234,7 @@ begin
   if old[WRITE_AGE].busy then
     b := old[WRITE_AGE].bank;
     w := old[WRITE_AGE].word;
+    assert write_port[b] "engine write to a bank whose write port the readout holds";
     assert same_data(old[WRITE_AGE].result, old[WRITE_AGE].expect) "written word differs from the reference";
     if ghost[b].poisoned[w] then
       assert old[WRITE_AGE].result.state = POISONED "poisoned word made valid by the accumulate path";
@@ -239,6 +257,7 @@ begin
   if old[READ_AGE].busy then
     b := old[READ_AGE].bank;
     w := old[READ_AGE].word;
+    assert read_port[b] "engine read of a bank whose read port the readout holds";
     if !collide then
       pipe[READ_AGE].data := decode(old_memory[b][w]);
     end;
@@ -293,10 +312,27 @@ begin
   undefine pipe[0];
   pipe[0].busy := false;
 
+  -- read port of the draining bank handed to the readout at once under the old rule
+  if !isundefined(handover) then
+    if handover = 1 then
+      if !isundefined(draining) then
+        read_port[draining] := false;
+      end;
+      undefine handover;
+    else
+      handover := handover - 1;
+    end;
+  end;
+
   -- slot boundary: the event of this cycle goes to the new bank
   if boundary then
     draining := tag;
+    if WRITE_ONLY_DRAIN then
+      handover := HANDOVER_DELAY;
+    end;
     tag := (tag + 1) % NBANK;
+    read_port[tag] := true;
+    write_port[tag] := true;
     clear_bank(tag);
     boundaries_left := boundaries_left - 1;
   end;
@@ -335,6 +371,10 @@ begin
     check_bank(b);
   end;
   tag := 0;
+  for b: bank_t do
+    read_port[b] := b = 0;
+    write_port[b] := b = 0;
+  end;
   events_left := NEVENT;
   boundaries_left := NBOUNDARY;
   faults_left := NFAULT;
@@ -349,6 +389,9 @@ invariant "poisoned word stays poisoned"
       ghost[b].poisoned[w] -> memory[b][w].poisoned
     endforall
   endforall;
+
+invariant "the draining bank keeps both ports until its drain ends"
+  !isundefined(draining) -> (read_port[draining] | WRITE_ONLY_DRAIN) & write_port[draining];
 
 invariant "no bank holds events of two slots"
   forall k: age_t do
