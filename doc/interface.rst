@@ -506,8 +506,8 @@ there stay empty. Examples:
 The map is written in ``CH_BIN_MAP[c]``, one register per channel, so that
 one write changes all four fields together. The low f bits of the window
 field are stored as zero. The register is not a shadow register: a write
-that completes in cycle c is in force for every boundary of channel c whose
-slot start is in cycle ``c + 1`` or later, and for none before, without a
+that completes in cycle t is in force for every boundary of that channel
+whose slot start is in cycle t + 1 or later, and for none before, without a
 commit. ``COMMIT`` neither takes nor needs it, and a write to it commits no
 other register. ``CH_ACTIVE_MAP[c]`` shows the map of the channel's current
 slot: a read that completes in cycle r shows the map of the latest slot whose
