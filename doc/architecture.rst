@@ -194,19 +194,20 @@ input stage (S0). ``pcs_slot_if`` carries, per channel:
 
 * ``boundary`` (engine to map): S0 holds a slot start and initialization is
   done;
-* ``in_slot``, ``enable``, ``length``, ``bank_valid`` and ``bank`` (map to
-  engine): the context of the event in S0 in this cycle. In a boundary cycle
+* ``in_slot``, ``enable``, ``length``, ``bin_map``, ``bank_valid`` and
+  ``bank`` (map to engine): the context of the event in S0 in this cycle. In a boundary cycle
   this is the new slot's context, which the map precomputes in flops, so the
   path is one multiplexer deep;
 * ``drained`` (engine to map): a one-cycle pulse, exactly one per boundary,
-  eight cycles after it. An event in the cycle before the boundary writes the
-  old bank seven cycles after the boundary, and that write is visible one
-  cycle later, so no write tagged with the old bank is pending after the
-  pulse.
+  ten cycles after it. An event in the cycle before the boundary reads the
+  old bank two cycles after the boundary, after its two map stages, and
+  writes it nine cycles after the boundary, and that write is visible one
+  cycle later, so no read or write tagged with the old bank is pending after
+  the pulse.
 
 The map updates the role table at the end of the boundary cycle. The old
-accumulate bank becomes a readout bank with ``draining`` set, which keeps its
-ports on the engine until ``drained``.
+accumulate bank becomes a readout bank with ``draining`` set, which keeps
+both of its ports, read and write, on the engine until ``drained``.
 
 Accumulate pipeline
 -------------------
@@ -221,28 +222,37 @@ The engine takes one event per cycle with no stall:
      - work
    * - S0
      - t
-     - input register, acceptance and reject reason
+     - input register, slot context, reject reasons no slot, disabled and
+       no bank
    * - S1
      - t+1
+     - map stage 1: window offset t - W and its borrow, coarse bin, coarse
+       range test, region sizes
+   * - S2
+     - t+2
+     - map stage 2: fine index, window test, bin select, range reject,
+       acceptance and every event counter
+   * - S3
+     - t+3
      - read issue
-   * - S2, S3
-     - t+2, t+3
+   * - S4, S5
+     - t+4, t+5
      - read in flight
-   * - S4
-     - t+4
-     - read data, syndrome
-   * - S5
-     - t+5
-     - correction, bank and word match against the window, youngest match
    * - S6
      - t+6
-     - forwarding select and saturating increment
+     - read data, syndrome
    * - S7
      - t+7
-     - encode, clean or poisoned, error report
+     - correction, bank and word match against the window, youngest match
    * - S8
      - t+8
-     - write issue, visible to reads from t+9
+     - forwarding select and saturating increment
+   * - S9
+     - t+9
+     - encode, clean or poisoned, error report
+   * - S10
+     - t+10
+     - write issue, visible to reads from t+11
 
 The forwarding window is the seven older operations: the increment
 register, the encode register and a history of the last five issued writes
@@ -261,10 +271,10 @@ increment with its forwarding select is the only single-cycle loop.
 Jobs and readout
 ----------------
 
-The map pushes a readout job (channel, bank, length, slot sequence) on
+The map pushes a readout job (channel, bank, length, bin map, slot sequence) on
 ``pcs_job_if`` when a readout bank has drained, in boundary order and in
 increasing channel order within one cycle. Pushing at drain time keeps the
-boundary order only because every engine drains exactly eight cycles after
+boundary order only because every engine drains exactly ten cycles after
 its boundary. Slot starts of one channel are at least 64 cycles apart, so a
 channel never has two banks draining at once. The readout engine reads the
 words of the job's length, requests the matching reference words, sends one
@@ -275,6 +285,44 @@ after ``done``. Two FIFOs of eight entries, for histogram and reference
 words, are fed by credits that return eight cycles after a read is issued,
 which sustains one beat per cycle. The arbiter numbers its clients readout
 0, APB 1, scrubber 2 and transparent test 3.
+
+Bin maps
+--------
+
+The bin map is a per-channel register in ``pcs_regs``. A copy one cycle
+behind it is ``cfg.next_map``, so a write that completes in cycle t reaches
+a slot start in cycle t + 1 (registered once by the engine's S0) and no
+earlier one. The bank map latches ``next_map`` at the boundary as the map in
+force, hands the new map to S0 in the boundary cycle as it does the length,
+keeps the sealed slot's map in the readout job entry, and shows the map in
+force on the role view for ``CH_ACTIVE_MAP``. The commit logic never sees
+the map register.
+
+The engine's map stages (``pcs_accum_map``) take the time, map and length of
+the event in S0. The first forms t - W with its borrow, the coarse bin
+``t[14:3] >> k``, its range test against L, and the region sizes
+B = 4,096 >> k and F. The second shifts the offset by f, tests it against F,
+and selects B plus the fine index or the coarse bin. With a fine region the
+coarse region has at most 2,048 bins, so B fits the 12-bit bin. A fine-region
+bin is below L by construction, so the range result is a select, not a
+compare, in the second stage. Acceptance conditions 1 to 3 are judged in S0
+from the slot context and carried through both stages.
+
+The readout keeps the job's map (with W's low f bits cleared) for the packet
+and sends it in ``tuser`` on every beat. A plan stage (``pcs_readout_plan``)
+works one word ahead of the reference request register. It keeps the start
+times of the four fine bins of the next fine word, set from the window at the
+first fine word and advanced by ``4 << f`` per word, so no multiply is
+needed. From them it gives the number of reads (0, 1 or 2), the two reference
+addresses and, per bin, the lane and whether the bin starts inside the range.
+Word 0 is always coarse, because the coarse region is at least 128 words
+whenever there is a fine region, so the first request leaves in the same
+cycle as without a map. An eight-entry plan FIFO keeps the planned words in
+request order. On the response side one reference entry per word is built
+from its responses (the first of two is held), with the highest word state,
+and pushed into the reference beat buffer, so the beat assembly and the
+per-word credits stay as they were. A second read of a word holds the
+reference port one more cycle.
 
 Test handshake
 --------------
