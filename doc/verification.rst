@@ -116,8 +116,13 @@ Tests
    * - ``accum``
      - unit
      - bursts of 1 to 9 hits, forwarding window (7), saturation, errors under
-       bursts, poison, boundaries in mid-burst, drain delay (8), reject
-       reasons, reset in traffic
+       bursts, poison, boundaries in mid-burst, drain delay (10), reject
+       reasons, reset in traffic; the map stages against the testbench's
+       own reading of the bin map definition: every length, k and f with
+       zoom on and off, window edges, unaligned window starts at every f,
+       F of zero or less, map changes at boundaries with an event in the
+       boundary cycle, full-rate same-word bursts before boundaries, random
+       fine bits with the reset map
    * - ``tb_bank_map``
      - unit
      - boundaries on all channels at once, overrun, exchange timing, the
@@ -1148,9 +1153,6 @@ Not verified
   boundary, the first cycle of the boot phase, a spurious change in the
   cycle after a request edge) are not checked independently; the top-level
   tests check them only within their tolerances.
-* The C model keeps the CAM entries of a bank retired for a power error,
-  while the design frees them; no test reaches a later allocation that
-  would tell.
 * The acknowledge in ``tb_power`` never changes near a clock edge, so the
   synchronizer's metastability is not exercised.
 * The arming entry window (no arming within five cycles of an exchange into
