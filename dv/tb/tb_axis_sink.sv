@@ -6,9 +6,11 @@ module tb_axis_sink (
     input  logic [127:0] tdata,
     input  logic         tlast,
     input  logic [  3:0] tid,
-    input  logic [ 16:0] tuser
+    input  logic [ 36:0] tuser
 );
   import tb_pkg::*;
+
+  localparam int UserMapShift = 17;
 
   // ready pattern: percent of random cycles high, plus forced windows and long random stalls
   int ready_percent = 100;
@@ -37,8 +39,21 @@ module tb_axis_sink (
   logic [127:0] held_data;
   logic held_last;
   logic [3:0] held_id;
-  logic [16:0] held_user;
+  logic [36:0] held_user;
   int reset_run;
+
+  // peak detector: packets of the last run, and per channel whether the host follows its peak
+  bit keep_packets;
+  bit find_peaks;
+  packet_t packets_seen[$];
+  packet_t peak_queue[$];
+  bit follow[16];
+  int unsigned packet_map;
+  int packet_words;
+  int coarse_total[4096];
+  longint map_errors;
+  longint zoomed_packets;
+  longint longest_zoomed_packet;
 
   initial begin
     tready = 1'b0;
@@ -87,9 +102,10 @@ module tb_axis_sink (
       end
       if (tvalid === 1'b1 && tready) begin
         beats++;
+        take_map(tuser, tdata);
         if (pcs_model_beat(
                 int'(tid),
-                int'(tuser),
+                longint'(tuser),
                 int'(tlast),
                 int'(tdata[31:0]),
                 int'(tdata[63:32]),
@@ -113,6 +129,7 @@ module tb_axis_sink (
         if (tlast) begin
           packets++;
           last_packet_cycle = cycle;
+          end_packet(int'(tid), int'(tuser[15:0]), tuser[16]);
         end
       end else if (in_packet && tready && tvalid !== 1'b1) begin
         gap++;
@@ -135,6 +152,81 @@ module tb_axis_sink (
       held_user = tuser;
     end
   end
+
+  // the map of every beat: the same on every beat of a packet, W's low f bits zero
+  function automatic void take_map(logic [36:0] user, logic [127:0] data);
+    int unsigned map = 32'(user[36:UserMapShift]);
+    int unsigned reg_form = bin_map_value(int'(map[1:0]), map[2], int'(map[4:3]), int'(map[19:5]));
+    int word = int'(data[109:100]);
+    if (!in_packet) begin
+      packet_map   = reg_form;
+      packet_words = 0;
+      if (find_peaks) begin
+        coarse_total = '{default: 0};
+      end
+    end else if (reg_form != packet_map) begin
+      map_errors++;
+      tb_error($sformatf(
+               "bin map 0x%08x on a beat of a packet that began with 0x%08x", reg_form, packet_map
+               ));
+    end
+    if (map_start(reg_form) != int'(map[19:5])) begin
+      map_errors++;
+      tb_error($sformatf(
+               "m_axis_tuser window 0x%04x has its low %0d bits set", map[19:5], map_fine(reg_form)
+               ));
+    end
+    packet_words++;
+    if (find_peaks) begin
+      for (int lane = 0; lane < 4; lane++) begin
+        int bin = 4 * word + lane;
+        int count = int'(data[12*lane+:12]);
+        int start;
+        // both length codes of a fine region give the same start for a bin below the length
+        start = spec_bin_start(reg_form, 2, bin);
+        if (start < TimeTicks) begin
+          coarse_total[start>>(map_coarse(reg_form)+3)] += count;
+        end
+      end
+    end
+  endfunction
+
+  function automatic int length_code(int words);
+    return words >= 1024 ? 2 : words >= 512 ? 1 : 0;
+  endfunction
+
+  function automatic void end_packet(int channel, int seq, bit invalid);
+    packet_t record;
+    record.channel = channel;
+    record.seq = seq;
+    record.map = packet_map;
+    record.words = packet_words;
+    record.invalid = invalid;
+    record.first_beat = packet_start_cycle;
+    record.last_beat = cycle;
+    record.peak_bin = -1;
+    record.peak_count = 0;
+    if (map_zoom(packet_map) && map_fine_bins(packet_map, length_code(packet_words)) > 0) begin
+      zoomed_packets++;
+      if (cycle - packet_start_cycle + 1 > longest_zoomed_packet) begin
+        longest_zoomed_packet = cycle - packet_start_cycle + 1;
+      end
+    end
+    if (find_peaks) begin
+      for (int bin = 0; bin < map_coarse_bins(packet_map); bin++) begin
+        if (coarse_total[bin] > record.peak_count) begin
+          record.peak_count = coarse_total[bin];
+          record.peak_bin   = bin;
+        end
+      end
+      if (channel < 16 && follow[channel]) begin
+        peak_queue.push_back(record);
+      end
+    end
+    if (keep_packets) begin
+      packets_seen.push_back(record);
+    end
+  endfunction
 
   function automatic void always_ready();
     ready_percent = 100;

@@ -6,6 +6,7 @@ module tb_monitor #(
     input logic                      rst_n,
     input logic [   NumChannels-1:0] evt_valid,
     input logic [NumChannels*12-1:0] evt_bin,
+    input logic [ NumChannels*3-1:0] evt_fine,
     input logic [   NumChannels-1:0] slot_start,
     input logic                      psel,
     input logic                      penable,
@@ -56,7 +57,8 @@ module tb_monitor #(
           pcs_model_boundary(channel, cycle);
         end
         if (evt_valid[channel]) begin
-          pcs_model_event(channel, int'(evt_bin[channel*12+:12]), cycle);
+          pcs_model_event_time(channel, int'({evt_bin[channel*12+:12], evt_fine[channel*3+:3]}),
+                               cycle);
         end
       end
       if (psel === 1'b1 && penable === 1'b1) begin

@@ -43,9 +43,9 @@ package tb_pkg;
     input int channel,
     input longint cycle
   );
-  import "DPI-C" function void pcs_model_event(
+  import "DPI-C" function void pcs_model_event_time(
     input int channel,
-    input int bin,
+    input int time_value,
     input longint cycle
   );
   import "DPI-C" function int pcs_model_apb(
@@ -59,7 +59,7 @@ package tb_pkg;
   );
   import "DPI-C" function int pcs_model_beat(
     input int tid,
-    input int tuser,
+    input longint tuser,
     input int tlast,
     input int data0,
     input int data1,
@@ -145,6 +145,20 @@ package tb_pkg;
   import "DPI-C" function string pcs_model_first_error();
   import "DPI-C" function int pcs_model_selftest();
 
+  // bin maps
+  import "DPI-C" function longint pcs_model_zoom_stat(input int which);
+  import "DPI-C" function int pcs_model_map_bin(
+    input int map_reg,
+    input int length_code,
+    input int time_value
+  );
+  import "DPI-C" function int pcs_model_ref_source(
+    input int map_reg,
+    input int length_code,
+    input int bin
+  );
+  import "DPI-C" function int pcs_model_map_next(input int channel);
+
   // march outcome
   import "DPI-C" function void pcs_march_element(
     input int index,
@@ -192,8 +206,107 @@ package tb_pkg;
   localparam int ModeBurst = 2;
   localparam int ModeFull = 3;
   localparam int ModeFullBurst = 4;
+  localparam int ModeTarget = 5;
+  localparam int ZoomFineEvents = 0;
+  localparam int ZoomCoarseEvents = 1;
+  localparam int ZoomFineBeats = 2;
+  localparam int ZoomTwoReadBeats = 3;
+  localparam int ZoomNoReadBeats = 4;
+  localparam int ZoomMappedSlots = 5;
+  localparam int ZoomMappedRangeRejects = 6;
+  localparam int ZoomMapChanges = 7;
   localparam int MarchStuckAt = 0;
   localparam int MarchTransition = 1;
+
+  // bin map in the CH_BIN_MAP format: [1:0] k, [4] zoom, [9:8] f, [30:16] W
+  localparam int TimeTicks = 32768;
+  localparam int unsigned BinMapMask = 32'h7fff_0313;
+
+  function automatic int unsigned bin_map_value(int coarse, bit zoom, int fine, int window);
+    return (32'(coarse & 3)) | (32'(zoom) << 4) | (32'(fine & 3) << 8) | (32'(window & 16'h7fff) << 16);
+  endfunction
+
+  function automatic int map_coarse(int unsigned map);
+    return int'(map[1:0]);
+  endfunction
+
+  function automatic bit map_zoom(int unsigned map);
+    return map[4];
+  endfunction
+
+  function automatic int map_fine(int unsigned map);
+    return int'(map[9:8]);
+  endfunction
+
+  // window start with its low f bits taken as zero
+  function automatic int map_start(int unsigned map);
+    return int'(map[30:16]) & ~((1 << map_fine(map)) - 1);
+  endfunction
+
+  // the register value as stored: unused bits and the low f bits of W read as zero
+  function automatic int unsigned map_stored(int unsigned map);
+    return bin_map_value(map_coarse(map), map_zoom(map), map_fine(map), map_start(map));
+  endfunction
+
+  function automatic int map_coarse_bins(int unsigned map);
+    return 4096 >> map_coarse(map);
+  endfunction
+
+  function automatic int map_fine_bins(int unsigned map, int length_code);
+    int length = 1024 << length_code;
+    return map_zoom(map) && length > map_coarse_bins(map) ? length - map_coarse_bins(map) : 0;
+  endfunction
+
+  // the bin of a time under a map, -1 for a range reject, written from the specification on its
+  // own so that the model's mapping is checked against a second reading
+  function automatic int spec_map_bin(int unsigned map, int length_code, int time_value);
+    int length = 1024 << length_code;
+    int coarse_bins = map_coarse_bins(map);
+    int fine_bins = map_fine_bins(map, length_code);
+    int start = map_start(map);
+    int bin;
+    if (fine_bins > 0 && time_value >= start && ((time_value - start) >> map_fine(
+            map
+        )) < fine_bins) begin
+      bin = coarse_bins + ((time_value - start) >> map_fine(map));
+    end else begin
+      bin = (time_value >> 3) >> map_coarse(map);
+    end
+    return bin < length ? bin : -1;
+  endfunction
+
+  // start time of a fine bin, or of the coarse bin itself in the coarse region
+  function automatic int spec_bin_start(int unsigned map, int length_code, int bin);
+    int coarse_bins = map_coarse_bins(map);
+    if (map_fine_bins(map, length_code) == 0 || bin < coarse_bins) begin
+      return bin << (map_coarse(map) + 3);
+    end
+    return map_start(map) + ((bin - coarse_bins) << map_fine(map));
+  endfunction
+
+  // (reference word << 2) | lane of the reference bin that goes with a bin, -1 for zero
+  function automatic int spec_ref_source(int unsigned map, int length_code, int bin);
+    int start;
+    if (map_fine_bins(map, length_code) == 0 || bin < map_coarse_bins(map)) begin
+      return bin;
+    end
+    start = spec_bin_start(map, length_code, bin);
+    return start >= TimeTicks ? -1 : start >> (map_coarse(map) + 3);
+  endfunction
+
+  // a packet as the peak detector saw it
+  typedef struct {
+    int channel;
+    int seq;
+    int unsigned map;
+    int words;
+    bit invalid;
+    longint first_beat;
+    longint last_beat;
+    // coarse totals with the fine bins added back, and their peak
+    int peak_bin;
+    int peak_count;
+  } packet_t;
 
   // current cycle: the cycle that ends at the next rising edge
   longint cycle;
