@@ -220,7 +220,6 @@ package tb_pkg;
 
   // bin map in the CH_BIN_MAP format: [1:0] k, [4] zoom, [9:8] f, [30:16] W
   localparam int TimeTicks = 32768;
-  localparam int unsigned BinMapMask = 32'h7fff_0313;
 
   function automatic int unsigned bin_map_value(int coarse, bit zoom, int fine, int window);
     return (32'(coarse & 3)) | (32'(zoom) << 4) | (32'(fine & 3) << 8) | (32'(window & 16'h7fff) << 16);

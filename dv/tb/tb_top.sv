@@ -13,6 +13,7 @@ module tb_top #(
 
   logic [NumChannels-1:0] evt_valid;
   logic [NumChannels*12-1:0] evt_bin;
+  logic [NumChannels*3-1:0] evt_fine;
   logic [NumChannels-1:0] slot_start;
 
   logic m_axis_tvalid;
@@ -20,7 +21,7 @@ module tb_top #(
   logic [127:0] m_axis_tdata;
   logic m_axis_tlast;
   logic [3:0] m_axis_tid;
-  logic [16:0] m_axis_tuser;
+  logic [36:0] m_axis_tuser;
 
   logic psel;
   logic penable;
@@ -98,6 +99,7 @@ module tb_top #(
       .rst_ni        (rst_n),
       .evt_valid_i   (evt_valid),
       .evt_bin_i     (evt_bin),
+      .evt_fine_i    (evt_fine),
       .slot_start_i  (slot_start),
       .m_axis_tvalid (m_axis_tvalid),
       .m_axis_tready (m_axis_tready),
@@ -155,6 +157,7 @@ module tb_top #(
       .clk       (clk),
       .evt_valid (evt_valid),
       .evt_bin   (evt_bin),
+      .evt_fine  (evt_fine),
       .slot_start(slot_start)
   );
 
@@ -202,6 +205,7 @@ module tb_top #(
       .rst_n       (rst_n),
       .evt_valid   (evt_valid),
       .evt_bin     (evt_bin),
+      .evt_fine    (evt_fine),
       .slot_start  (slot_start),
       .psel        (psel),
       .penable     (penable),
@@ -265,6 +269,7 @@ module tb_top #(
   `include "../tests/test_fuse_timeout_boot.svh"
   `include "../tests/test_boot_alarm.svh"
   `include "../tests/power_tests.svh"
+  `include "../tests/test_zoom_common.svh"
 
   // cycle watchdog
   always @(posedge clk) begin
@@ -309,7 +314,11 @@ module tb_top #(
         "boot_two_rows", "boot_three_rows", "boot_bad_spare", "boot_retire_many", "boot_reset",
         "boot_rotation", "boot_time", "boot_cam_order", "boot_strap_edge", "fuse_timeout_boot",
         "boot_alarm"
-    }) && !power_test_known(test_name)) begin
+    }) && !power_test_known(
+            test_name
+        ) && !zoom_test_known(
+            test_name
+        )) begin
       tb_error($sformatf("unknown test %s", test_name));
     end
     fork
@@ -359,6 +368,7 @@ module tb_top #(
       if (test_name == "fuse_timeout_boot") test_fuse_timeout_boot();
       if (test_name == "boot_alarm") test_boot_alarm();
       if (power_test_known(test_name)) run_power_test(test_name);
+      if (zoom_test_known(test_name)) run_zoom_test(test_name);
     join
     end_test();
   end
