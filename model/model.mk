@@ -5,11 +5,11 @@ MODEL_TIMEOUT ?= 300
 RUMUR ?= rumur
 MODEL_CC ?= cc
 
-model_binaries := $(addprefix $(MODEL_BUILD)/,$(MODEL_NAMES) handover_naive)
+model_binaries := $(addprefix $(MODEL_BUILD)/,$(MODEL_NAMES) handover_naive accum_pipe_write_only)
 
-.PHONY: model $(addprefix model-,$(MODEL_NAMES)) model-handover-naive
+.PHONY: model $(addprefix model-,$(MODEL_NAMES)) model-handover-naive model-accum-pipe-write-only
 
-model: $(addprefix model-,$(MODEL_NAMES)) model-handover-naive
+model: $(addprefix model-,$(MODEL_NAMES)) model-handover-naive model-accum-pipe-write-only
 
 $(MODEL_BUILD)/%.c: $(MODEL_SOURCE)/%.m
 	@mkdir -p $(MODEL_BUILD)
@@ -21,6 +21,13 @@ $(MODEL_BUILD)/handover_naive.c: $(MODEL_SOURCE)/handover.m
 	sed 's/^  NAIVE_EXCHANGE: false;/  NAIVE_EXCHANGE: true;/' $< > $(MODEL_BUILD)/handover_naive.m
 	grep -q '^  NAIVE_EXCHANGE: true;' $(MODEL_BUILD)/handover_naive.m
 	$(RUMUR) --output $@ $(MODEL_BUILD)/handover_naive.m
+
+# the drain rule from before the zoom review, which keeps only the write port, must fail
+$(MODEL_BUILD)/accum_pipe_write_only.c: $(MODEL_SOURCE)/accum_pipe.m
+	@mkdir -p $(MODEL_BUILD)
+	sed 's/^  WRITE_ONLY_DRAIN: false;/  WRITE_ONLY_DRAIN: true;/' $< > $(MODEL_BUILD)/accum_pipe_write_only.m
+	grep -q '^  WRITE_ONLY_DRAIN: true;' $(MODEL_BUILD)/accum_pipe_write_only.m
+	$(RUMUR) --output $@ $(MODEL_BUILD)/accum_pipe_write_only.m
 
 $(model_binaries): $(MODEL_BUILD)/%: $(MODEL_BUILD)/%.c
 	$(MODEL_CC) -O2 -mcx16 -o $@ $< -lpthread
@@ -34,3 +41,8 @@ model-handover-naive: $(MODEL_BUILD)/handover_naive
 	! timeout $(MODEL_TIMEOUT) $< > $(MODEL_BUILD)/handover_naive.log 2>&1
 	grep -q 'exchange takes a bank that holds a slot' $(MODEL_BUILD)/handover_naive.log
 	@echo "handover_naive: counterexample found as expected"
+
+model-accum-pipe-write-only: $(MODEL_BUILD)/accum_pipe_write_only
+	! timeout $(MODEL_TIMEOUT) $< > $(MODEL_BUILD)/accum_pipe_write_only.log 2>&1
+	grep -q 'engine read of a bank whose read port the readout holds' $(MODEL_BUILD)/accum_pipe_write_only.log
+	@echo "accum_pipe_write_only: counterexample found as expected"
