@@ -9,11 +9,12 @@ errors are corrected in line, uncorrectable words are poisoned and flag the
 point as invalid, and every error reaches a logger, a dual-rail fault output
 and an interrupt. The design is SystemVerilog for one clock of 425 MHz.
 This is version 1.0, which the version field of the `BUILD` register reads
-as 0x10, with row repair from fuses, soft repair at boot and power gating of
-idle spares with a retention handshake added after the release.
+as 0x10, with row repair from fuses, soft repair at boot, power gating of
+idle spares with a retention handshake, and coarse-fine zoom histograms with
+variable bin widths added after the release.
 
 ```
- evt_*_i ──► pcs_accum x16 ──┐                     ┌──► 34 banks
+ evt_*_i ──► pcs_accum x16 ──┐   (input stage, two map stages, read-modify-write)                     ┌──► 34 banks
                  ▲   slot    │ bank ports           │    1,088 x 55
                  │           ▼                      │
             pcs_bank_map ─role─► pcs_bank_router ───┘
@@ -57,6 +58,15 @@ idle spares with a retention handshake added after the release.
   reset-value program, soft repair of failing rows into free spare rows or
   of failing words into the CAM, retirement, and role assignment from the
   banks that pass.
+- Zoom histograms: a 15-bit event time (`evt_bin_i` with the three fine
+  bits of `evt_fine_i`, 62.5 ps), and per channel and slot a bin map of
+  coarse bins of 500 ps to 4 ns and a window of fine bins of 62.5 ps to
+  500 ps after the coarse region, mapped in two pipeline stages at one
+  event per cycle. The map register is in force from the channel's next
+  boundary without a commit, every packet carries its slot's map in
+  `m_axis_tuser`, and a fine bin's reference bin is the coarse reference
+  bin that contains its start, read from the coarse reference layout with
+  one or two reference reads per fine word.
 - Slot boundaries per channel, drain tracking, overrun with dropped slots,
   histogram lengths of 1,024, 2,048 and 4,096 bins committed per channel at
   its own boundary through shadow registers.
