@@ -86,8 +86,6 @@ module pcs_tte
   element_t                           element_q;
   logic       [ElementIndexWidth-1:0] element_index_q;
   bg_index_t                          bg_q;
-  word_t                              background_q;
-  word_t                              inverse_q;
   logic                               first_bg_q;
   offset_t                            step_q;
   logic       [     OpIndexWidth-1:0] op_index_q;
@@ -107,6 +105,7 @@ module pcs_tte
   logic                               element_pause;
   logic                               element_skip;
   logic       [     OpCountWidth-1:0] op_count;
+  word_t                              pattern;
   word_t                              expected;
   logic                               walk_active;
   logic                               pause_active;
@@ -142,7 +141,10 @@ module pcs_tte
       op_count = OpCountWidth'(MaxOps);
     end
   end
-  assign expected = original_q[offset_q] ^ (op_q.invert ? inverse_q : background_q);
+  // the pattern is looked up from the background index beside the word select rather than
+  // kept in its own registers, whose load enable would hang on the store's grant
+  assign pattern = op_q.invert ? TteInverseTable[bg_q] : TteBgTable[bg_q];
+  assign expected = original_q[offset_q] ^ pattern;
 
   // pauses take time in the test pass alone, a word with a bad copy is passed over
   assign walk_active = (state_q == StPredict || state_q == StTest) && !walk_done_q;
@@ -297,8 +299,6 @@ module pcs_tte
       element_q <= '0;
       element_index_q <= '0;
       bg_q <= '0;
-      background_q <= '0;
-      inverse_q <= '0;
       first_bg_q <= 1'b0;
       step_q <= '0;
       op_index_q <= '0;
@@ -314,8 +314,6 @@ module pcs_tte
       op_q <= element_op(program_q[0], 0);
       element_index_q <= '0;
       bg_q <= lowest_bg(bg_mask_q);
-      background_q <= TteBgTable[lowest_bg(bg_mask_q)];
-      inverse_q <= TteInverseTable[lowest_bg(bg_mask_q)];
       first_bg_q <= 1'b1;
       step_q <= '0;
       op_index_q <= '0;
@@ -357,8 +355,6 @@ module pcs_tte
               word_skip_q <= skip_q[first_offset(program_q[0])];
               op_q <= element_op(program_q[0], 0);
               bg_q <= next_bg;
-              background_q <= TteBgTable[next_bg];
-              inverse_q <= TteInverseTable[next_bg];
               first_bg_q <= 1'b0;
             end
           end
