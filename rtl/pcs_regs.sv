@@ -90,6 +90,11 @@ module pcs_regs
   check_t ref_rcheck_q;
   word_state_e ref_rstate_q;
   check_t ref_rsyndrome_q;
+
+  // the store's own copy of the address, so that the arbiter's compares do not share the net
+  // with the register view and the encoder; kept, so that synthesis never merges the two
+  (* keep *) ref_addr_t ref_port_addr_q;
+
   apb_state_e apb_state_q;
   logic [1:0] settle_q;
   logic log_command;
@@ -362,9 +367,9 @@ module pcs_regs
   );
 
   assign ref_port.rd_req  = apb_state_q == ApbRefReadRequest;
-  assign ref_port.rd_addr = ref_addr_q;
+  assign ref_port.rd_addr = ref_port_addr_q;
   assign ref_port.wr_req  = apb_state_q == ApbRefWrite;
-  assign ref_port.wr_addr = ref_addr_q;
+  assign ref_port.wr_addr = ref_port_addr_q;
   assign ref_port.wr_word = ref_write_word;
   assign ref_port.wr_cond = 1'b0;
 
@@ -390,6 +395,7 @@ module pcs_regs
       bin_map_q <= {NumChannels{BinMapReset}};
       shadow_q <= reset_global();
       ref_addr_q <= '0;
+      ref_port_addr_q <= '0;
       ref_wdata_q <= '0;
       alarm_enable_q <= '1;
       irq_enable_q <= '0;
@@ -477,6 +483,7 @@ module pcs_regs
         end
         if (word_index == WordIndexWidth'(AddrRefAddr)) begin
           ref_addr_q <= merged_q[RefAddrWidth-1:0];
+          ref_port_addr_q <= merged_q[RefAddrWidth-1:0];
         end
         if (word_index == WordIndexWidth'(AddrRefWdata0)) begin
           ref_wdata_q[31:0] <= merged_q;
