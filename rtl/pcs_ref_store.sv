@@ -428,6 +428,7 @@ module pcs_ref_store
   // only selects the result
   logic [NumClients-1:0] wr_inject_hit;
   logic                  write_inject_hit;
+  logic                  write_inject_data;
 
   always_comb begin
     for (int unsigned client = 0; client < NumClients; client++) begin
@@ -449,8 +450,9 @@ module pcs_ref_store
   end
 
   // write injection at the grant, so the stored word goes from its register straight to every
-  // macro's data pins
-  assign write_inject = write_grant && inject.ref_wr_arm && !write_hold_q && write_inject_hit;
+  // macro's data pins; the flip itself leaves the grant out, as the grant enables the register
+  assign write_inject = write_grant && write_inject_data;
+  assign write_inject_data = inject.ref_wr_arm && !write_hold_q && write_inject_hit;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -463,7 +465,7 @@ module pcs_ref_store
       store_valid_q <= write_grant;
       if (write_grant) begin
         store_addr_q <= write_addr;
-        store_word_q <= write_inject ? (write_word ^ inject.ref_mask) : write_word;
+        store_word_q <= write_inject_data ? (write_word ^ inject.ref_mask) : write_word;
       end
       write_hold_q  <= inject.ref_wr_arm && (write_hold_q || write_inject);
       write_fired_q <= write_inject;
