@@ -33,8 +33,8 @@
 #define MAP_ACTIVE_LATENCY 3
 #define TIME_TICKS 32768
 #define COARSE_BINS 4096
-#define TUSER_MAP_SHIFT 17
-#define TUSER_WIDTH 37
+#define TUSER_MAP_SHIFT PCS_TUSER_COARSE_SHIFT
+#define TUSER_WIDTH PCS_TUSER_WIDTH
 /* who expects a report: the block model, the power judge, a test, or the power judge and a test */
 #define REPORT_BLOCK 0
 #define REPORT_POWER 1

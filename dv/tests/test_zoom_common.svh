@@ -1,14 +1,11 @@
 // zoom histogram tests, dispatched from tb_top
 
-localparam int unsigned ChBinMapBase = 'h900;
-localparam int unsigned ChActiveMapBase = 'h940;
-
 function automatic int unsigned bin_map_reg(int channel);
-  return ChBinMapBase + 4 * channel;
+  return hdr("PCS_CH_BIN_MAP_BASE") + hdr("PCS_CH_BIN_MAP_STRIDE") * channel;
 endfunction
 
 function automatic int unsigned active_map_reg(int channel);
-  return ChActiveMapBase + 4 * channel;
+  return hdr("PCS_CH_ACTIVE_MAP_BASE") + hdr("PCS_CH_ACTIVE_MAP_STRIDE") * channel;
 endfunction
 
 // last value written to each CH_BIN_MAP, as it reads back
