@@ -68,6 +68,7 @@ typedef struct slot {
   unsigned map;
   long long fine_events;
   long long coarse_zoomed;
+  long long cover[MODEL_COVER_POINTS];
 } slot_t;
 
 typedef struct {
@@ -882,6 +883,47 @@ long long pcs_model_zoom_stat(int which) {
   return total;
 }
 
+long long pcs_model_zoom_cover(int which) {
+  size_t index;
+  long long total = 0;
+  if (which < 0 || which >= MODEL_COVER_POINTS) {
+    pcs_model_fail("zoom cover point %d", which);
+    return -1;
+  }
+  for (index = 0; index < model.slot_count; index++) {
+    const slot_t *slot = model.slots[index];
+    if (slot->done <= 0 || slot->map == 0) {
+      continue;
+    }
+    if (which == MODEL_COVER_NO_FINE) {
+      total += map_zoom(slot->map) && map_fine_bins(slot->map, slot->words * 4u) == 0;
+    } else {
+      total += slot->cover[which];
+    }
+  }
+  return total;
+}
+
+/* the cover points of an accepted event */
+static void zoom_cover_event(slot_t *slot, unsigned time, unsigned bin) {
+  unsigned length = slot->words * 4u;
+  unsigned fine = map_fine_bins(slot->map, length);
+  unsigned start = map_window(slot->map);
+  unsigned end = start + (fine << map_fine(slot->map));
+  slot->cover[MODEL_COVER_COARSE + map_coarse(slot->map)]++;
+  if (map_in_fine(slot->map, length, bin)) {
+    slot->cover[MODEL_COVER_FINE + map_fine(slot->map)]++;
+  }
+  slot->cover[map_zoom(slot->map) ? MODEL_COVER_ZOOM_ON : MODEL_COVER_ZOOM_OFF]++;
+  if (fine == 0) {
+    return;
+  }
+  slot->cover[MODEL_COVER_EDGE + 0] += time + 1u == start;
+  slot->cover[MODEL_COVER_EDGE + 1] += time == start;
+  slot->cover[MODEL_COVER_EDGE + 2] += time + 1u == end;
+  slot->cover[MODEL_COVER_EDGE + 3] += time == end;
+}
+
 void pcs_model_event(int channel, int bin, long long cycle) {
   if (bin < 0 || bin >= COARSE_BINS) {
     pcs_model_fail("event on channel %d with bin %d", channel, bin);
@@ -922,6 +964,7 @@ void pcs_model_event_time(int channel, int time, long long cycle) {
     return;
   }
   slot->in_range++;
+  zoom_cover_event(slot, (unsigned)time, bin);
   if (map_in_fine(slot->map, slot->words * 4u, bin)) {
     slot->fine_events++;
   } else if (map_zoom(slot->map)) {

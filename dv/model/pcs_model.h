@@ -79,6 +79,18 @@ long long pcs_model_zoom_stat(int which);
 int pcs_model_map_bin(int map_reg, int length_code, int time);
 int pcs_model_ref_source(int map_reg, int length_code, int bin);
 int pcs_model_map_next(int channel);
+/* zoom cover points, counted over the slots with a map other than the reset value whose packets were
+   checked: accepted events per coarse width k and per fine width f (fine region), with zoom off and on,
+   slots with zoom on and no fine region (B >= L), and accepted events at the window's edges (W - 1, W,
+   the last tick W + (F << f) - 1 and one past it) in slots with a fine region */
+#define MODEL_COVER_COARSE 0
+#define MODEL_COVER_FINE 4
+#define MODEL_COVER_ZOOM_OFF 8
+#define MODEL_COVER_ZOOM_ON 9
+#define MODEL_COVER_NO_FINE 10
+#define MODEL_COVER_EDGE 11
+#define MODEL_COVER_POINTS 15
+long long pcs_model_zoom_cover(int which);
 
 /* corruption applied by the testbench */
 int pcs_model_hist_flip(int channel, int word, long long mask, long long cycle);

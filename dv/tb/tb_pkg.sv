@@ -147,6 +147,7 @@ package tb_pkg;
 
   // bin maps
   import "DPI-C" function longint pcs_model_zoom_stat(input int which);
+  import "DPI-C" function longint pcs_model_zoom_cover(input int which);
   import "DPI-C" function int pcs_model_map_bin(
     input int map_reg,
     input int length_code,
@@ -215,6 +216,12 @@ package tb_pkg;
   localparam int ZoomMappedSlots = 5;
   localparam int ZoomMappedRangeRejects = 6;
   localparam int ZoomMapChanges = 7;
+  localparam int CoverCoarse = 0;
+  localparam int CoverFine = 4;
+  localparam int CoverZoomOff = 8;
+  localparam int CoverZoomOn = 9;
+  localparam int CoverNoFine = 10;
+  localparam int CoverEdge = 11;
   localparam int MarchStuckAt = 0;
   localparam int MarchTransition = 1;
 

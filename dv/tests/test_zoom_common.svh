@@ -242,6 +242,103 @@ task automatic zoom_require(input string name, input int which, input longint le
   end
 endtask
 
+// probes driven into slots with a fine region at the window's edges (W - 1, W, the last tick and
+// one past it), and slots driven with zoom on and no fine region
+longint zoom_edges_driven[4];
+longint zoom_no_fine_driven;
+
+function automatic void count_driven_probe(int unsigned map, int length_code, int time_value);
+  int start = map_start(map);
+  int span = map_fine_bins(map, length_code) << map_fine(map);
+  if (span == 0) begin
+    return;
+  end
+  zoom_edges_driven[0] += time_value == start - 1;
+  zoom_edges_driven[1] += time_value == start;
+  zoom_edges_driven[2] += time_value == start + span - 1;
+  zoom_edges_driven[3] += time_value == start + span;
+endfunction
+
+function automatic void count_driven_slot(int unsigned map, int length_code);
+  zoom_no_fine_driven += map_zoom(map) && map_fine_bins(map, length_code) == 0;
+endfunction
+
+// one line per group of cover points, counted by the model over the mapped slots whose packets it
+// checked; a point without a count fails the test
+task automatic zoom_cover_line(input string name, input string what, input longint counts[$],
+                               input string driven = "");
+  string  values = "";
+  longint least = counts[0];
+  foreach (counts[index]) begin
+    values = {values, $sformatf(" %0d", counts[index])};
+    if (counts[index] < least) begin
+      least = counts[index];
+    end
+  end
+  $display("%s cover: %s:%s%s, least %0d", name, what, values, driven, least);
+  if (least == 0) begin
+    tb_error($sformatf("%s: cover point not hit, %s:%s", name, what, values));
+  end
+endtask
+
+task automatic zoom_cover_report(input string name);
+  longint counts[$];
+  counts.delete();
+  for (int coarse = 0; coarse < 4; coarse++) begin
+    counts.push_back(pcs_model_zoom_cover(CoverCoarse + coarse));
+  end
+  zoom_cover_line(name, "accepted events by coarse width k 0 to 3", counts);
+  counts.delete();
+  for (int fine = 0; fine < 4; fine++) begin
+    counts.push_back(pcs_model_zoom_cover(CoverFine + fine));
+  end
+  zoom_cover_line(name, "accepted fine-region events by fine width f 0 to 3", counts);
+  counts = '{pcs_model_zoom_cover(CoverZoomOff), pcs_model_zoom_cover(CoverZoomOn)};
+  zoom_cover_line(name, "accepted events with zoom off and on", counts);
+  counts = '{pcs_model_zoom_cover(CoverNoFine)};
+  zoom_cover_line(name, "slots with zoom on and no fine region", counts, $sformatf(
+                  " (%0d driven)", zoom_no_fine_driven));
+  counts.delete();
+  for (int edge_kind = 0; edge_kind < 4; edge_kind++) begin
+    counts.push_back(pcs_model_zoom_cover(CoverEdge + edge_kind));
+  end
+  zoom_cover_line(name, "accepted events at W - 1, W, the last tick and one past it", counts,
+                  $sformatf(
+                  " (probes driven %0d %0d %0d %0d)",
+                  zoom_edges_driven[0],
+                  zoom_edges_driven[1],
+                  zoom_edges_driven[2],
+                  zoom_edges_driven[3]
+                  ));
+  counts = '{pcs_model_zoom_stat(ZoomTwoReadBeats)};
+  zoom_cover_line(name, "fine beats with two reference reads", counts);
+
+  // every probe the test drove is counted, with the background on top
+  for (int edge_kind = 0; edge_kind < 4; edge_kind++) begin
+    if (pcs_model_zoom_cover(CoverEdge + edge_kind) < zoom_edges_driven[edge_kind]) begin
+      tb_error($sformatf(
+               "%s: %0d accepted events at window edge %0d, %0d probes driven there",
+               name,
+               pcs_model_zoom_cover(
+                   CoverEdge + edge_kind
+               ),
+               edge_kind,
+               zoom_edges_driven[edge_kind]
+               ));
+    end
+  end
+  if (pcs_model_zoom_cover(CoverNoFine) < zoom_no_fine_driven) begin
+    tb_error($sformatf(
+             "%s: %0d slots with zoom on and no fine region checked, %0d driven",
+             name,
+             pcs_model_zoom_cover(
+                 CoverNoFine
+             ),
+             zoom_no_fine_driven
+             ));
+  end
+endtask
+
 task automatic zoom_final_checks(input string name);
   check_counters();
   check_class_counts(32'h10f);

@@ -63,10 +63,13 @@ task automatic zoom_map_channel(input int channel, input longint first, input in
     probe_times(map, length_code, times);
     tdc.schedule_time(boundary - 1, channel, times[$urandom_range(times.size()-1)]);
     tdc.schedule_time(boundary, channel, times[slot%times.size()]);
+    count_driven_probe(map, length_code, times[slot%times.size()]);
     foreach (times[index]) begin
       tdc.schedule_time(boundary + 2 + 2 * index, channel, times[index]);
+      count_driven_probe(map, length_code, times[index]);
     end
     tdc.schedule_slot(boundary, channel);
+    count_driven_slot(map, length_code);
 
     // map in force around the boundary
     wait_until(boundary - 14);
@@ -123,6 +126,7 @@ task automatic test_zoom_map();
   join
   flush();
   zoom_final_checks("zoom_map");
+  zoom_cover_report("zoom_map");
   $display(
       "zoom_map: %0d slots per channel, CH_ACTIVE_MAP judged %0d times, %0d reads in the open cycles",
       slots, zoom_active_checked, zoom_active_open);
