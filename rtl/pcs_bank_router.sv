@@ -141,10 +141,6 @@ module pcs_bank_router
   phys_addr_t clear_addr_q;
   logic [NumBanks-1:0] clear_skip_q;
 
-  // every bank opens to the engines on its own copy of the end of the clear, because one
-  // register would reach every select of every bank; kept, so that synthesis never merges them
-  (* keep *) logic [NumBanks-1:0] bank_open_q;
-
   // injection
   logic [NumSources-1:0] src_wr_inject;
   logic [NumSources-1:0] src_rd_inject;
@@ -194,7 +190,6 @@ module pcs_bank_router
     if (!rst_ni) begin
       clearing_q   <= 1'b0;
       init_done_q  <= 1'b0;
-      bank_open_q  <= '0;
       clear_addr_q <= '0;
       clear_skip_q <= '0;
     end else if (clearing_q) begin
@@ -202,7 +197,6 @@ module pcs_bank_router
       if (clear_addr_q == phys_addr_t'(PhysWords - 1)) begin
         clearing_q  <= 1'b0;
         init_done_q <= 1'b1;
-        bank_open_q <= '1;
       end
     end else if (clear_start_i && !init_done_q) begin
       clearing_q   <= 1'b1;
@@ -276,7 +270,7 @@ module pcs_bank_router
   always_comb begin
     for (int unsigned bank = 0; bank < NumBanks; bank++) begin
       testing_now[bank] = (role.role[bank] == RoleTesting);
-      if (!bank_open_q[bank] || !powered[bank]) begin
+      if (!init_done_q || !powered[bank]) begin
         allowed[bank] = '0;
       end else if (rowmap.active) begin
         allowed[bank] = owner_q[bank] & boot_set[bank];
