@@ -3037,6 +3037,7 @@ typedef struct {
   int role;
   int owner;
   long long role_seen;
+  long long out_of_service_seen;
   long long ready_from;
   long long not_ready_seen;
   unsigned test_seq;
@@ -4328,8 +4329,10 @@ static void power_judge_snapshot(const unsigned *last, const unsigned *now, long
           spare = other;
         }
       }
+      /* the arming of this stay in service, also one seen before a boundary of its channel changed the
+         bank between accumulate and readout */
       for (search = power.arming_count; search > 0; search--) {
-        if (power.armings[search - 1].bank == bank && power.armings[search - 1].hi >= state->role_seen) {
+        if (power.armings[search - 1].bank == bank && power.armings[search - 1].hi > state->out_of_service_seen) {
           arming = &power.armings[search - 1];
           break;
         }
@@ -4441,9 +4444,13 @@ static void power_judge_snapshot(const unsigned *last, const unsigned *now, long
     }
     if (role > PCS_ROLE_READOUT) {
       state->suspect_seen = 0;
+      state->out_of_service_seen = cycle;
     }
     if (role != was || state->role < 0) {
       state->role_seen = cycle;
+      if (model.verbose > 1) {
+        printf("model: %lld bank %d seen in role %u, was %u\n", cycle, bank, role, was);
+      }
     }
     state->role = (int)role;
     state->owner = (int)field(now[bank], PCS_BANK_STATE_OWNER_SHIFT, PCS_BANK_STATE_OWNER_WIDTH);
@@ -4580,6 +4587,7 @@ static void power_reset(void) {
     state->edge = -1;
     state->role = -1;
     state->role_seen = -1;
+    state->out_of_service_seen = -1;
     state->ready_from = -1;
     state->not_ready_seen = -1;
     state->not_armed_seen = -1;
@@ -5118,6 +5126,7 @@ static int pst_boot(void) {
 
 static int pst_pace(void) {
   int failures = 0;
+  long long armings;
 
   /* a pace of 102,400 cycles: bank 1, suspect, armed at 3,300 and exchanged, bank 3 armed 5,000 cycles
      later */
@@ -5168,6 +5177,25 @@ static int pst_pace(void) {
   pst_snapshot(3300 + 104000);
   power_finalize();
   failures += pst_expect("arming seen only from its exchange", 1);
+
+  /* an accumulate bank armed after the pace stays armed across its boundary and is exchanged as a
+     readout bank: one arming */
+  pst_start(100);
+  armings = pcs_model_power_value(MODEL_PWR_ARMINGS);
+  pst_read(PCS_ROT_STATUS_OFFSET, pst_rot(0, 0, 0, 0), 3000 + 102400);
+  pst_read(PCS_ROT_STATUS_OFFSET, pst_rot(1, 0, 1, 9), 3000 + 102410);
+  pst_states[0] = pst_state(PCS_ROLE_ACCUMULATE, 0, 0) | 1u << PCS_BANK_STATE_ARMED_SHIFT;
+  pst_snapshot(3000 + 102420);
+  pcs_model_boundary(0, 3000 + 102900);
+  pst_states[0] = pst_state(PCS_ROLE_READOUT, 0, 0) | 1u << PCS_BANK_STATE_ARMED_SHIFT;
+  pst_states[1] = pst_state(PCS_ROLE_ACCUMULATE, 0, 0);
+  pst_snapshot(3000 + 103000);
+  pst_states[0] = pst_state(PCS_ROLE_TESTING, 0, 0);
+  pst_states[9] = pst_state(PCS_ROLE_READOUT, 0, 1);
+  pst_snapshot(3000 + 104000);
+  power_finalize();
+  failures += pst_expect("armed accumulate bank exchanged after its boundary", 0);
+  failures += pst_check(pcs_model_power_value(MODEL_PWR_ARMINGS) - armings != 1, __LINE__);
 
   /* both spares ready and nothing armed long after the pace of 102,400 cycles has run */
   pst_start(100);
