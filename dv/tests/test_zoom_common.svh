@@ -366,10 +366,11 @@ endtask
 `include "../tests/test_zoom_stress.svh"
 `include "../tests/test_zoom_reset.svh"
 `include "../tests/test_zoom_packet_time.svh"
+`include "../tests/test_zoom_ref_errors.svh"
 
 function automatic bit zoom_test_known(string name);
   return name inside {"zoom_map", "zoom_zm1", "zoom_zm2", "zoom_zm3", "zoom_exchange",
-                        "zoom_stress", "zoom_reset", "zoom_packet_time"};
+                        "zoom_stress", "zoom_reset", "zoom_packet_time", "zoom_ref_errors"};
 endfunction
 
 // one process per test, as in tb_top
@@ -383,5 +384,6 @@ task automatic run_zoom_test(string name);
     if (name == "zoom_stress") test_zoom_stress();
     if (name == "zoom_reset") test_zoom_reset();
     if (name == "zoom_packet_time") test_zoom_packet_time();
+    if (name == "zoom_ref_errors") test_zoom_ref_errors();
   join
 endtask
