@@ -659,6 +659,21 @@ Each point is counted by the test named and printed in its log.
      - ``pwr_reset``
    * - gating turned off while a spare is entering
      - ``pwr_live_toggle``
+   * - every coarse width k (0 to 3) with accepted events
+     - ``zoom_map`` (least 5,998 at seed 81)
+   * - every fine width f (0 to 3) with accepted fine-region events
+     - ``zoom_map`` (least 777)
+   * - zoom on and zoom off with accepted events
+     - ``zoom_map`` (least 15,789)
+   * - slots with zoom on and no fine region (B >= L)
+     - ``zoom_map`` (24)
+   * - events at every window edge: W - 1, W, the window's last tick and one
+       past it
+     - ``zoom_map`` (least 20)
+   * - fine beats with two reference reads
+     - ``zoom_map`` (896)
+   * - corrupted reference word under fine beats, logged once per read
+     - ``zoom_ref_errors`` (18 ``ref_ce`` and 18 ``ref_ue`` at seed 90)
 
 Coverage and formal proofs
 --------------------------

@@ -90,6 +90,13 @@ COVER_COUNTS = [
     ("spurious acknowledge on a bank in service", "pwr_pg2_rise", r"synchronized acknowledge (rise) in service"),
     ("reset in a handshake state", "pwr_reset", r"^pwr_reset \w+: reset (released)"),
     ("gating turned off while a spare is entering", "pwr_live_toggle", r"^pwr_live_toggle: spare \d+ (entering) from \d+, gating off"),
+    ("every coarse width", "zoom_map", r"^zoom_map cover: accepted events by coarse width k 0 to 3:.*, least (\d+)$"),
+    ("every fine width", "zoom_map", r"^zoom_map cover: accepted fine-region events by fine width f 0 to 3:.*, least (\d+)$"),
+    ("zoom on and zoom off", "zoom_map", r"^zoom_map cover: accepted events with zoom off and on:.*, least (\d+)$"),
+    ("slots with zoom on and no fine region", "zoom_map", r"^zoom_map cover: slots with zoom on and no fine region:.*, least (\d+)$"),
+    ("events at every window edge", "zoom_map", r"^zoom_map cover: accepted events at W - 1, W, the last tick and one past it:.*, least (\d+)$"),
+    ("fine beats with two reference reads", "zoom_map", r"^zoom_map cover: fine beats with two reference reads: \d+, least (\d+)$"),
+    ("corrupted reference word under fine beats", "zoom_ref_errors", r"^zoom_ref_errors: .* read by (\d+) beats"),
 ]
 
 
