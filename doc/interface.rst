@@ -395,9 +395,9 @@ marks the last beat. ``m_axis_tuser`` carries:
      - bits
    * - slot sequence number, every beat
      - 15:0
-   * - invalid-point flag, set on the last beat when any histogram or
-       reference word of the packet was uncorrectable or poisoned, zero on
-       every other beat
+   * - invalid-point flag, set on the last beat when any histogram word of
+       the packet, or any reference word read for it, was uncorrectable or
+       poisoned, zero on every other beat
      - 16
    * - coarse width k of the slot's bin map, every beat
      - 18:17
