@@ -667,8 +667,7 @@ Each point is counted by the test named and printed in its log.
      - ``zoom_map`` (least 15,789)
    * - slots with zoom on and no fine region (B >= L)
      - ``zoom_map`` (24)
-   * - events at every window edge: W - 1, W, the window's last tick and one
-       past it
+   * - events at every window edge (W - 1, W, last tick, one past it)
      - ``zoom_map`` (least 20)
    * - fine beats with two reference reads
      - ``zoom_map`` (896)
