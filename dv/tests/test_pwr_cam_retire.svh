@@ -23,6 +23,7 @@ task automatic test_pwr_cam_retire();
   int last_bank;
   int first_word;
   int role;
+  int entries;
   int unsigned repairs;
   longint at;
   longint since;
@@ -47,8 +48,10 @@ task automatic test_pwr_cam_retire();
     tb_error($sformatf("bank %0d's failing words were not repaired", first_bank));
   end
   wait_left_testing(first_bank, 20_000, role);
-  if (role != PwrRoleReady) begin
-    tb_error($sformatf("bank %0d in role %0d after its retest, ready expected", first_bank, role));
+  $display("pwr_cam_retire: bank %0d in role %0d after its retest", first_bank, role);
+  if (role < 0 || role == PwrRoleRetired) begin
+    tb_error($sformatf(
+             "bank %0d in role %0d after its retest, ready or in use expected", first_bank, role));
     return;
   end
   foreach (first_words[index]) begin
@@ -56,16 +59,28 @@ task automatic test_pwr_cam_retire();
   end
   check_cam(expected_cam, "pwr_cam_retire after the first repair");
 
-  // the repaired spare is retained again, and its acknowledge falls without a request
-  wait_retained(first_bank, 300_000, seen);
+  // the repaired bank is a retained spare again, and its acknowledge falls without a request
+  // a pace that expires as the retest passes sends the bank straight into service, so the wait
+  // covers a turn in service, its next test and its gating. The alarms are cleared first to keep
+  // the fall close to the retention, ahead of an arming that would wake the spare.
+  clear_alarms();
+  wait_retained(first_bank, longint'(NumBanks) * 4 * PwrSlot, seen);
   if (!seen) begin
-    tb_error($sformatf("repaired spare %0d was never retained", first_bank));
+    tb_error($sformatf("repaired bank %0d was never retained as a spare", first_bank));
     return;
   end
-  clear_alarms();
+  since = power.last_ack_edge[first_bank];
+  $display("pwr_cam_retire: repaired bank %0d retained from %0d", first_bank, since);
   expect_power_retire(first_bank, PowerErrFallOff);
   pwr_spurious_fall(first_bank, at);
   $display("pwr_cam_retire: acknowledge of repaired spare %0d fell at %0d", first_bank, at);
+
+  // a request that falls before the synchronized acknowledge makes the fall a plain wake
+  wake = pwr_edge_at(first_bank, PwrLogRequest, 1'b0, since);
+  if (wake >= 0 && at >= 0 && wake <= at + 3) begin
+    tb_error($sformatf(
+             "spare %0d was woken at %0d, as its acknowledge fell at %0d", first_bank, wake, at));
+  end
   wait_role(first_bank, PwrRoleRetired, 1000, seen);
   if (!seen) begin
     tb_error($sformatf("bank %0d not retired after its acknowledge fell", first_bank));
@@ -76,6 +91,14 @@ task automatic test_pwr_cam_retire();
                    "PCS_ALARM_RETIRE"));
 
   // the last spare fails its wake check on twelve words, which fit only in freed entries
+  entries = hdr("PCS_CAM_ENTRIES");
+  if (second_words.size() <= entries - first_words.size() || second_words.size() > entries) begin
+    tb_error($sformatf(
+             "%0d words for the last spare do not need the %0d freed entries",
+             second_words.size(),
+             first_words.size()
+             ));
+  end
   clear_alarms();
   wait_retained_spare(first_bank, 400_000, last_bank, since);
   if (last_bank < 0) begin
