@@ -7,6 +7,8 @@ localparam int PwrDecideSlack = 16;
 localparam int PwrLateSlack = 96;
 // longest an armed bank can wait for its exchange: a slot, its packet and the clear
 localparam int PwrEdgeWindow = 200_000;
+// BANK_STATE reads that may find a role changed around a BANK_POWER read
+localparam int PwrRoleReads = 4;
 
 typedef struct {
   longint lo;
@@ -67,6 +69,7 @@ int pwr_stat_exchanges;
 int pwr_stat_exchange_checked;
 int pwr_stat_rises_judged;
 int pwr_stat_falls_judged;
+int pwr_stat_role_rereads;
 
 function automatic bit pwr_judging();
   return pwr_mon_on && !pwr_mon_hold && cycle >= pwr_mon_hold_until;
@@ -249,6 +252,44 @@ task automatic pwr_judge_late(input rot_status_t rot);
   end
 endtask
 
+// a want that the role read before BANK_POWER does not allow is judged only against a role that
+// held across the BANK_POWER read. A bank can pass its test just after the BANK_STATE read and be
+// gated before the BANK_POWER read, so a changed role is taken with a fresh BANK_POWER read.
+task automatic pwr_confirm_role(input int bank, inout pwr_snapshot_t snap);
+  int unsigned data;
+  bit held;
+  for (int attempt = 0; attempt < PwrRoleReads; attempt++) begin
+    if (snap.power[bank].want == WantOn || snap.role[bank] == PwrRoleReady ||
+        snap.role[bank] == PwrRoleRetired) begin
+      return;
+    end
+    rd(bank_state_reg(bank), data);
+    pwr_yield();
+    held = bank_role_of(data) == snap.role[bank];
+    held &= get_field(data, "PCS_BANK_STATE_TEST_SEQ") == snap.seq[bank];
+    if (held) begin
+      return;
+    end
+    pwr_stat_role_rereads++;
+    if (pwr_debug) begin
+      $display("pwr_monitor: %0d: bank %0d went from role %0d to %0d around its BANK_POWER read",
+               apb.last_done, bank, snap.role[bank], bank_role_of(data));
+    end
+    snap.read_at[bank] = apb.last_done;
+    snap.role[bank] = bank_role_of(data);
+    snap.owner[bank] = get_field(data, "PCS_BANK_STATE_OWNER");
+    snap.seq[bank] = get_field(data, "PCS_BANK_STATE_TEST_SEQ");
+    snap.suspect[bank] = get_field(data, "PCS_BANK_STATE_SUSPECT", 1);
+    read_bank_power(bank, snap.power[bank]);
+    pwr_yield();
+  end
+  tb_error($sformatf(
+           "bank %0d changed its role in each of %0d reads around its BANK_POWER read",
+           bank,
+           PwrRoleReads
+           ));
+endtask
+
 // one sweep of every bank
 task automatic pwr_sweep();
   int unsigned data;
@@ -274,6 +315,7 @@ task automatic pwr_sweep();
     snap.suspect[bank] = get_field(data, "PCS_BANK_STATE_SUSPECT", 1);
     read_bank_power(bank, snap.power[bank]);
     pwr_yield();
+    pwr_confirm_role(bank, snap);
     pwr_track_rot();
     if (pwr_rot_last.armed != first.armed || pwr_rot_last.armed_bank != first.armed_bank ||
         pwr_rot_last.chosen != first.chosen || pwr_rot_last.chosen_bank != first.chosen_bank ||
@@ -582,8 +624,9 @@ endtask
 
 task automatic pwr_monitor_report(input string what);
   $display(
-      "%s: monitor: %0d sweeps (%0d stable), %0d armings (%0d pace intervals judged, shortest %0d cycles), %0d late checks, %0d choices judged, %0d exchanges (%0d checked), %0d rises and %0d falls judged",
+      "%s: monitor: %0d sweeps (%0d stable), %0d armings (%0d pace intervals judged, shortest %0d cycles), %0d late checks, %0d choices judged, %0d exchanges (%0d checked), %0d rises and %0d falls judged, %0d roles read again",
       what, pwr_stat_sweeps, pwr_stat_stable, pwr_stat_armings, pwr_stat_pace_judged,
       pwr_stat_pace_min, pwr_stat_late_judged, pwr_stat_choice_judged, pwr_stat_exchanges,
-      pwr_stat_exchange_checked, pwr_stat_rises_judged, pwr_stat_falls_judged);
+      pwr_stat_exchange_checked, pwr_stat_rises_judged, pwr_stat_falls_judged,
+      pwr_stat_role_rereads);
 endtask
