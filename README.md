@@ -184,7 +184,7 @@ names the make target that printed it.
 | the same with one spare left, counted from the retirement of bank 33 at its first test (17 stuck words) | 40 slots | 67.06 slots at 200 us slots (missed), 33.87 slots at 400 us slots | missed at 200 us, met at 400 us | `make rotation-period` |
 | the same with spares gated and the pace register at its largest (65,535), which the slot measure holds to one slot | 40 slots | 36.81 slots at 200 us slots (spares off or retained 3.8% of their spare time, because the pace of one slot is shorter than a test); 36.00 slots at 1 ms slots, spares off or retained 77.2% of their spare time (54.3% to 81.3% by bank) | met | `make rotation-period` |
 | the same on the bank map bench, 0.85-slot tests | 40 slots | 34.82 slots | met | `make test TESTS=tb_bank_map` |
-| detection of the default program, 2,000 single faults | 99% | 100% (2,000 of 2,000), run before the wake check was added to the march engine and not rerun since; `campaign-march-ci` gave the same per-fault results before and after that change and passed on the final RTL | met before the change | `make campaign-march` |
+| detection of the default program, 2,000 single faults | 99% | 100% (2,000 of 2,000), no miss, on the RTL of this release with the wake check | met | `make campaign-march` |
 | detection of the transparent test, 2,000 single faults | 95% | 99.5% (1,990 of 2,000), every reader and store check passed, no read of test data without an uncorrectable flag; run on the release RTL and not rerun since. The transparent test engine has since been restructured for timing (word offset, copy flag and operation held in registers), with every test log unchanged cycle for cycle, and `campaign-tte-ci` passed on the final RTL | met on the release RTL | `make campaign-tte` |
 | longest APB reference read wait under continuous readout | 64 cycles | 7 cycles | met | `make test TESTS=dr8_ref_wait` |
 | longest read wait of any arbiter client, all clients saturating | 64 cycles | 33 cycles | met | `make test TESTS=ref_store` |
@@ -199,13 +199,13 @@ names the make target that printed it.
 | readout throughput, 1,024-word packet with `tready` high | one beat per cycle | 1,024 cycles | met | `make test TESTS=readout` |
 | transparent test, one segment with the default program | | 45,297 cycles locked, 42,500 of them the pause (a sweep of 256 segments takes about 11.6 million cycles) |  | `make test TESTS=tb_tte` |
 | full-size synthesis at the slow corner | 425 MHz, at least 100 ps setup slack with ideal clocks | 336,097 cells (56,898 registers), 834 macros, +242.1 ps setup with ideal clocks, +158 ps by the layout estimate, +0.3 ps hold at the fast corner before hold repair | met | `make synth` |
-| layout-size synthesis at the slow corner | 425 MHz | 140,600 cells (29,762 registers), 234 macros, 74,072 um2 with the macros, +166 ps by the estimate | met by the estimate | `make pnr` |
-| layout at four channels and two spares | every net routed, no router DRC violation, no negative slack at WC and BC | 0 router DRC violations, 0 unrouted nets, setup +409.4 and +1,201.3 ps, hold +43.9 and +10.9 ps at WC and BC on parasitics extracted from the routed layout; 195,115 cells and 234 macros at 31.8% of the core | met | `make pnr` |
+| layout-size synthesis at the slow corner | 425 MHz | 145,299 cells (30,826 registers), 234 macros, 74,714 um2 with the macros, +20 ps by the estimate | met by the estimate | `make pnr` |
+| layout at four channels and two spares | every net routed, no router DRC violation, no negative slack at WC and BC | 0 router DRC violations, 0 unrouted nets, setup +562.7 and +1,276.0 ps, hold +43.6 and +9.3 ps at WC and BC on parasitics extracted from the routed layout; 195,345 cells and 234 macros at 31.6% of the core | met | `make pnr` |
 | equivalence of the routed netlist with the RTL | proved | proved (same run) | met | `make pnr` |
 | synthesized layout-size netlist | passes `smoke`, control outputs known after reset from X | both pass on the netlist of the same run | met | `make gate-smoke`, `make gate-reset` |
 | mutants | 30 drawn, a survivor killed by a new test or proved equivalent, at most two waived; later draws add rows | 71 rows: 67 killed by their tests, 4 proved equivalent (m006, m020 and m055 by the equivalence checker, m069 by eqy), none waived, none listed as a known issue | met | `make mutants` |
-| formal proofs (bank roles, two-engine exclusivity and exchange, forwarding window, arbiter bound without assumptions, power handshake rules, no access to a bank that is neither on nor in service) | proved | five unbounded proofs pass | met | `make formal` |
-| Murphi models of the bank handover and the accumulate pipeline | no error; the naive exchange rule fails | no error in 49,450 and 3,710,085 states; the naive rule gives its counterexample | met | `make model` |
+| formal proofs (bank roles, two-engine exclusivity and exchange, forwarding window and drain of both bank ports with the map stages, the map stages against the bin map definition at full width, arbiter bound without assumptions, power handshake rules, no access to a bank that is neither on nor in service) | proved | six unbounded proofs pass, each with its cover run | met | `make formal` |
+| Murphi models of the bank handover and the accumulate pipeline with its map stages | no error; the naive exchange rule and the write-only drain rule fail | no error in 49,450 and 5,981,217 states; both old rules give their counterexamples | met | `make model` |
 | line and branch coverage of the RTL, every test of the list | 90% each | 99.5% lines, 99.3% branches, every cover point of the test plan hit | met | `make coverage` |
 
 ## Known issues
