@@ -628,22 +628,23 @@ ideal clocks. The last runs gave:
      - full size (16 channels)
      - layout size (4 channels)
    * - cells
-     - 336,097
-     - 140,600
+     - 345,721
+     - 145,299
    * - registers
-     - 56,898
-     - 29,762
+     - 60,349
+     - 30,826
    * - macros
      - 834
      - 234
    * - worst setup slack, ideal clocks, slow corner
-     - +242.1 ps, from the reference window address to the segment buffer
+     - +245.0 ps, from the transparent test engine's segment register to the
+       segment buffer
      - not reported by the layout's synthesis step
    * - worst setup slack, layout estimate, slow corner
-     - +158 ps
-     - +166 ps
+     - +124 ps
+     - +20 ps
    * - worst hold slack, ideal clocks, fast corner
-     - +0.3 ps, before any hold repair
+     - -0.6 ps, on a bank macro's write enable, before any hold repair
      - not reported
 
 Synthesis trades spare time for area, so the thinnest paths are long but not

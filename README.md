@@ -198,7 +198,7 @@ names the make target that printed it.
 | events lost or miscounted with spares gated at a pace of 8,192 cycles, 16 channels, stress traffic | none | 0 in 352 packets over 400,000 cycles, 31 gatings | met | `make test TESTS=pwr_stress` |
 | readout throughput, 1,024-word packet with `tready` high | one beat per cycle | 1,024 cycles | met | `make test TESTS=readout` |
 | transparent test, one segment with the default program | | 45,297 cycles locked, 42,500 of them the pause (a sweep of 256 segments takes about 11.6 million cycles) |  | `make test TESTS=tb_tte` |
-| full-size synthesis at the slow corner | 425 MHz, at least 100 ps setup slack with ideal clocks | 336,097 cells (56,898 registers), 834 macros, +242.1 ps setup with ideal clocks, +158 ps by the layout estimate, +0.3 ps hold at the fast corner before hold repair | met | `make synth` |
+| full-size synthesis at the slow corner | 425 MHz, at least 100 ps setup slack with ideal clocks | 345,721 cells (60,349 registers), 834 macros, +245.0 ps setup with ideal clocks, +124 ps by the layout estimate, -0.6 ps hold at the fast corner before hold repair | met | `make synth` |
 | layout-size synthesis at the slow corner | 425 MHz | 145,299 cells (30,826 registers), 234 macros, 74,714 um2 with the macros, +20 ps by the estimate | met by the estimate | `make pnr` |
 | layout at four channels and two spares | every net routed, no router DRC violation, no negative slack at WC and BC | 0 router DRC violations, 0 unrouted nets, setup +562.7 and +1,276.0 ps, hold +43.6 and +9.3 ps at WC and BC on parasitics extracted from the routed layout; 195,345 cells and 234 macros at 31.6% of the core | met | `make pnr` |
 | equivalence of the routed netlist with the RTL | proved | proved (same run) | met | `make pnr` |
@@ -215,7 +215,7 @@ names the make target that printed it.
 | the 40-slot rotation target with one spare left | measured 67.06 slots at 200 us slots (33.87 at 400 us). With one spare, tests run one at a time, and 33 tests of 157,716 cycles take 61.2 slots of 200 us before any exchange waits, so only a shorter program could meet the target, and shorter retention pauses would miss retention faults |
 | ten transparent-test campaign misses | eight intra-word coupling faults between neighbouring check bits and a retention fault in check bit 49, left masked because the even-weight patterns keep bit 54 equal to bit 53 in background 1 and leave one check bit uninverted in each inverse, and a retention fault in segment 0 that leaks the content's own value after the copy read; the 95% target is met (99.5%) |
 | reads through a two-cell decoder fault | a decoder fault that reads two cells at once returns their AND or OR, which the code does not always flag, whether one of the cells holds a transparent test state or live data, so such a read can return wrong data as clean or corrected; the specification states this limit, and the last `make campaign-tte` saw it in 38 of its 333 decoder faults. A read that reaches one cell through a one-bit address difference decodes uncorrectable, also in a test state (`secded`, `tte_read_through`, and the transparent campaign, which fails on any unflagged read of test data) |
-| hold margin before hold repair | +0.3 ps at the fast corner with ideal clocks at full size; the layout at four channels repairs hold and meets it (+43.9 and +10.9 ps at WC and BC) |
+| hold before hold repair at full size | -0.6 ps at the fast corner with ideal clocks, on a bank macro's write enable; synthesis does not repair hold, and the layout at four channels repairs it and meets it (+43.6 and +9.3 ps at WC and BC); the full size is not laid out |
 | the campaigns run only under the simulator | they are not built under Verilator, so they add no coverage |
 | fast-row order inside a transparent-test segment | the element format defines fast row over 1,024 words; the segment order (0, 32, 1, 33, ...) is the engine's reading |
 | aliasing reference addresses in other segments are not checked by the transparent test | only addresses that differ in one to three bits are guaranteed to decode uncorrectable |
