@@ -651,10 +651,11 @@ Synthesis trades spare time for area, so the thinnest paths are long but not
 deep in logic, and small edits of the text move single paths by 200 ps and
 more. The requirement is therefore at least 100 ps with ideal clocks, a
 margin that such moves do not use up. In the last full-size run the worst
-endpoints with ideal clocks are the segment buffer's write-back and valid
-flags from the reference window address (+242.1 ps), and the 200 worst
-endpoints lie in the bank map, reference store, power controller and repair
-allocator. Runs during the power gating work showed the transparent test
+endpoint with ideal clocks is the segment buffer, from the transparent test
+engine's segment register (+245.0 ps). The first run after the zoom work
+gave +73.3 ps, from the APB reference address through the arbiter's grants
+to the transparent test engine's background and inverse registers, which the
+last change below removed. Runs during the power gating work showed the transparent test
 engine's element register (+62 ps), the register read multiplexer (+70 ps),
 the error counters and the bank injection path into the CAM copy (+5 to
 +113 ps) as their thinnest paths, and each was restructured as below.
@@ -670,6 +671,14 @@ Longer paths were shortened as follows:
 * The bank injection select is compared with each engine's request in the
   request cycle and travels with the request to the bank, and the CAM copy of
   the write data has its own registered injection decision.
+* The transparent test engine takes its background and inverse patterns from
+  the constant tables by the registered background number, beside the
+  original word select, instead of loading 110 pattern registers under the
+  operation's fire condition, which the APB reference address reached
+  through the arbiter's grants. The store port has its own copy of the
+  reference address register, and the reference write injection flips the
+  stored word without waiting for the write grant, which already enables
+  that register.
 * The repair allocator keeps a registered count of free entries.
 * The pace expiry of the bank map is a registered flag, with the pace in
   force one stage earlier.
