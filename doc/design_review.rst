@@ -377,8 +377,9 @@ marked "not in the suite" is planned and does not exist yet.
      - The bin map is one per-channel register outside the commit mask that
        is in force from the channel's next boundary when written.
      - ``zoom_zm3`` (window writes every slot with a staged march program
-       and length change that take effect only at their own commit), the
-       register tests of ``CH_BIN_MAP``
+       and length change that take effect only at their own commit),
+       ``regs_bin_map`` (a map write commits nothing and leaves every shadow
+       and ``COMMIT_PENDING`` as they were)
    * - ZM-4
      - A window start not aligned to the fine width makes fine bins straddle
        coarse edges, so coarse totals near the target cannot be rebuilt from

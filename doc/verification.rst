@@ -600,6 +600,64 @@ words before it serves, and armings are at least the pace apart.
 The boot alarm test ``boot_alarm`` measures the alarm latency of fuse
 errors, boot-test failures and retirements at boot at ``fault_o``.
 
+Zoom histogram tests
+~~~~~~~~~~~~~~~~~~~~
+
+The TDC model draws full 15-bit times in a target mode: up to four targets
+per channel, each with a spread, a share of the events and a drift per slot,
+over a uniform background, with same-time bursts. In every other mode the
+three fine bits are random, so every test shows that the reset map ignores
+them. The sink decodes the map from ``m_axis_tuser`` on every beat and flags
+a map that changes within a packet or a window start with its low f bits
+set. The C model maps every event and picks every reference bin from the
+specification, and ``zoom_map`` also checks the model's mapping and reference
+choices against the testbench's own reading of the definition. In the
+closed-loop tests a peak detector adds the fine bins back into their coarse
+bins, finds the coarse peak of each packet, and a host process writes the
+channel's next window from it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - what it drives
+   * - ``zoom_map``
+     - every length, k and f with zoom on and off, events at times 0 and
+       32,767 and at W - 1, W, the window's last tick and one past it,
+       unaligned window starts at every f, maps with no fine region, a map
+       change at every boundary with events in the boundary cycle,
+       ``CH_ACTIVE_MAP`` reads around boundaries, every counter against the
+       model
+   * - ``zoom_zm1``
+     - full-rate same-word bursts in the last cycles of every slot, with
+       the reset map and with zoom on
+   * - ``zoom_zm2``
+     - a closed loop that moves the window every slot under random
+       backpressure, the longest reference read waits
+   * - ``zoom_zm3``
+     - window writes every slot while a march program and a length change
+       are staged and not committed
+   * - ``zoom_exchange``
+     - map and length changes at every boundary while exchanges and
+       overruns happen
+   * - ``zoom_stress``
+     - 16 channels at one event per cycle, half of them zoomed with
+       same-word bursts in the fine region, rotation, the scrubber at its
+       shortest interval, the transparent test, APB reference traffic,
+       backpressure and gated spares
+   * - ``zoom_reset``
+     - reset in mid-traffic with zoom on, an APB access and an event in the
+       first cycle after it
+   * - ``zoom_packet_time``, ``zoom_packet_time_16``
+     - the cycles of a zoomed 4,096-bin packet with ``m_axis_tready`` high,
+       and the reference reads of one slot at 4 and 16 channels
+   * - ``zoom_ref_errors``
+     - a correctable and an uncorrectable reference word read by several
+       fine beats of one packet, logged once per read
+   * - ``regs_bin_map``, ``regs_bin_map_4ch``
+     - the map register's strobes and window rule, its boundary timing, the
+       in-force view's latency, and that a map write commits nothing
+
 Cover points
 ------------
 
