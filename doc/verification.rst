@@ -1182,6 +1182,23 @@ of a reset branch, which is where m069 lies.
 Not verified
 ------------
 
+* The router's rule that a draining bank keeps both of its ports on its
+  accumulate engine is checked by the router checker in simulation and by
+  the accumulate pipeline's Murphi model, not by the router's formal proof,
+  whose harness was not extended to the draining flag.
+* ``zoom_stress`` runs 200,000 cycles of traffic, not the 1,000,000 of
+  ``stress``, and does not compare the whole reference store at its end.
+* ``zoom_exchange`` changes the map and the length at every boundary while
+  exchanges and overruns happen, but does not place a map change on a chosen
+  exchange cycle; the model checks the map of every packet that results.
+* The C model accepts, for every reference read of a beat, any value the
+  word held between the end of the slot and the beat, and on a fine beat a
+  word read through a decoder fault accepts any bins with an uncorrectable
+  or poisoned state.
+* At the top level the power monitor judges ``BANK_POWER`` against a role
+  read on both sides of it, so a gating that follows the end of a test by
+  fewer than four cycles is not seen there. The bank map's unit bench
+  ``tb_bank_map_gate`` checks that rule cycle by cycle.
 * The fault campaigns run only under the simulator, not under Verilator, and
   the full transparent-test campaign took 97 minutes on four processes, so
   CI runs a fixed subset of each.
