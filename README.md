@@ -123,7 +123,9 @@ design, line and branch coverage under Verilator, every row of the mutant
 table against its test or its equivalence proof, the formal proofs and a fixed
 subset of each fault campaign, and fails if any of them fails. `.ci/run` installs the
 Debian packages it needs (rumur among them) before it starts. Coverage
-runs beside the other steps, which take half the jobs. Each simulator run of
+runs beside the other steps, which take half the jobs until coverage ends
+and every job after it; the formal proofs and the mutant table's
+equivalence proofs start before the short runs. Each simulator run of
 the tests, mutants and campaigns is held to one CPU, because the simulator's
 helper threads doubled its CPU time for a tenth less wall time (on an idle
 machine, `make test TESTS=pwr_reset JOBS=1` took 46.6 CPU-seconds in 21.5 s
@@ -138,6 +140,23 @@ equivalence proofs of the mutant table, which the 8-core run includes.
 |---|---|---|
 | 8 cores | 25 minutes (1,499 s) | 173 CPU-minutes |
 | the same machine confined to two cores (`taskset -c 0,1`), before the proofs | 82 minutes (4,930 s) | 151 CPU-minutes |
+
+`.ci/run` takes the tools below from PATH and the flow scripts from
+`FLOW_HOME`, which must name the OpenROAD flow scripts' `flow` folder, whose
+ASAP7 libraries the mutant table's equivalence proofs read
+(`tools/equiv.sh --libs` lists them). `make tools-check` runs first and names
+everything that is missing, and `.ci/run` stops there before any step.
+
+| needed | used by |
+|---|---|
+| `verilator`, `verilator_coverage`, `perl`, `g++`, `make` | lint, coverage |
+| `slang` | lint |
+| `sby`, `yosys`, `yosys-abc`, `yosys-smtbmc`, `bitwuzla`, `timeout` | formal |
+| `eqy`, and `FLOW_HOME` with the ASAP7 libraries | mutant equivalence proofs |
+| the simulator, synthesis, router and equivalence tools (`tools/README.rst`) | test, elab, mutants, campaigns, versions |
+| `python3` 3.9 or later, `taskset`, `cmp`, `realpath`, `sed`, `grep` | every runner |
+| `verible-verilog-format`, `rumur` | versions |
+| Debian packages make, gcc, g++, python3, coreutils, util-linux and rumur | installed by `.ci/run` where their commands are missing |
 
 The tools and their versions are listed in `tools/README.rst`.
 
