@@ -199,7 +199,7 @@ names the make target that printed it.
 | boot test of one bank, reset-value program without pauses, with clear | | 77,258 cycles over 34 rows, 72,714 over 32 rows (retest) |  | `make test TESTS=tb_march` |
 | boot time at full size with the boot test, 34 banks without faults | | 1,315,893 cycles (3.10 ms at 425 MHz), the 1,024-cycle power phase included; the architecture plan estimates 2.9 ms |  | `make boot-time` |
 | boot time at four channels with the boot test | | 388,529 cycles with three banks retired, 460,174 with one retest |  | `make test TESTS=boot_retire_many,boot_soft_row` |
-| longest interval between two completed tests of one bank, real bank map, two march engines, power controller, router and 34 banks, default program, gating off | 40 slots | 34.81 slots at 200 us slots, 18.74 slots at 400 us slots | met | `make rotation-period` |
+| longest interval between two completed tests of one bank, real bank map, two march engines, power controller, router and 34 banks, default program, gating off | 40 slots | 34.81 slots at 200 us slots, 18.74 slots at 400 us slots; the six runs of this target were repeated on the RTL with zoom histograms and gave the same figures | met | `make rotation-period` |
 | the same with one spare left, counted from the retirement of bank 33 at its first test (17 stuck words) | 40 slots | 67.06 slots at 200 us slots (missed), 33.87 slots at 400 us slots | missed at 200 us, met at 400 us | `make rotation-period` |
 | the same with spares gated and the pace register at its largest (65,535), which the slot measure holds to one slot | 40 slots | 36.81 slots at 200 us slots (spares off or retained 3.8% of their spare time, because the pace of one slot is shorter than a test); 36.00 slots at 1 ms slots, spares off or retained 77.2% of their spare time (54.3% to 81.3% by bank) | met | `make rotation-period` |
 | the same on the bank map bench, 0.85-slot tests | 40 slots | 34.82 slots | met | `make test TESTS=tb_bank_map` |
