@@ -54,6 +54,9 @@ module tb_axis_sink (
   longint map_errors;
   longint zoomed_packets;
   longint longest_zoomed_packet;
+  // fine beats of the packets received since the last reset whose bins take their references from
+  // two words, by the specification's reference rule
+  longint two_read_beats;
 
   initial begin
     tready = 1'b0;
@@ -84,6 +87,7 @@ module tb_axis_sink (
       in_packet = 1'b0;
       gap = 0;
       ready_run = 0;
+      two_read_beats = 0;
     end else begin
       reset_run = 0;
       if ($isunknown(tvalid)) begin
@@ -195,6 +199,23 @@ module tb_axis_sink (
     return words >= 1024 ? 2 : words >= 512 ? 1 : 0;
   endfunction
 
+  function automatic int two_read_words(int unsigned map, int words);
+    int count = 0;
+    for (int word = map_coarse_bins(map) / 4; word < words; word++) begin
+      int reads = 0;
+      int last = -1;
+      for (int lane = 0; lane < 4; lane++) begin
+        int source = spec_ref_source(map, length_code(words), 4 * word + lane);
+        if (source >= 0 && source >> 2 != last) begin
+          reads++;
+          last = source >> 2;
+        end
+      end
+      count += reads == 2;
+    end
+    return count;
+  endfunction
+
   function automatic void end_packet(int channel, int seq, bit invalid);
     packet_t record;
     record.channel = channel;
@@ -208,6 +229,7 @@ module tb_axis_sink (
     record.peak_count = 0;
     if (map_zoom(packet_map) && map_fine_bins(packet_map, length_code(packet_words)) > 0) begin
       zoomed_packets++;
+      two_read_beats += two_read_words(packet_map, packet_words);
       if (cycle - packet_start_cycle + 1 > longest_zoomed_packet) begin
         longest_zoomed_packet = cycle - packet_start_cycle + 1;
       end

@@ -146,10 +146,22 @@ task automatic check_model_mapping(output int compared, output int differ);
   end
 endtask
 
+// a window start half a fine word past a multiple of the fine word, so that wherever a reference
+// word ends inside the fine region one fine word reads two reference words
+function automatic int straddling_start(int start, int fine, int span);
+  int word_ticks = 4 << fine;
+  start = (start & ~(word_ticks - 1)) + word_ticks / 2;
+  if (start + span > TimeTicks) begin
+    start -= word_ticks;
+  end
+  return start;
+endfunction
+
 // host side of the peak detector: each packet's coarse peak sets the channel's next window,
 // centred on it, with a random offset below the fine width when unaligned is set
 bit zoom_host_on;
 bit zoom_host_unaligned;
+bit zoom_host_straddle;
 longint zoom_host_writes;
 longint zoom_host_latest;
 
@@ -165,6 +177,9 @@ function automatic int unsigned window_from_peak(int unsigned map, int words, in
     start = 0;
   end
   start &= ~((1 << map_fine(map)) - 1);
+  if (zoom_host_straddle) begin
+    start = straddling_start(start, map_fine(map), span);
+  end
   if (zoom_host_unaligned) begin
     start |= $urandom_range((1 << map_fine(map)) - 1);
   end
@@ -215,11 +230,11 @@ task automatic zoom_report(input string name);
       pcs_model_zoom_stat(ZoomMappedSlots), pcs_model_zoom_stat(ZoomMappedRangeRejects),
       pcs_model_zoom_stat(ZoomMapChanges));
   $display(
-      "%s: fine beats checked %0d (two reference reads %0d, none %0d), reference beats checked %0d, wrong %0d, map writes %0d, packets %0d, %0d with a fine region (longest %0d cycles)",
+      "%s: fine beats checked %0d (two reference reads %0d, %0d by the maps of the packets received, none %0d), reference beats checked %0d, wrong %0d, map writes %0d, packets %0d, %0d with a fine region (longest %0d cycles)",
       name, pcs_model_zoom_stat(ZoomFineBeats), pcs_model_zoom_stat(ZoomTwoReadBeats),
-      pcs_model_zoom_stat(ZoomNoReadBeats), pcs_model_ref_beat_stat(RefBeatsChecked),
-      pcs_model_ref_beat_stat(RefBeatsWrong), zoom_map_writes, axis.packets, axis.zoomed_packets,
-      axis.longest_zoomed_packet);
+      axis.two_read_beats, pcs_model_zoom_stat(ZoomNoReadBeats), pcs_model_ref_beat_stat(
+      RefBeatsChecked), pcs_model_ref_beat_stat(RefBeatsWrong), zoom_map_writes, axis.packets,
+      axis.zoomed_packets, axis.longest_zoomed_packet);
 endtask
 
 // floors on what a run must have exercised, so that a test cannot pass on no traffic
@@ -339,6 +354,20 @@ task automatic zoom_cover_report(input string name);
   end
 endtask
 
+// the model's fine beats with two reference reads against the count from the maps of the packets
+// that the peak detector received, both since the last reset
+task automatic zoom_check_two_reads(input string name);
+  longint seen = pcs_model_zoom_stat(ZoomTwoReadBeats);
+  if (seen != axis.two_read_beats) begin
+    tb_error($sformatf(
+             "%s: %0d fine beats checked with two reference reads, the received packets' maps give %0d",
+             name,
+             seen,
+             axis.two_read_beats
+             ));
+  end
+endtask
+
 task automatic zoom_final_checks(input string name);
   check_counters();
   check_class_counts(32'h10f);
@@ -355,6 +384,7 @@ task automatic zoom_final_checks(input string name);
              "%s: %0d beats with wrong reference bins", name, pcs_model_ref_beat_stat(RefBeatsWrong)
              ));
   end
+  zoom_check_two_reads(name);
   zoom_report(name);
 endtask
 

@@ -20,6 +20,10 @@ task automatic test_zoom_stress();
   longint lost_cycles;
   longint counter_errors;
   longint overruns;
+  longint zoomed_slots;
+  // fine beats with two reference reads in each packet of a zoomed channel
+  int straddling[NumChannels];
+  longint two_read_floor;
   int popped;
   int gatings;
   bit applied;
@@ -55,19 +59,16 @@ task automatic test_zoom_stress();
     tdc.burst_max[channel] = 12;
     tdc.drain_window[channel] = 10;
     if (channel % 2) begin
-      int start = $urandom_range(26000, 2000);
-      // k of 2 or 3 leaves a fine region at 1,024 and 2,048 bins, and f of 2 or 3 makes fine
-      // words straddle reference words
-      write_map(channel, bin_map_value(
-                stress_length_code(
-                    channel
-                ) == hdr(
-                    "PCS_LENGTH_2048"
-                ) ? 2 : 3,
-                1'b1,
-                2 + channel / 2 % 2,
-                start
-                ));
+      // k of 2 or 3 leaves a fine region at 1,024 and 2,048 bins, and the window start makes a
+      // fine word straddle every reference word edge in the fine region
+      int coarse = stress_length_code(channel) == hdr("PCS_LENGTH_2048") ? 2 : 3;
+      int fine = 2 + channel / 2 % 2;
+      int span = map_fine_bins(
+          bin_map_value(coarse, 1'b1, fine, 0), stress_length_code(channel)
+      ) << fine;
+      int start = straddling_start($urandom_range(26000, 2000), fine, span);
+      write_map(channel, bin_map_value(coarse, 1'b1, fine, start));
+      straddling[channel] = span >> (coarse + 5);
       zoom_targets(channel, start + 200, 30, $urandom_range(200, 20), 800);
       tdc.set_mode(channel, ModeTarget, 1000);
       axis.follow[channel] = 1'b1;
@@ -78,6 +79,7 @@ task automatic test_zoom_stress();
       tdc.set_mode(channel, ModeFullBurst);
     end
   end
+  zoom_host_straddle = 1'b1;
   zoom_host_start();
   begin_slots(cycle + 20, 26_000, 1'b0, 500);
   axis.always_ready();
@@ -136,6 +138,13 @@ task automatic test_zoom_stress();
     counter_errors += longint'(value) != pcs_model_expect(channel, ModelAccepted);
     rd(ch_reg("POISON_HITS", channel), value);
     counter_errors += longint'(value) != pcs_model_expect(channel, ModelPoisonHits);
+    // every slot of a zoomed channel but the open one ends in a zoomed packet or an overrun
+    if (channel % 2) begin
+      zoomed_slots += tdc.slots[channel] - 1 - pcs_model_expect(channel, ModelOverruns);
+      two_read_floor += (tdc.slots[channel] - 1 - pcs_model_expect(
+          channel, ModelOverruns
+      )) * straddling[channel];
+    end
   end
   check_class_counts(32'h17ff);
   rd(hdr("PCS_ALARM_STATUS_OFFSET"), data);
@@ -166,6 +175,9 @@ task automatic test_zoom_stress();
   $display(
       "zoom_stress: transparent test %0d segments, scrubber %0d words, %0d window writes by the host",
       tte_last - tte_first, scrub_words, zoom_host_writes);
+  $display(
+      "zoom_stress: %0d slots ended on the zoomed channels, %0d fine beats with two reference reads expected from their windows",
+      zoomed_slots, two_read_floor);
 
   if (lost_cycles != 0 || counter_errors != 0 || axis.beat_errors != 0) begin
     tb_error("events lost or miscounted");
@@ -193,6 +205,14 @@ task automatic test_zoom_stress();
     tb_error($sformatf("the transparent test covered %0d segments", tte_last - tte_first));
   end
   zoom_require("zoom_stress", ZoomFineEvents, run_cycles);
-  zoom_require("zoom_stress", ZoomTwoReadBeats, 100);
+  if (axis.zoomed_packets < zoomed_slots) begin
+    tb_error($sformatf(
+             "zoom_stress: %0d packets with a fine region, %0d slots driven on the zoomed channels",
+             axis.zoomed_packets,
+             zoomed_slots
+             ));
+  end
+  zoom_require("zoom_stress", ZoomTwoReadBeats, two_read_floor);
+  zoom_check_two_reads("zoom_stress");
   zoom_require("zoom_stress", ZoomMapChanges, 4 * NumChannels);
 endtask
