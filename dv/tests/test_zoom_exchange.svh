@@ -81,6 +81,9 @@ task automatic test_zoom_exchange();
     join_none
   end
 
+  // the spares' first tests run the default program, so banks rotate only after them
+  pwr_wait_tests(2, 300_000);
+
   // maps change at every boundary while banks are exchanged
   stop_at = cycle + 30 * slot_length;
   while (cycle < stop_at && exchanges_seen < 4) begin
