@@ -583,16 +583,22 @@ module tb_power #(
   // access window of every bank memory: closed while the request is high and until the block can
   // have seen a fall of the acknowledge, except after a spurious rise, when the power is lost and
   // accesses go on
+  // the window is handed to the memory model only when it changes, as the lookups of every bank in
+  // every cycle were a visible share of a full-size run
+  bit window_closed[NumBanks];
+
   always @(negedge clk) begin
     for (int bank = 0; bank < NumBanks; bank++) begin
       bit acknowledged;
+      bit closing;
       acknowledged = ack[bank] === 1'b1 || ack_seen[bank][0] === 1'b1 || ack_seen[bank][1] === 1'b1;
       if (!acknowledged && state[bank] == CtrlOn) begin
         ack_spurious[bank] = 1'b0;
       end
-      if (reset_seen && bank_memory(bank)) begin
-        sram_close(pcs_pkg::mem_id_t'(bank),
-                   req[bank] !== 1'b0 || (acknowledged && !ack_spurious[bank]));
+      closing = req[bank] !== 1'b0 || (acknowledged && !ack_spurious[bank]);
+      if (reset_seen && closing != window_closed[bank] && bank_memory(bank)) begin
+        sram_close(pcs_pkg::mem_id_t'(bank), closing);
+        window_closed[bank] = closing;
       end
     end
     drain_memory_errors();
