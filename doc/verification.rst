@@ -614,7 +614,9 @@ specification, and ``zoom_map`` also checks the model's mapping and reference
 choices against the testbench's own reading of the definition. In the
 closed-loop tests a peak detector adds the fine bins back into their coarse
 bins, finds the coarse peak of each packet, and a host process writes the
-channel's next window from it.
+channel's next window from it. Every zoom test ends by comparing the model's
+count of fine beats with two reference reads with the count that the peak
+detector works out from each received packet's map.
 
 .. list-table::
    :header-rows: 1
@@ -639,12 +641,14 @@ channel's next window from it.
        are staged and not committed
    * - ``zoom_exchange``
      - map and length changes at every boundary while exchanges and
-       overruns happen
+       overruns happen, counted after the spares' first tests end
    * - ``zoom_stress``
      - 16 channels at one event per cycle, half of them zoomed with
        same-word bursts in the fine region, rotation, the scrubber at its
        shortest interval, the transparent test, APB reference traffic,
-       backpressure and gated spares
+       backpressure and gated spares; every window starts half a fine word
+       past a word edge, so a fine word straddles every reference word edge,
+       and the two-read beats must equal the count from the slots driven
    * - ``zoom_reset``
      - reset in mid-traffic with zoom on, an APB access and an event in the
        first cycle after it
