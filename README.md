@@ -194,6 +194,13 @@ names the make target that printed it.
 | longest APB reference read wait, same run | 64 cycles | 9 cycles | met | `make test TESTS=stress` |
 | reference bins wrong or in a transparent test state in any packet, same run | none | 0 of 325,120 beats (291 beats read a word that the memory held in its inverse state) | met | `make test TESTS=stress` |
 | reference store against the model after the run | every word equal | 16,384 of 16,384 | met | `make test TESTS=stress` |
+| events lost or miscounted, 16 channels at one event per cycle, 8 of them zoomed with same-word bursts in the fine region and the window moved every slot by a host, with rotation, scrubber at its shortest interval, transparent test, APB reference traffic, backpressure and gated spares | none | 0 of 5,950,121 accepted events (2,448,262 of them in fine regions) in 237 packets over 200,000 cycles of traffic | met | `make test TESTS=zoom_stress` |
+| accept cycles lost at boundaries and exchanges, same run | none | 0, with 8 exchanges and 11 gatings | met | `make test TESTS=zoom_stress` |
+| longest APB reference read wait, same run | 64 cycles | 8 cycles; the readout waited at most 3 cycles inside a packet with `tready` high | met | `make test TESTS=zoom_stress` |
+| reference bins of fine beats wrong, same run | none | 0 of 22,656 fine beats (2,832 with two reference reads) | met | `make test TESTS=zoom_stress` |
+| zoomed 4,096-bin packet (k 1, f 3, window at 4,104) with `tready` high, first to last beat | one beat per cycle where one reference read suffices | 1,280 cycles for 1,024 beats, 256 of which need two reference reads | met | `make test TESTS=zoom_packet_time` |
+| reference reads of one slot, 16 channels at 4,096 bins with that map | | 20,480 (1,280 per channel, against 1,024 without a map; a fine word needs at most two) | | `make test TESTS=zoom_packet_time_16` |
+| longest reference read waits with the window moved every slot under random backpressure | 64 cycles | APB 8 cycles, readout 2 cycles inside a packet with `tready` high | met | `make test TESTS=zoom_zm2` |
 | events lost or miscounted, full rate with rotation only | none | none in 240 packets (16 channels) | met | `make test TESTS=full_rate` |
 | default march program with clear, one bank | | 157,714 cycles (1.86 slots of 200 us), two 42,500-cycle pauses included |  | `make test TESTS=tb_march` |
 | boot test of one bank, reset-value program without pauses, with clear | | 77,258 cycles over 34 rows, 72,714 over 32 rows (retest) |  | `make test TESTS=tb_march` |
