@@ -898,8 +898,8 @@ bit of the word (intra-word) or the same bit of a neighbouring word in the
      - the same
 
 A detection below the 99% target is printed as a missed target and does not
-fail either target. In the last run of ``make campaign-march`` (three jobs,
-139 seconds on a loaded machine, on the final RTL of release 1.0 with
+fail either target. In the last run of ``make campaign-march`` (two jobs on a
+loaded machine, on the RTL with zoom histograms and the wake check, with
 inter-word partners inside the 64-word tile) the default program detected
 all 2,000 faults, every class at 100%, with no disagreement. The retention pauses hold the zeros of each word for
 43,524 to 44,547 cycles and the ones for 44,547, longer than the longest
@@ -990,20 +990,21 @@ target, and every miss is printed with its class, cells and parameters.
      - time
    * - ``make campaign-tte``
      - all 2,000, in ``JOBS`` simulator processes, each compiled once
-     - 5,846 s with ``JOBS=4`` on a loaded machine
+     - 6,020 s with ``JOBS=4`` on a loaded machine
    * - ``make campaign-tte-ci``
      - every 49th fault, 12 in all, two of each class, full sweeps
      - 83 s with ``JOBS=2`` on a loaded machine
 
 A fault takes 4 to 12 seconds of one simulator process, depending on the
 load of the machine. The reader checks of the present bench cost more than
-before, and the last full run, on four processes beside the layout build and
-a CI run, took 97 minutes. ``TTE_OPTIONS`` passes options to the runner (``--first``,
+before, and the last full run, on four processes beside the layout build,
+synthesis and other test runs, took 100 minutes. ``TTE_OPTIONS`` passes options to the runner (``--first``,
 ``--step``, ``--count``, ``--plusargs``).
 
-Results of the last ``make campaign-tte``, on the final RTL of release 1.0
-with the default transparent program, the even-weight patterns and the reader
-rule above:
+Results of the last ``make campaign-tte``, on the RTL with zoom histograms
+and the timing changes of the transparent test engine, with the default
+transparent program, the even-weight patterns and the reader rule above. The
+same ten faults were missed as in the run on the release 1.0 RTL:
 
 .. list-table::
    :header-rows: 1
@@ -1204,7 +1205,7 @@ Not verified
   fewer than four cycles is not seen there. The bank map's unit bench
   ``tb_bank_map_gate`` checks that rule cycle by cycle.
 * The fault campaigns run only under the simulator, not under Verilator, and
-  the full transparent-test campaign took 97 minutes on four processes, so
+  the full transparent-test campaign took 100 minutes on four processes, so
   CI runs a fixed subset of each.
 * A two-cell decoder fault reads the AND or OR of a word and the partner's
   cell, which can decode as corrected with wrong data, also while the

@@ -211,7 +211,7 @@ names the make target that printed it.
 | the same with spares gated and the pace register at its largest (65,535), which the slot measure holds to one slot | 40 slots | 36.81 slots at 200 us slots (spares off or retained 3.8% of their spare time, because the pace of one slot is shorter than a test); 36.00 slots at 1 ms slots, spares off or retained 77.2% of their spare time (54.3% to 81.3% by bank) | met | `make rotation-period` |
 | the same on the bank map bench, 0.85-slot tests | 40 slots | 34.82 slots | met | `make test TESTS=tb_bank_map` |
 | detection of the default program, 2,000 single faults | 99% | 100% (2,000 of 2,000), no miss, on the RTL of this release with the wake check | met | `make campaign-march` |
-| detection of the transparent test, 2,000 single faults | 95% | 99.5% (1,990 of 2,000), every reader and store check passed, no read of test data without an uncorrectable flag; run on the release RTL and not rerun since. The transparent test engine has since been restructured for timing (word offset, copy flag and operation held in registers), with every test log unchanged cycle for cycle, and `campaign-tte-ci` passed on the final RTL | met on the release RTL | `make campaign-tte` |
+| detection of the transparent test, 2,000 single faults | 95% | 99.5% (1,990 of 2,000) on the RTL of this release, every miss printed (the ten of the known issues below), every reader and store check passed, no read of test data without an uncorrectable flag; 38 two-cell decoder faults counted as combined reads | met | `make campaign-tte` |
 | longest APB reference read wait under continuous readout | 64 cycles | 7 cycles | met | `make test TESTS=dr8_ref_wait` |
 | longest read wait of any arbiter client, all clients saturating | 64 cycles | 33 cycles | met | `make test TESTS=ref_store` |
 | longest read wait of a word written in every cycle by every writer | 64 cycles | 32 cycles | met | `make test TESTS=ref_store` |
