@@ -14,7 +14,7 @@ idle spares with a retention handshake, and coarse-fine zoom histograms with
 variable bin widths added after the release.
 
 ```
- evt_*_i ──► pcs_accum x16 ──┐   (input stage, two map stages, read-modify-write)                     ┌──► 34 banks
+ evt_*_i ──► pcs_accum x16 ──┐                     ┌──► 34 banks
                  ▲   slot    │ bank ports           │    1,088 x 55
                  │           ▼                      │
             pcs_bank_map ─role─► pcs_bank_router ───┘
@@ -30,6 +30,7 @@ variable bin widths added after the release.
    every unit ──► pcs_err_log ──► fault_o (dual rail), irq_o
    fuse_*, boot_test_i ──► pcs_boot ──► row table, roles, boot_done_o
    bank_pwr_ack_i ──► pcs_power ◄─want─ pcs_bank_map ──► bank_pwr_req_o, bank_pwr_ret_o
+   CH_BIN_MAP ──► pcs_bank_map ──map──► pcs_accum (two map stages), job ──► pcs_readout ──► tuser
 ```
 
 ## Features
