@@ -1187,6 +1187,13 @@ of a reset branch, which is where m069 lies.
 Not verified
 ------------
 
+* The bank map bench reaches the repair cases it requires (a retest on each
+  engine, a passing and a failing retest, two failed tests waiting together)
+  by random draws, and fails when one is missed. The bin map stimulus added
+  for zoom histograms moved the draws, and ``tb_bank_map_gate_repair`` at its
+  former seed 3 no longer reached two failed tests waiting together, so its
+  seed is now 6. Of seeds 5 to 10 under the simulator, 5 misses that case
+  and the others reach every case; seed 6 also passes under Verilator.
 * The router's rule that a draining bank keeps both of its ports on its
   accumulate engine is checked by the router checker in simulation and by
   the accumulate pipeline's Murphi model, not by the router's formal proof,
