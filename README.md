@@ -250,4 +250,5 @@ names the make target that printed it.
 | Verilator's gate optimization is off for the top-level testbench | it cut the build from over 30 minutes to about 6, and Verilator warns that it may cause ordering problems; in the last CI run every test of the list passed under both simulators, under Verilator in the coverage step, where the top-level tests run without assertions |
 | the two-core CI run is 8 minutes inside its 90-minute budget, before the equivalence proofs | 82 minutes measured before the mutant table's proofs joined the check step; coverage, which runs beside the other steps, took 69 of them. The four proofs and their controls took 1,015 CPU-seconds in the last `make mutants` on 8 cores, so on two cores the run should end near 100 minutes, inside CI's 120 but past the 90 aimed at; this was not measured |
 | mutant m069 is proved by eqy, not by the flow's equivalence checker | the checker gave no answer on it in eight attempts, on the whole top at one channel (1,800 s) and on the top at one, two and four channels with up to 14 units kept as black boxes (up to 1,688 s), though it proves the same pattern on a small design in under a second; eqy proves it on the router and register block as the top connects them, at one channel and two spares |
+| `pwr_pg4_off` and `pwr_live_toggle` fail under Verilator in the coverage step | both pass under the simulator with every assertion; under Verilator `pwr_pg4_off` sees the arming 402 cycles after the pace expired, past its own deadline, and `pwr_live_toggle` sees a woken spare back in service before it sees it gated again or chosen; the likely cause, not yet checked, is the longer sweep of the power monitor since it reads a bank's role on both sides of its `BANK_POWER` read; listed in `dv/known_issues.list` |
 | a bank in testing with a power error waits for the next test start to be retired | while rotation is off no test starts, so such a bank stays in testing until rotation is on again; the specification states it |
