@@ -786,8 +786,10 @@ memory holds 2 GB for each. The heavy builds compile one at a time for every
 four jobs, and the unit builds at most half the jobs at once. A build has a
 limit of 3,600 s and an instrumented run 1,800 s (``COVERAGE_TIMEOUT``).
 
-The last run, in CI from a fresh clone, included every test of the list and
-measured the RTL as below, with every cover point of the test plan hit.
+The last run, of ``.ci/run`` from a fresh clone on six cores, included every
+test of the list and measured the RTL as below, with every cover point of the
+test plan hit. Two tests failed in it under Verilator and are known issues
+(``pwr_pg4_off`` and ``pwr_live_toggle``); their data is merged all the same.
 
 .. list-table::
    :header-rows: 1
@@ -797,20 +799,21 @@ measured the RTL as below, with every cover point of the test plan hit.
      - total
      - share
    * - line
-     - 729
-     - 733
+     - 762
+     - 766
      - 99.5%
    * - branch
-     - 1,015
-     - 1,022
+     - 1,051
+     - 1,058
      - 99.3%
 
-The eleven points left lie one each in the transparent test engine, the
+Every line and branch of the map stages, the readout's reference plan and
+the bin map registers is covered. The eleven points left lie one each in the transparent test engine, the
 register block and its read view (two each), the power controller, the march
 engine, the error logger, the role assignment at boot and the bank map's
-power unit (two). The coverage step took 23 minutes (1,375 s) beside the other
-CI steps on 8 cores, with 6,590 CPU-seconds, of which 3,405 were C++
-compiles. Confined to two cores, it took 69 minutes (4,143 s) with 6,548
+power unit (two). The coverage step took 25 minutes (1,493 s) beside the other
+CI steps on six cores, with 5,973 CPU-seconds, of which 2,640 were C++
+compiles. Confined to two cores, it took 65 minutes (3,924 s) with 6,080
 CPU-seconds.
 
 ``make formal`` proves with SymbiYosys, without a depth bound, the bank map's

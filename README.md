@@ -133,14 +133,23 @@ machine, `make test TESTS=pwr_reset JOBS=1` took 46.6 CPU-seconds in 21.5 s
 without the hold and 24.3 CPU-seconds in 24.4 s with it).
 
 The runs below were of `.ci/run` from a fresh clone of main, with an empty
-HOME and without rumur at the start, timed by `time` around the script.
-Every step passed in each, with 111 tests. The two-core run predates the
-equivalence proofs of the mutant table, which the 8-core run includes.
+HOME, timed by `time` around the script, side by side on one 8-core machine:
+one confined to cores 0 and 1 (`taskset -c 0,1`), started without rumur, the
+other to the six other cores (`taskset -c 2-7`). The six-core run was of the
+tree before the last commits, which list two tests as known issues and change
+documents. It passed every step except coverage, which failed on exactly
+those two tests under Verilator (`pwr_pg4_off` and `pwr_live_toggle`, see
+Known issues): 124 tests, 99.5% of lines and 99.3% of branches with every
+cover point hit, the 80 mutant rows, the 12 formal runs and both campaign
+subsets. The two-core run was of an earlier tree that still ran
+`tb_bank_map_gate_repair` at a seed that misses one of its own repair cases,
+and had not ended at the time of writing; its coverage step alone took 65
+minutes (3,924 s).
 
 | machine | wall time | CPU time, user and system |
 |---|---|---|
-| 8 cores | 25 minutes (1,499 s) | 173 CPU-minutes |
-| the same machine confined to two cores (`taskset -c 0,1`), before the proofs | 82 minutes (4,930 s) | 151 CPU-minutes |
+| six cores | 28 minutes (1,669 s) | 160 CPU-minutes |
+| two cores (`taskset -c 0,1`) | not ended when written, past 76 minutes with the mutant table and the campaign subsets still to run | |
 
 `.ci/run` takes the tools below from PATH and the flow scripts from
 `FLOW_HOME`, which must name the OpenROAD flow scripts' `flow` folder, whose
@@ -230,7 +239,7 @@ names the make target that printed it.
 | layout at four channels and two spares | every net routed, no router DRC violation, no negative slack at WC and BC | 0 router DRC violations, 0 unrouted nets, setup +562.7 and +1,276.0 ps, hold +43.6 and +9.3 ps at WC and BC on parasitics extracted from the routed layout; 195,345 cells and 234 macros at 31.6% of the core | met | `make pnr` |
 | equivalence of the routed netlist with the RTL | proved | proved (same run) | met | `make pnr` |
 | synthesized layout-size netlist | passes `smoke`, control outputs known after reset from X | both pass on the netlist of the same run | met | `make gate-smoke`, `make gate-reset` |
-| mutants | 30 drawn, a survivor killed by a new test or proved equivalent, at most two waived; later draws add rows | 71 rows: 67 killed by their tests, 4 proved equivalent (m006, m020 and m055 by the equivalence checker, m069 by eqy), none waived, none listed as a known issue | met | `make mutants` |
+| mutants | 30 drawn, a survivor killed by a new test or proved equivalent, at most two waived; later draws add rows | 80 rows: 75 killed by their tests, 5 proved equivalent (m006, m020, m055 and m077 by the equivalence checker, m069 by eqy), none waived, none listed as a known issue | met | `make mutants` |
 | formal proofs (bank roles, two-engine exclusivity and exchange, forwarding window and drain of both bank ports with the map stages, the map stages against the bin map definition at full width, arbiter bound without assumptions, power handshake rules, no access to a bank that is neither on nor in service) | proved | six unbounded proofs pass, each with its cover run | met | `make formal` |
 | Murphi models of the bank handover and the accumulate pipeline with its map stages | no error; the naive exchange rule and the write-only drain rule fail | no error in 49,450 and 5,981,217 states; both old rules give their counterexamples | met | `make model` |
 | line and branch coverage of the RTL, every test of the list | 90% each | 99.5% lines, 99.3% branches, every cover point of the test plan hit | met | `make coverage` |
@@ -248,7 +257,7 @@ names the make target that printed it.
 | aliasing reference addresses in other segments are not checked by the transparent test | only addresses that differ in one to three bits are guaranteed to decode uncorrectable |
 | router ownership changes other than testing are enforced one cycle after the role table changes | the testing guard uses the live table, and the checker flags any request to a bank the engine does not own |
 | Verilator's gate optimization is off for the top-level testbench | it cut the build from over 30 minutes to about 6, and Verilator warns that it may cause ordering problems; in the last CI run every test of the list passed under both simulators, under Verilator in the coverage step, where the top-level tests run without assertions |
-| the two-core CI run is 8 minutes inside its 90-minute budget, before the equivalence proofs | 82 minutes measured before the mutant table's proofs joined the check step; coverage, which runs beside the other steps, took 69 of them. The four proofs and their controls took 1,015 CPU-seconds in the last `make mutants` on 8 cores, so on two cores the run should end near 100 minutes, inside CI's 120 but past the 90 aimed at; this was not measured |
+| CI on two cores past its 90-minute aim | the checks now take every job once coverage ends and the long proofs start first, but the coverage step alone took 65 minutes confined to two cores, and the whole run was past 76 minutes with the mutant table and the campaign subsets still to run |
 | mutant m069 is proved by eqy, not by the flow's equivalence checker | the checker gave no answer on it in eight attempts, on the whole top at one channel (1,800 s) and on the top at one, two and four channels with up to 14 units kept as black boxes (up to 1,688 s), though it proves the same pattern on a small design in under a second; eqy proves it on the router and register block as the top connects them, at one channel and two spares |
 | `pwr_pg4_off` and `pwr_live_toggle` fail under Verilator in the coverage step | both pass under the simulator with every assertion; under Verilator `pwr_pg4_off` sees the arming 402 cycles after the pace expired, past its own deadline, and `pwr_live_toggle` sees a woken spare back in service before it sees it gated again or chosen; the likely cause, not yet checked, is the longer sweep of the power monitor since it reads a bank's role on both sides of its `BANK_POWER` read; listed in `dv/known_issues.list` |
 | a bank in testing with a power error waits for the next test start to be retired | while rotation is off no test starts, so such a bank stays in testing until rotation is on again; the specification states it |
