@@ -789,7 +789,8 @@ limit of 3,600 s and an instrumented run 1,800 s (``COVERAGE_TIMEOUT``).
 The last run, of ``.ci/run`` from a fresh clone on six cores, included every
 test of the list and measured the RTL as below, with every cover point of the
 test plan hit. Two tests failed in it under Verilator and are known issues
-(``pwr_pg4_off`` and ``pwr_live_toggle``); their data is merged all the same.
+(``pwr_pg4_off`` and ``pwr_live_toggle``), and only passing runs are merged,
+so these figures leave out those two runs.
 
 .. list-table::
    :header-rows: 1
