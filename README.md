@@ -256,7 +256,7 @@ names the make target that printed it.
 | fast-row order inside a transparent-test segment | the element format defines fast row over 1,024 words; the segment order (0, 32, 1, 33, ...) is the engine's reading |
 | aliasing reference addresses in other segments are not checked by the transparent test | only addresses that differ in one to three bits are guaranteed to decode uncorrectable |
 | router ownership changes other than testing are enforced one cycle after the role table changes | the testing guard uses the live table, and the checker flags any request to a bank the engine does not own |
-| Verilator's gate optimization is off for the top-level testbench | it cut the build from over 30 minutes to about 6, and Verilator warns that it may cause ordering problems; in the last CI run every test of the list passed under both simulators, under Verilator in the coverage step, where the top-level tests run without assertions |
+| Verilator's gate optimization is off for the top-level testbench | it cut the build from over 30 minutes to about 6, and Verilator warns that it may cause ordering problems; in the last run of `.ci/run` every test of the list passed under the simulator, and every test but `pwr_pg4_off` and `pwr_live_toggle` under Verilator in the coverage step, where the top-level tests run without assertions |
 | CI on two cores past its 90-minute aim | the checks now take every job once coverage ends and the long proofs start first, but the coverage step alone took 65 minutes confined to two cores, and the whole run was past 76 minutes with the mutant table and the campaign subsets still to run |
 | mutant m069 is proved by eqy, not by the flow's equivalence checker | the checker gave no answer on it in eight attempts, on the whole top at one channel (1,800 s) and on the top at one, two and four channels with up to 14 units kept as black boxes (up to 1,688 s), though it proves the same pattern on a small design in under a second; eqy proves it on the router and register block as the top connects them, at one channel and two spares |
 | `pwr_pg4_off` and `pwr_live_toggle` fail under Verilator in the coverage step | both pass under the simulator with every assertion; under Verilator `pwr_pg4_off` sees the arming 402 cycles after the pace expired, past its own deadline, and `pwr_live_toggle` sees a woken spare back in service before it sees it gated again or chosen; the likely cause, not yet checked, is the longer sweep of the power monitor since it reads a bank's role on both sides of its `BANK_POWER` read; listed in `dv/known_issues.list` |
