@@ -110,6 +110,8 @@ module pcs_err_log
     alarm_set[AlarmFuse] = |class_hit[ErrFuse];
     alarm_set[AlarmPower] = (|class_hit[ErrPower]) || power_alarm_q;
     alarm_set[AlarmForced] = force_q;
+    alarm_set[AlarmWrapper] = |{class_hit[ErrWrapRead], class_hit[ErrWrapProtocol]};
+    alarm_set[AlarmOverdue] = |class_hit[ErrWrapOverdue];
   end
 
   // a clear meeting a new cause leaves the bit set

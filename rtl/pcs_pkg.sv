@@ -86,11 +86,14 @@ package pcs_pkg;
     ErrRepair = 4'd9,
     ErrScrubFix = 4'd10,
     ErrFuse = 4'd11,
-    ErrPower = 4'd12
+    ErrPower = 4'd12,
+    ErrWrapRead = 4'd13,
+    ErrWrapProtocol = 4'd14,
+    ErrWrapOverdue = 4'd15
   } err_class_e;
 
   // sticky alarm bits
-  localparam int unsigned NumAlarms = 9;
+  localparam int unsigned NumAlarms = 11;
   localparam int unsigned AlarmBankUe = 0;
   localparam int unsigned AlarmRefUe = 1;
   localparam int unsigned AlarmMarchFail = 2;
@@ -100,6 +103,8 @@ package pcs_pkg;
   localparam int unsigned AlarmForced = 6;
   localparam int unsigned AlarmFuse = 7;
   localparam int unsigned AlarmPower = 8;
+  localparam int unsigned AlarmWrapper = 9;
+  localparam int unsigned AlarmOverdue = 10;
 
   // interrupt status bits
   localparam int unsigned NumIrqs = 5;
@@ -380,6 +385,80 @@ package pcs_pkg;
   localparam check_t PowerErrFallOff = 7'd4;
   localparam check_t PowerErrBoot = 7'd5;
 
+  // memory test bus to the wrappers
+  localparam int unsigned MaxWrappers = 8;
+  localparam int unsigned MtbIdWidth = 3;
+  localparam int unsigned MtbAddrWidth = 12;
+  localparam int unsigned MtbDataWidth = 65;
+  localparam int unsigned MtbErrWidth = 2;
+  localparam int unsigned MtbErrOwnedAccess = 0;
+  localparam int unsigned MtbErrReadCheck = 1;
+  localparam int unsigned MtbDrainCycles = 32;
+  localparam int unsigned MtbResponseLimit = 32;
+  localparam int unsigned MtbAckFallLimit = 32;
+  localparam int unsigned MtbRoundTripMax = 16;
+  localparam logic [MemIdWidth-1:0] MemIdWrapperBase = 6'h30;
+
+  typedef logic [MtbIdWidth-1:0] mtb_id_t;
+  typedef logic [MtbAddrWidth-1:0] mtb_addr_t;
+  typedef logic [MtbDataWidth-1:0] mtb_data_t;
+  typedef logic [MtbErrWidth-1:0] mtb_err_t;
+
+  typedef enum logic [1:0] {
+    MtbRead       = 2'd0,
+    MtbWrite      = 2'd1,
+    MtbDescriptor = 2'd2,
+    MtbRelease    = 2'd3
+  } mtb_op_e;
+
+  // descriptor answer: log2 words, width, log2 words per row, number and a marker bit
+  localparam int unsigned DescWordsLsb = 0;
+  localparam int unsigned DescWidthLsb = 4;
+  localparam int unsigned DescRowLsb = 11;
+  localparam int unsigned DescNumberLsb = 15;
+  localparam int unsigned DescMarkerBit = 18;
+  localparam int unsigned WrapLog2Width = 4;
+  localparam int unsigned WrapWidthWidth = 7;
+
+  function automatic mtb_data_t wrap_descriptor(logic [WrapLog2Width-1:0] words_log2,
+                                                logic [WrapWidthWidth-1:0] width,
+                                                logic [WrapLog2Width-1:0] row_log2,
+                                                mtb_id_t number);
+    mtb_data_t value;
+    value = '0;
+    value[DescWordsLsb+:WrapLog2Width] = words_log2;
+    value[DescWidthLsb+:WrapWidthWidth] = width;
+    value[DescRowLsb+:WrapLog2Width] = row_log2;
+    value[DescNumberLsb+:MtbIdWidth] = number;
+    value[DescMarkerBit] = 1'b1;
+    return value;
+  endfunction
+
+  // wrapper protocol error reasons, carried in the syndrome field of the report
+  localparam check_t WrapErrTimeout = 7'd1;
+  localparam check_t WrapErrStray = 7'd2;
+  localparam check_t WrapErrDescriptor = 7'd3;
+  localparam check_t WrapErrAckEarly = 7'd4;
+  localparam check_t WrapErrAckLate = 7'd5;
+  localparam check_t WrapErrOwnedAccess = 7'd6;
+
+  // wrapper test configuration, a global shadow value per wrapper
+  localparam int unsigned WrapDeadlineWidth = 16;
+  localparam int unsigned WrapGrantTimeoutWidth = 16;
+  localparam logic [WrapGrantTimeoutWidth-1:0] WrapGrantTimeoutReset = 16'd1024;
+
+  typedef enum logic [1:0] {
+    WrapOff         = 2'd0,
+    WrapMarch       = 2'd1,
+    WrapTransparent = 2'd2
+  } wrap_mode_e;
+
+  typedef struct packed {
+    wrap_mode_e                   mode;
+    logic                         skip_pause;
+    logic [WrapDeadlineWidth-1:0] deadline;
+  } wrap_cfg_t;
+
   // global configuration committed through the shadow registers
   localparam int unsigned ScrubIntervalWidth = 24;
   localparam int unsigned CamEntries = 16;
@@ -399,6 +478,8 @@ package pcs_pkg;
     logic gate_retired;
     logic [PaceWidth-1:0] pace;
     logic [PowerTimeoutWidth-1:0] power_timeout;
+    wrap_cfg_t [MaxWrappers-1:0] wrap;
+    logic [WrapGrantTimeoutWidth-1:0] wrap_grant_timeout;
   } global_cfg_t;
   localparam int unsigned SlotSeqWidth = 16;
 

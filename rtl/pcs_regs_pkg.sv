@@ -120,6 +120,8 @@ package pcs_regs_pkg;
     value.gate_retired = 1'b1;
     value.pace = '0;
     value.power_timeout = PowerTimeoutReset;
+    value.wrap = '0;
+    value.wrap_grant_timeout = WrapGrantTimeoutReset;
     return value;
   endfunction
 
