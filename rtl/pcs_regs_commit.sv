@@ -156,5 +156,7 @@ module pcs_regs_commit
   assign cfg.gate_retired = global_active_q.gate_retired;
   assign cfg.pace = global_active_q.pace;
   assign cfg.power_timeout = global_active_q.power_timeout;
+  assign cfg.wrap = global_active_q.wrap;
+  assign cfg.wrap_grant_timeout = global_active_q.wrap_grant_timeout;
 
 endmodule

@@ -4,29 +4,31 @@ interface pcs_cfg_if #(
   import pcs_pkg::*;
 
   // per-channel configuration that the next boundary applies, registered
-  logic      [       NumChannels-1:0] next_enable;
-  hist_len_e [       NumChannels-1:0] next_length;
+  logic      [          NumChannels-1:0] next_enable;
+  hist_len_e [          NumChannels-1:0] next_length;
   // bin map of the next slot, from the map register without a commit
-  bin_map_t  [       NumChannels-1:0] next_map;
+  bin_map_t  [          NumChannels-1:0] next_map;
 
   // boundaries seen by the bank map
-  logic      [       NumChannels-1:0] boundary;
+  logic      [          NumChannels-1:0] boundary;
 
   // global configuration in force
-  logic                               rotation_enable;
-  logic                               tte_enable;
-  logic                               scrub_enable;
-  element_t  [       MaxElements-1:0] march_program;
-  logic      [ ElementIndexWidth-1:0] march_last;
-  logic      [    NumBackgrounds-1:0] march_backgrounds;
-  element_t  [       MaxElements-1:0] tte_program;
-  logic      [ ElementIndexWidth-1:0] tte_last;
-  logic      [    NumBackgrounds-1:0] tte_backgrounds;
-  logic      [ScrubIntervalWidth-1:0] scrub_interval;
-  logic                               gate_spares;
-  logic                               gate_retired;
-  logic      [         PaceWidth-1:0] pace;
-  logic      [ PowerTimeoutWidth-1:0] power_timeout;
+  logic                                  rotation_enable;
+  logic                                  tte_enable;
+  logic                                  scrub_enable;
+  element_t  [          MaxElements-1:0] march_program;
+  logic      [    ElementIndexWidth-1:0] march_last;
+  logic      [       NumBackgrounds-1:0] march_backgrounds;
+  element_t  [          MaxElements-1:0] tte_program;
+  logic      [    ElementIndexWidth-1:0] tte_last;
+  logic      [       NumBackgrounds-1:0] tte_backgrounds;
+  logic      [   ScrubIntervalWidth-1:0] scrub_interval;
+  logic                                  gate_spares;
+  logic                                  gate_retired;
+  logic      [            PaceWidth-1:0] pace;
+  logic      [    PowerTimeoutWidth-1:0] power_timeout;
+  wrap_cfg_t [          MaxWrappers-1:0] wrap;
+  logic      [WrapGrantTimeoutWidth-1:0] wrap_grant_timeout;
 
   modport regs(
       output next_enable,
@@ -46,7 +48,9 @@ interface pcs_cfg_if #(
       output gate_spares,
       output gate_retired,
       output pace,
-      output power_timeout
+      output power_timeout,
+      output wrap,
+      output wrap_grant_timeout
   );
 
   modport map(
@@ -61,6 +65,17 @@ interface pcs_cfg_if #(
   );
 
   modport power(input power_timeout);
+
+  modport wrap_test(
+      input march_program,
+      input march_last,
+      input march_backgrounds,
+      input tte_program,
+      input tte_last,
+      input tte_backgrounds,
+      input wrap,
+      input wrap_grant_timeout
+  );
 
   modport engine(
       input rotation_enable,
