@@ -420,10 +420,9 @@ package pcs_pkg;
   localparam int unsigned WrapLog2Width = 4;
   localparam int unsigned WrapWidthWidth = 7;
 
-  function automatic mtb_data_t wrap_descriptor(logic [WrapLog2Width-1:0] words_log2,
-                                                logic [WrapWidthWidth-1:0] width,
-                                                logic [WrapLog2Width-1:0] row_log2,
-                                                mtb_id_t number);
+  function automatic mtb_data_t wrap_descriptor(
+      logic [WrapLog2Width-1:0] words_log2, logic [WrapWidthWidth-1:0] width,
+      logic [WrapLog2Width-1:0] row_log2, mtb_id_t number);
     mtb_data_t value;
     value = '0;
     value[DescWordsLsb+:WrapLog2Width] = words_log2;
@@ -433,6 +432,13 @@ package pcs_pkg;
     value[DescMarkerBit] = 1'b1;
     return value;
   endfunction
+
+  // geometry of the wrapper under test, as the engines take it at run time
+  typedef struct packed {
+    logic [WrapLog2Width-1:0]  words_log2;
+    logic [WrapWidthWidth-1:0] width;
+    logic [WrapLog2Width-1:0]  row_log2;
+  } mtb_geometry_t;
 
   // wrapper protocol error reasons, carried in the syndrome field of the report
   localparam check_t WrapErrTimeout = 7'd1;

@@ -66,16 +66,7 @@ interface pcs_cfg_if #(
 
   modport power(input power_timeout);
 
-  modport wrap_test(
-      input march_program,
-      input march_last,
-      input march_backgrounds,
-      input tte_program,
-      input tte_last,
-      input tte_backgrounds,
-      input wrap,
-      input wrap_grant_timeout
-  );
+  modport wrap_test(input wrap, input wrap_grant_timeout);
 
   modport engine(
       input rotation_enable,
