@@ -110,6 +110,7 @@ module pcs_mbist #(
   pcs_cam_if cam_bus ();
   pcs_inject_if inject_bus ();
   pcs_log_if log_bus ();
+  pcs_wrap_if wrap_bus ();
   pcs_ref_if readout_ref_bus ();
   pcs_ref_if apb_ref_bus ();
   pcs_ref_if scrub_ref_bus ();
@@ -317,7 +318,11 @@ module pcs_mbist #(
         .cfg   (cfg_bus),
         .test  (test_bus[engine]),
         .bank  (march_bank_bus[engine]),
-        .err   (err_bus[SourceMarch+engine])
+        .err   (err_bus[SourceMarch+engine]),
+        .geometry_i('0),
+        .skip_pause_i(1'b0),
+        .mem_i('0),
+        .abort_i(1'b0)
     );
   end
 
@@ -397,6 +402,7 @@ module pcs_mbist #(
       .rowmap         (rowmap_bus),
       .stat           (stat_bus),
       .power          (power_bus),
+      .wrap           (wrap_bus),
       .ref_port       (apb_ref_bus)
   );
 

@@ -3,7 +3,8 @@ module pcs_regs
   import pcs_regs_pkg::*;
 #(
     parameter int unsigned NumChannels = 16,
-    parameter int unsigned NumBanks = 2 * NumChannels + NumSpares
+    parameter int unsigned NumBanks = 2 * NumChannels + NumSpares,
+    parameter int unsigned NumWrappers = 4
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -46,6 +47,7 @@ module pcs_regs
     pcs_power_if.view power,
     pcs_rowmap_if.view rowmap,
     pcs_stat_if.view stat[NumChannels],
+    pcs_wrap_if.regs wrap,
     pcs_ref_if.client ref_port
 );
 
@@ -145,6 +147,13 @@ module pcs_regs
   logic [ChannelIndexWidth-1:0] channel_index;
   logic [ElementIndexWidth-1:0] element_index;
   logic [ErrClassWidth-1:0] class_index;
+  mtb_id_t wrap_index;
+  logic [2:0] wrap_register;
+  logic wrap_write;
+
+  if (NumWrappers > MaxWrappers) begin : g_wrappers_check
+    $error("NumWrappers exceeds MaxWrappers");
+  end
 
   assign access_done = psel_i && penable_i && pready_q;
   assign index_capture = apb_state_q == ApbIdle && psel_i;
@@ -152,6 +161,11 @@ module pcs_regs
   assign channel_index = ChannelIndexWidth'(word_index[3:0]);
   assign element_index = word_index[ElementIndexWidth-1:0];
   assign class_index = word_index[ErrClassWidth-1:0];
+
+  // a wrapper block write reaches only wrappers of the build
+  assign wrap_index = word_index[5:3];
+  assign wrap_register = word_index[2:0];
+  assign wrap_write = word_index[9:6] == 4'(AddrWrap >> 6) && 32'(wrap_index) < NumWrappers;
 
   always_comb begin
     for (int lane = 0; lane < 4; lane++) begin
@@ -215,7 +229,8 @@ module pcs_regs
   // read view
   pcs_regs_view #(
       .NumChannels(NumChannels),
-      .NumBanks(NumBanks)
+      .NumBanks(NumBanks),
+      .NumWrappers(NumWrappers)
   ) u_view (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
@@ -271,7 +286,8 @@ module pcs_regs
       .role            (role),
       .power           (power),
       .rowmap          (rowmap),
-      .stat            (stat)
+      .stat            (stat),
+      .wrap            (wrap)
   );
 
   // apb response
@@ -463,6 +479,16 @@ module pcs_regs
         end
         if (word_index == WordIndexWidth'(AddrPwrTimeout)) begin
           shadow_q.power_timeout <= merged_q[PowerTimeoutWidth-1:0];
+        end
+        if (word_index == WordIndexWidth'(AddrWrapGrantTimeout)) begin
+          shadow_q.wrap_grant_timeout <= grant_timeout(merged_q[WrapGrantTimeoutWidth-1:0]);
+        end
+        if (wrap_write && wrap_register == 3'(WrapRegMode)) begin
+          shadow_q.wrap[wrap_index].mode <= wrap_mode_e'(merged_q[1:0]);
+          shadow_q.wrap[wrap_index].skip_pause <= merged_q[2];
+        end
+        if (wrap_write && wrap_register == 3'(WrapRegDeadline)) begin
+          shadow_q.wrap[wrap_index].deadline <= merged_q[WrapDeadlineWidth-1:0];
         end
         if (word_index >= WordIndexWidth'(AddrChCfg)
             && word_index < WordIndexWidth'(AddrChCfg + NumChannels)) begin

@@ -73,6 +73,25 @@ package pcs_regs_pkg;
   localparam int unsigned AddrRowMap = 544;
   localparam int unsigned AddrChBinMap = 576;
   localparam int unsigned AddrChActiveMap = 592;
+  localparam int unsigned AddrWrapGrantTimeout = 636;
+  localparam int unsigned AddrWrapInfo = 637;
+  localparam int unsigned AddrWrap = 640;
+
+  // words of one wrapper's block, eight words a wrapper
+  localparam int unsigned WrapBlockWords = 8;
+  localparam int unsigned WrapRegMode = 0;
+  localparam int unsigned WrapRegDeadline = 1;
+  localparam int unsigned WrapRegStatus = 2;
+  localparam int unsigned WrapRegDone = 3;
+  localparam int unsigned WrapRegFails = 4;
+  localparam int unsigned WrapRegLastFail = 5;
+  localparam int unsigned WrapRegErrors = 6;
+  localparam int unsigned WrapRegActive = 7;
+
+  // defined bits of the wrapper status words
+  localparam logic [31:0] WrapStatusMask = 32'h000f_ff3f;
+  localparam logic [31:0] WrapLastFailMask = 32'h8000_0fff;
+  localparam logic [31:0] WrapActiveMask = 32'hffff_0007;
 
   // bin map register layout: [1:0] coarse, [4] zoom, [9:8] fine, [30:16] window
   localparam int unsigned MapCoarseLsb = 0;
@@ -99,6 +118,17 @@ package pcs_regs_pkg;
     map.window = word[MapWindowLsb+:TimeWidth];
     map.window = map_window(map);
     return map;
+  endfunction
+
+  // wrapper mode register: [1:0] mode, [2] skip_pause
+  function automatic logic [31:0] wrap_mode_word(wrap_mode_e mode, logic skip_pause);
+    return {29'b0, skip_pause, mode};
+  endfunction
+
+  // a grant timeout written as zero is stored as its reset value
+  function automatic logic [WrapGrantTimeoutWidth-1:0] grant_timeout(
+      logic [WrapGrantTimeoutWidth-1:0] written);
+    return (written == '0) ? WrapGrantTimeoutReset : written;
   endfunction
 
   // global shadow and active values after reset

@@ -3,7 +3,8 @@ module pcs_regs_view
   import pcs_regs_pkg::*;
 #(
     parameter int unsigned NumChannels = 16,
-    parameter int unsigned NumBanks = 2 * NumChannels + NumSpares
+    parameter int unsigned NumBanks = 2 * NumChannels + NumSpares,
+    parameter int unsigned NumWrappers = 4
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -81,7 +82,8 @@ module pcs_regs_view
     pcs_role_if.view   role,
     pcs_power_if.view  power,
     pcs_rowmap_if.view rowmap,
-    pcs_stat_if.view   stat  [NumChannels]
+    pcs_stat_if.view   stat  [NumChannels],
+    pcs_wrap_if.regs   wrap
 );
 
   localparam int unsigned ChannelIndexWidth = (NumChannels > 1) ? $clog2(NumChannels) : 1;
@@ -169,10 +171,12 @@ module pcs_regs_view
     RegionCam,
     RegionCamStatus,
     RegionRowMap,
-    RegionBinMap
+    RegionBinMap,
+    RegionWrapGlobal,
+    RegionWrap
   } region_e;
 
-  localparam int unsigned NumRegions = int'(RegionBinMap) + 1;
+  localparam int unsigned NumRegions = int'(RegionWrap) + 1;
 
   logic [NumRegions-1:0] region_hit_q;
   logic [31:0] global_value;
@@ -217,6 +221,8 @@ module pcs_regs_view
     if (index == WordIndexWidth'(AddrCamStatus)) found = RegionCamStatus;
     if (index[9:5] == 5'(AddrRowMap >> 5)) found = RegionRowMap;
     if (index[9:5] == 5'(AddrChBinMap >> 5)) found = RegionBinMap;
+    if (index[9:2] == 8'(AddrWrapGrantTimeout >> 2)) found = RegionWrapGlobal;
+    if (index[9:6] == 4'(AddrWrap >> 6)) found = RegionWrap;
     return found;
   endfunction
 
@@ -436,6 +442,63 @@ module pcs_regs_view
     endcase
   end
 
+  // wrapper registers, zero for wrappers beyond the build
+  logic [MaxWrappers-1:0][WrapBlockWords-1:0][31:0] wrap_table;
+  logic [31:0] wrap_value;
+  logic wrap_read_only;
+  logic [31:0] wrap_global_value;
+  logic wrap_global_mapped;
+  logic wrap_global_read_only;
+
+  for (genvar number = 0; number < MaxWrappers; number++) begin : g_wrap
+    if (number < NumWrappers) begin : g_present
+      assign wrap_table[number][WrapRegMode] = wrap_mode_word(
+          shadow_i.wrap[number].mode, shadow_i.wrap[number].skip_pause
+      );
+      assign wrap_table[number][WrapRegDeadline] = 32'(shadow_i.wrap[number].deadline);
+      assign wrap_table[number][WrapRegStatus] = wrap.status[number] & WrapStatusMask;
+      assign wrap_table[number][WrapRegDone] = wrap.done[number];
+      assign wrap_table[number][WrapRegFails] = wrap.fails[number];
+      assign wrap_table[number][WrapRegLastFail] = wrap.last_fail[number] & WrapLastFailMask;
+      assign wrap_table[number][WrapRegErrors] = wrap.errors[number];
+      assign wrap_table[number][WrapRegActive] = wrap.active[number] & WrapActiveMask;
+    end else begin : g_absent
+      logic unused_status;
+      assign unused_status = ^{
+        wrap.status[number],
+        wrap.done[number],
+        wrap.fails[number],
+        wrap.last_fail[number],
+        wrap.errors[number],
+        wrap.active[number]
+      };
+      assign wrap_table[number] = '0;
+    end
+  end
+
+  // the words of absent wrappers are neither read-only nor refused, and take no write
+  assign wrap_value = wrap_table[read_index_q[5:3]][read_index_q[2:0]];
+  assign wrap_read_only = 32'(read_index_q[5:3]) < NumWrappers &&
+      read_index_q[2:0] >= 3'(WrapRegStatus);
+
+  always_comb begin
+    wrap_global_mapped = 1'b1;
+    wrap_global_read_only = 1'b1;
+    wrap_global_value = '0;
+    case (read_index_q[1:0])
+      2'(AddrWrapGrantTimeout - AddrWrapGrantTimeout): begin
+        wrap_global_value = 32'(shadow_i.wrap_grant_timeout);
+        wrap_global_read_only = 1'b0;
+      end
+      2'(AddrWrapInfo - AddrWrapGrantTimeout): begin
+        wrap_global_value = {
+          19'b0, wrap.owned, wrap.owned ? wrap.owned_id : '0, wrap.busy, 4'b0, 4'(NumWrappers)
+        };
+      end
+      default: wrap_global_mapped = 1'b0;
+    endcase
+  end
+
   // region select, an or of the regions, of which exactly one is hit
   logic [31:0] chcfg_value;
   logic [31:0] cam_value;
@@ -525,6 +588,14 @@ module pcs_regs_view
     region_mapped[RegionBinMap] = 32'(read_index_q[3:0]) < NumChannels;
     region_read_only[RegionBinMap] = map_active;
     region_value[RegionBinMap] = map_value;
+
+    region_mapped[RegionWrapGlobal] = wrap_global_mapped;
+    region_read_only[RegionWrapGlobal] = wrap_global_read_only;
+    region_value[RegionWrapGlobal] = wrap_global_value;
+
+    region_mapped[RegionWrap] = 1'b1;
+    region_read_only[RegionWrap] = wrap_read_only;
+    region_value[RegionWrap] = wrap_value;
 
     mapped = |(region_hit_q & region_mapped);
     read_only = |(region_hit_q & region_read_only);

@@ -11,6 +11,7 @@ rtl/if/pcs_power_if.sv
 rtl/if/pcs_rowmap_if.sv
 rtl/if/pcs_stat_if.sv
 rtl/if/pcs_ref_if.sv
+rtl/if/pcs_wrap_if.sv
 rtl/if/pcs_err_if.sv
 rtl/pcs_regs_pkg.sv
 rtl/pcs_regs_commit.sv

@@ -75,6 +75,7 @@ module tb_regs_boot #(
   pcs_power_if #(.NumBanks(NumBanks)) power_bus ();
   pcs_rowmap_if #(.NumBanks(NumBanks)) rowmap_bus ();
   pcs_stat_if stat_bus[NumChannels] ();
+  pcs_wrap_if wrap_bus ();
   pcs_ref_if ref_bus ();
   pcs_err_if report_bus[2] ();
 
@@ -121,6 +122,7 @@ module tb_regs_boot #(
       .power          (power_bus),
       .rowmap         (rowmap_bus),
       .stat           (stat_bus),
+      .wrap           (wrap_bus),
       .ref_port       (ref_bus)
   );
 
@@ -211,6 +213,15 @@ module tb_regs_boot #(
     assign stat_bus[channel].rejected = '0;
     assign stat_bus[channel].poison_hits = '0;
   end
+  assign wrap_bus.status = '0;
+  assign wrap_bus.done = '0;
+  assign wrap_bus.fails = '0;
+  assign wrap_bus.last_fail = '0;
+  assign wrap_bus.errors = '0;
+  assign wrap_bus.active = '0;
+  assign wrap_bus.busy = 1'b0;
+  assign wrap_bus.owned = 1'b0;
+  assign wrap_bus.owned_id = '0;
   assign inject_bus.bank_wr_fired = 1'b0;
   assign inject_bus.bank_rd_fired = 1'b0;
   assign inject_bus.ref_wr_fired  = 1'b0;
@@ -445,7 +456,7 @@ module tb_regs_boot #(
       end
     end
     check_boot_registers("after refused writes");
-    read_expect(RegAlarmEnable, 32'h1ff, "ALARM_ENABLE after refused writes");
+    read_expect(RegAlarmEnable, 32'h7ff, "ALARM_ENABLE after refused writes");
     read_expect(RegErrThresh + 12'(4 * ClassFuse), 32'h0, "ERR_THRESH[11] after refused writes");
   endtask
 
@@ -478,7 +489,7 @@ module tb_regs_boot #(
 
     // reset values
     check_boot_registers("reset");
-    read_expect(RegAlarmEnable, 32'h1ff, "ALARM_ENABLE reset, nine alarm bits");
+    read_expect(RegAlarmEnable, 32'h7ff, "ALARM_ENABLE reset, eleven alarm bits");
     read_expect(RegAlarmStatus, 32'h0, "ALARM_STATUS reset");
     read_expect(RegErrCount + 12'(4 * ClassFuse), 32'h0, "ERR_COUNT[11] reset");
     read_expect(RegErrThresh + 12'(4 * ClassFuse), 32'h0, "ERR_THRESH[11] reset");
@@ -547,10 +558,10 @@ module tb_regs_boot #(
     read_expect(RegFifoHead, {1'b1, 7'(FuseErrCheck), 14'd11, 6'd5, 4'(ClassFuse)},
                 "FIFO_HEAD of the fuse report");
     write_ok(RegAlarmEnable, 32'hffff_ff7f);
-    read_expect(RegAlarmEnable, 32'h17f, "ALARM_ENABLE with bit 7 clear");
+    read_expect(RegAlarmEnable, 32'h77f, "ALARM_ENABLE with bit 7 clear");
     expect_fault(CodeOk, "fuse alarm masked");
     hold_fault(CodeOk, 20, "fuse alarm masked");
-    write_ok(RegAlarmEnable, 32'h1ff);
+    write_ok(RegAlarmEnable, 32'h7ff);
     expect_fault(CodeFault, "fuse alarm enabled again");
     write_ok(RegAlarmStatus, 32'hffff_ff7f);
     read_expect(RegAlarmStatus, 32'h1 << BitFuse, "ALARM_STATUS after W1C of the other bits");
@@ -563,15 +574,15 @@ module tb_regs_boot #(
     write_ok(RegFifoPop, 32'h1);
 
     // a masked fuse alarm sets its status bit but not the alarm interrupt
-    write_ok(RegAlarmEnable, 32'h17f);
+    write_ok(RegAlarmEnable, 32'h77f);
     report(ErrFuse, 2, 4, FuseErrTimeout);
     repeat (8) @(negedge clk);
     read_expect(RegAlarmStatus, 32'h1 << BitFuse, "ALARM_STATUS of a masked fuse report");
     read_expect(RegIrqStatus, 32'h0, "IRQ_STATUS alarm bit of a masked fuse report", 32'h1);
     hold_fault(CodeOk, 4, "masked fuse report");
-    write_ok(RegAlarmEnable, 32'h1ff);
+    write_ok(RegAlarmEnable, 32'h7ff);
     expect_fault(CodeFault, "enabling a set fuse alarm");
-    write_ok(RegAlarmStatus, 32'h1ff);
+    write_ok(RegAlarmStatus, 32'h7ff);
     expect_fault(CodeOk, "all alarms cleared");
     write_ok(RegIrqStatus, 32'h1f);
     write_ok(RegFifoPop, 32'h1);
@@ -586,11 +597,11 @@ module tb_regs_boot #(
                 "ALARM_STATUS with FAULT_FORCE and a fuse report");
     write_ok(RegAlarmStatus, 32'h80);
     read_expect(RegAlarmStatus, 32'h1 << BitForced, "ALARM_STATUS after W1C of the fuse bit");
-    write_ok(RegAlarmEnable, 32'h1bf);
+    write_ok(RegAlarmEnable, 32'h7bf);
     hold_fault(CodeOk, 20, "forced alarm masked, fuse bit clear");
     write_ok(RegFaultForce, 32'h0);
     write_ok(RegAlarmStatus, 32'h40);
-    write_ok(RegAlarmEnable, 32'h1ff);
+    write_ok(RegAlarmEnable, 32'h7ff);
     read_expect(RegAlarmStatus, 32'h0, "ALARM_STATUS after both clears");
     hold_fault(CodeOk, 20, "no alarm");
     write_ok(RegIrqStatus, 32'h1f);
@@ -619,7 +630,7 @@ module tb_regs_boot #(
     write_ok(RegCountClear, 32'h1 << ClassFuse, 4'h2);
     read_expect(RegErrCount + 12'(4 * ClassFuse), 32'h0, "ERR_COUNT[11] after its COUNT_CLEAR");
     write_ok(RegErrThresh + 12'(4 * ClassFuse), 32'h0);
-    write_ok(RegAlarmStatus, 32'h1ff);
+    write_ok(RegAlarmStatus, 32'h7ff);
     write_ok(RegIrqStatus, 32'h1f);
 
     // reset brings the fuse alarm enable back
@@ -628,7 +639,7 @@ module tb_regs_boot #(
     rst_n = 1'b0;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
-    read_expect(RegAlarmEnable, 32'h1ff, "ALARM_ENABLE after a second reset");
+    read_expect(RegAlarmEnable, 32'h7ff, "ALARM_ENABLE after a second reset");
 
     $display("%s: %0d banks, %0d row-map words, %0d rounds of boot values, %0d errors", name,
              NumBanks, RowMapWords, Rounds, errors);

@@ -29,6 +29,7 @@ module tb_regs_inject;
   pcs_power_if #(.NumBanks(NumBanks)) power_bus ();
   pcs_rowmap_if #(.NumBanks(NumBanks)) rowmap_bus ();
   pcs_stat_if stat_bus[NumChannels] ();
+  pcs_wrap_if wrap_bus ();
   pcs_ref_if ref_bus ();
 
   always #5 clk = ~clk;
@@ -74,6 +75,7 @@ module tb_regs_inject;
       .power          (power_bus),
       .rowmap         (rowmap_bus),
       .stat           (stat_bus),
+      .wrap           (wrap_bus),
       .ref_port       (ref_bus)
   );
 
@@ -145,6 +147,15 @@ module tb_regs_inject;
   // fired pulses driven by the test at chosen cycles
   logic bank_wr_fired;
   logic ref_rd_fired;
+  assign wrap_bus.status = '0;
+  assign wrap_bus.done = '0;
+  assign wrap_bus.fails = '0;
+  assign wrap_bus.last_fail = '0;
+  assign wrap_bus.errors = '0;
+  assign wrap_bus.active = '0;
+  assign wrap_bus.busy = 1'b0;
+  assign wrap_bus.owned = 1'b0;
+  assign wrap_bus.owned_id = '0;
   assign inject_bus.bank_wr_fired = bank_wr_fired;
   assign inject_bus.bank_rd_fired = 1'b0;
   assign inject_bus.ref_wr_fired  = 1'b0;

@@ -37,7 +37,7 @@ module tb_regs_power #(
   localparam logic [11:0] RegErrThresh = 12'h680;
   localparam logic [31:0] PwrCtrlReset = 32'h2;
   localparam logic [31:0] PwrTimeoutReset = 32'h400;
-  localparam logic [31:0] AlarmEnableReset = 32'h1ff;
+  localparam logic [31:0] AlarmEnableReset = 32'h7ff;
   localparam int unsigned ClassPower = 12;
   localparam int unsigned BitPower = 8;
   localparam logic [1:0] CodeOk = 2'b01;
@@ -70,6 +70,7 @@ module tb_regs_power #(
   pcs_power_if #(.NumBanks(NumBanks)) power_bus ();
   pcs_rowmap_if #(.NumBanks(NumBanks)) rowmap_bus ();
   pcs_stat_if stat_bus[NumChannels] ();
+  pcs_wrap_if wrap_bus ();
   pcs_ref_if ref_bus ();
   pcs_err_if report_bus[1] ();
 
@@ -140,6 +141,7 @@ module tb_regs_power #(
       .power          (power_bus),
       .rowmap         (rowmap_bus),
       .stat           (stat_bus),
+      .wrap           (wrap_bus),
       .ref_port       (ref_bus)
   );
 
@@ -220,6 +222,15 @@ module tb_regs_power #(
     assign stat_bus[channel].rejected = '0;
     assign stat_bus[channel].poison_hits = '0;
   end
+  assign wrap_bus.status = '0;
+  assign wrap_bus.done = '0;
+  assign wrap_bus.fails = '0;
+  assign wrap_bus.last_fail = '0;
+  assign wrap_bus.errors = '0;
+  assign wrap_bus.active = '0;
+  assign wrap_bus.busy = 1'b0;
+  assign wrap_bus.owned = 1'b0;
+  assign wrap_bus.owned_id = '0;
   assign inject_bus.bank_wr_fired = 1'b0;
   assign inject_bus.bank_rd_fired = 1'b0;
   assign inject_bus.ref_wr_fired = 1'b0;
@@ -595,8 +606,8 @@ module tb_regs_power #(
     expect_fault(CodeOk, "power alarm cleared");
 
     // masked: the status bit is set, fault_o stays clear until the bit is enabled
-    write_ok(RegAlarmEnable, 32'h0ff);
-    read_expect(RegAlarmEnable, 32'h0ff, "ALARM_ENABLE with bit 8 clear");
+    write_ok(RegAlarmEnable, 32'h6ff);
+    read_expect(RegAlarmEnable, 32'h6ff, "ALARM_ENABLE with bit 8 clear");
     @(negedge clk);
     power_alarm = 1'b1;
     @(negedge clk);
@@ -638,7 +649,7 @@ module tb_regs_power #(
     read_expect(RegFifoHead, {1'b1, 7'(PowerErrRiseOn), 14'd0, 6'd3, 4'(ClassPower)},
                 "FIFO_HEAD of the second power report");
     write_ok(RegFifoPop, 32'h1);
-    write_ok(RegAlarmStatus, 32'h1ff);
+    write_ok(RegAlarmStatus, 32'h7ff);
     write_ok(RegIrqStatus, 32'h1f);
     expect_fault(CodeOk, "after the power reports");
   endtask
