@@ -1,7 +1,7 @@
 module pcs_bank_router_formal
   import pcs_pkg::*;
 #(
-    localparam int unsigned NumChannels = 1,
+    localparam int unsigned NumChannels = 2,
     localparam int unsigned NumBanks = 2 * NumChannels + NumSpares,
     localparam int unsigned NumEngines = NumBanks - 2 * NumChannels,
     localparam int unsigned EngineIdWidth = (NumEngines > 1) ? $clog2(NumEngines) : 1
@@ -254,6 +254,80 @@ module pcs_bank_router_formal
     end
   end
 
+  // draining: the owner channel's accumulate engine of each bank, its requests to the bank, and
+  // the role table of the cycle before
+  localparam int unsigned SourceReadout = NumChannels;
+  localparam int unsigned NumSources = NumChannels + 1 + NumEngines;
+
+  typedef logic [NumSources-1:0] source_set_t;
+
+  source_set_t [NumBanks-1:0] owner_engine;
+  source_set_t [NumBanks-1:0] owner_rd_request;
+  source_set_t [NumBanks-1:0] owner_wr_request;
+  source_set_t [NumBanks-1:0] reached;
+  bank_role_e [NumBanks-1:0] role_q;
+  channel_id_t [NumBanks-1:0] owner_q;
+  logic [NumBanks-1:0] draining_q;
+  logic [NumBanks-1:0] draining_q2;
+  logic boot_active_q;
+
+  always_comb begin
+    for (int unsigned bank = 0; bank < NumBanks; bank++) begin
+      owner_engine[bank] = '0;
+      owner_rd_request[bank] = '0;
+      owner_wr_request[bank] = '0;
+      for (int unsigned channel = 0; channel < NumChannels; channel++) begin
+        owner_engine[bank][channel] = owner_i[bank] == channel_id_t'(channel);
+        owner_rd_request[bank][channel] = owner_engine[bank][channel] && accum_rd_en_i[channel]
+            && accum_rd_bank_i[channel] == bank_id_t'(bank);
+        owner_wr_request[bank][channel] = owner_engine[bank][channel] && accum_wr_en_i[channel]
+            && accum_wr_bank_i[channel] == bank_id_t'(bank);
+      end
+      reached[bank] = u_router.rd_hit[bank] | u_router.wr_hit[bank];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    role_q <= role_i;
+    owner_q <= owner_i;
+    draining_q <= rst_ni ? draining_i : '0;
+    draining_q2 <= rst_ni ? draining_q : '0;
+    boot_active_q <= rst_ni && boot_active_i;
+  end
+
+  // the bank map sets the flag on a readout bank at the boundary that ends its accumulate role,
+  // with its owner unchanged, and clears it before the bank changes owner; boot ends before the
+  // first slot
+  always_comb begin
+    if (rst_ni) begin
+      for (int unsigned bank = 0; bank < NumBanks; bank++) begin
+        if (draining_i[bank]) begin
+          assume (role_i[bank] == RoleReadout);
+          assume (!boot_active_i);
+          if (draining_q[bank]) begin
+            assume (owner_i[bank] == owner_q[bank]);
+          end else begin
+            assume (role_q[bank] == RoleAccum && owner_q[bank] == owner_i[bank] && !boot_active_q);
+          end
+        end
+      end
+    end
+  end
+
+  // while a bank drains no engine but its owner channel's accumulate engine reaches it, and that
+  // engine's reads and writes of it are all selected
+  always_comb begin
+    if (rst_ni) begin
+      for (int unsigned bank = 0; bank < NumBanks; bank++) begin
+        assert (!draining_i[bank] || (reached[bank] & ~owner_engine[bank]) == '0);
+        assert (!(u_router.init_done_q && !boot_active_i && draining_i[bank])
+            || (u_router.rd_hit[bank] & owner_engine[bank]) == owner_rd_request[bank]);
+        assert (!(u_router.init_done_q && !boot_active_i && draining_i[bank])
+            || (u_router.wr_hit[bank] & owner_engine[bank]) == owner_wr_request[bank]);
+      end
+    end
+  end
+
   // reachability: a dark bank in service read and written, a request dropped at the bank
   // because its bank went dark after the select, and a clear that leaves a bank out
   always_comb begin
@@ -263,6 +337,18 @@ module pcs_bank_router_formal
       cover (read_selected_q[NumBanks-1] && !u_router.port_rd_taken[NumBanks-1]);
       cover (u_router.g_bank[NumBanks-1].u_port.store_wr_en && role_i[NumBanks-1] == RoleTesting);
       cover (clear_skipped_q[1] && u_router.port_wr_taken[0]);
+      // a draining bank read and written by its engine in one cycle, while the readout engine,
+      // a march engine and the other channel's engine ask for it; the readout engine's first
+      // read once the drain has ended
+      cover (draining_i[0] && u_router.rd_hit[0][0] && u_router.wr_hit[0][0]);
+      cover (u_router.init_done_q && draining_i[1] && queued_i[1] && readout_rd_en_i
+          && readout_rd_bank_i == bank_id_t'(1) && readout_wr_en_i
+          && readout_wr_bank_i == bank_id_t'(1));
+      cover (draining_i[2] && owner_i[2] == channel_id_t'(1) && march_wr_en_i[1]
+          && march_wr_bank_i[1] == bank_id_t'(2) && u_router.wr_hit[2][1]);
+      cover (draining_i[3] && owner_i[3] == channel_id_t'(0) && accum_rd_en_i[1]
+          && accum_rd_bank_i[1] == bank_id_t'(3) && u_router.rd_hit[3][0]);
+      cover (draining_q2[0] && !draining_q[0] && u_router.rd_hit[0][SourceReadout]);
     end
   end
 
