@@ -24,6 +24,7 @@ rtl/if/pcs_rowmap_if.sv
 rtl/if/pcs_assign_if.sv
 rtl/if/pcs_power_if.sv
 rtl/if/pcs_wrap_if.sv
+rtl/pcs_mem_wrapper.sv
 rtl/pcs_regs_pkg.sv
 rtl/pcs_regs_commit.sv
 rtl/pcs_regs_view.sv

@@ -13,3 +13,4 @@ rtl/sva/pcs_ref_segment_checker.sv
 rtl/sva/pcs_tte_checker.sv
 rtl/sva/pcs_boot_checker.sv
 rtl/sva/pcs_power_checker.sv
+rtl/sva/pcs_mem_wrapper_checker.sv
