@@ -4,6 +4,7 @@ FORMAL_PROOFS := pcs_bank_map pcs_bank_map_cover pcs_accum pcs_accum_cover pcs_a
 FORMAL_PROOFS += pcs_ref_arbiter pcs_ref_arbiter_cover
 FORMAL_PROOFS += pcs_bank_router pcs_bank_router_cover
 FORMAL_PROOFS += pcs_power pcs_power_cover
+FORMAL_PROOFS += pcs_mem_wrapper pcs_mem_wrapper_cover
 FORMAL_BUILD := $(BUILD)/formal
 FORMAL_TIMEOUT ?= 280
 
