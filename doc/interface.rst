@@ -26,6 +26,12 @@ Parameters
    * - ``NumSpares``
      - 2
      - spare banks
+   * - ``NumWrappers``
+     - 4
+     - memory wrappers on the memory test bus, 0 to 8
+   * - ``WrapWordsLog2``, ``WrapWidth``, ``WrapRowLog2``
+     - four buffers
+     - geometry of each wrapper, see Memory wrappers
 
 Derived sizes:
 
@@ -193,6 +199,7 @@ Ports
      - power acknowledge, asynchronous, high while the bank is off or
        retained
 
+The memory test bus ports (``mtb_*``) are listed under Memory wrappers.
 All outputs are driven from flops.
 
 Reset and initialization
@@ -622,13 +629,15 @@ Configuration and commit
 
 The per-channel configuration (``CH_CFG``) and the global test configuration
 (``TEST_CTRL``, ``SCRUB_INTERVAL``, ``MARCH_CTRL``, ``TTE_CTRL``,
-``MARCH_ELEM``, ``TTE_ELEM``, ``PWR_CTRL``, ``PWR_PACE``, ``PWR_TIMEOUT``)
-are shadow registers. Writing them changes
+``MARCH_ELEM``, ``TTE_ELEM``, ``PWR_CTRL``, ``PWR_PACE``, ``PWR_TIMEOUT``,
+``WRAP_MODE``, ``WRAP_DEADLINE``, ``WRAP_GRANT_TIMEOUT``) are shadow
+registers. Writing them changes
 nothing in operation until a commit. Writing ``COMMIT`` with a channel mask
 marks those channels pending (``COMMIT_PENDING``). Each pending channel takes
 its ``CH_CFG`` at its own next boundary, and the global values are put in
 force at the next boundary of the lowest channel in the mask. Engines latch
-the global values only between bank tests, segments or scrub reads.
+the global values only between bank tests, segments or scrub reads, and the
+wrapper test controller at the start of each request to a wrapper.
 
 An APB write that completes in cycle c (``psel_i``, ``penable_i`` and
 ``pready_o`` high) is seen by every boundary whose slot start is in cycle
@@ -658,8 +667,9 @@ for command and clear registers they count as zero. Reads of write-only
 registers and of unused bits return zero. ``pslverr_o`` is raised, and the
 access has no effect, for:
 
-* an address that is not in the map below;
-* a write to a read-only register;
+* an address that is not in the map below or in the wrapper registers
+  (``0x9F0``, ``0x9F4`` and ``0xA00`` to ``0xAFF``, see Wrapper registers);
+* a write to a read-only register, except in the blocks of absent wrappers;
 * ``REF_CMD`` before the reference store clear has finished, with both or
   neither command bit set, or with ``REF_ADDR`` outside the reference store;
 * a ``CH_CFG`` write whose value after the byte strobes has length code 3;
@@ -671,6 +681,7 @@ SH a shadow register (RW, applied by a commit). Per-channel and per-bank
 registers exist only for channels and banks that exist in the build; the rest
 of their range is unmapped. ``ROW_MAP`` has one word for every two banks, so
 it has ``NumBanks / 2`` words. ``BOOT_RETIRED1`` exists in every build.
+All eight wrapper blocks are mapped in every build.
 
 .. list-table::
    :header-rows: 1
@@ -948,7 +959,7 @@ it has ``NumBanks / 2`` words. ``BOOT_RETIRED1`` exists in every build.
    * - 0x604
      - ``ALARM_ENABLE``
      - RW
-     - 0x1FF
+     - 0x7FF
      - alarm bits that drive ``fault_o``
    * - 0x608
      - ``IRQ_STATUS``
@@ -1906,6 +1917,763 @@ Outcomes that meet
      - every request falls at the first reset edge; a late acknowledge is
        followed by the boot power phase
 
+Memory wrappers
+---------------
+
+The peak detector's buffers sit outside the block. Each is placed inside a
+memory wrapper, ``pcs_mem_wrapper``, which is delivered with the block and
+runs on ``clk_i``. The wrapper holds a 1R1W array of ``Words`` words of
+``Width`` data bits and one check bit, passes its user's read and write
+ports to the array, and gives the block a test port on the memory test bus.
+Inside the block the wrapper test controller serves the wrappers one at a
+time with its own march and transparent test engines. The block parameters
+describe every wrapper that is connected, and the wrapper reports its own
+parameters in band, so a wrapper connected to the wrong port is refused
+before its array is touched.
+
+Wrapper parameters
+~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - parameter
+     - range
+     - meaning
+   * - ``Words``
+     - 64 to 4,096, a power of two
+     - words of the array
+   * - ``Width``
+     - 8 to 64
+     - data bits of a word
+   * - ``RowWords``
+     - a power of two, 1 to ``Words``
+     - words per row, for fast-row and fast-column addressing
+   * - ``Number``
+     - 0 to 7
+     - wrapper number, the index of its ports at the block
+
+The address width is ``log2(Words)``. A word address holds the row in its
+upper bits and the column in its low ``log2(RowWords)`` bits.
+
+Wrapper ports
+~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+     - meaning
+   * - ``clk_i``
+     - in
+     - 1
+     - clock, the block's ``clk_i``
+   * - ``rst_ni``
+     - in
+     - 1
+     - synchronous reset of the wrapper, active low, may differ from the
+       block's
+   * - ``rd_en_i``
+     - in
+     - 1
+     - user read
+   * - ``rd_addr_i``
+     - in
+     - ``log2(Words)``
+     - user read address
+   * - ``rd_data_o``
+     - out
+     - ``Width``
+     - read data, in the cycle after the read
+   * - ``rd_error_o``
+     - out
+     - 1
+     - read error flag, with the read data
+   * - ``wr_en_i``
+     - in
+     - 1
+     - user write
+   * - ``wr_addr_i``
+     - in
+     - ``log2(Words)``
+     - user write address
+   * - ``wr_data_i``
+     - in
+     - ``Width``
+     - user write data
+   * - ``test_req_o``
+     - out
+     - 1
+     - test request to the user
+   * - ``test_ack_i``
+     - in
+     - 1
+     - the user has stopped using the buffer
+   * - ``owned_o``
+     - out
+     - 1
+     - the array is on the test port
+   * - ``lost_o``
+     - out
+     - 1
+     - contents-lost status
+   * - ``lost_clear_i``
+     - in
+     - 1
+     - clears ``lost_o``, one-cycle pulse
+   * - ``mtb_valid_i``
+     - in
+     - 1
+     - test operation valid
+   * - ``mtb_id_i``
+     - in
+     - 3
+     - wrapper number of the operation
+   * - ``mtb_op_i``
+     - in
+     - 2
+     - 0 read, 1 write, 2 descriptor read, 3 release
+   * - ``mtb_addr_i``
+     - in
+     - 12
+     - word address of a read or write
+   * - ``mtb_wdata_i``
+     - in
+     - 65
+     - write data, data bits in ``[Width-1:0]``, check bit in ``[Width]``
+   * - ``mtb_keep_i``
+     - in
+     - 1
+     - with a release, the contents are as before the grant
+   * - ``mtb_own_i``
+     - in
+     - 1
+     - the block's request, ``mtb_own_o[Number]``
+   * - ``mtb_ack_o``
+     - out
+     - 1
+     - the wrapper is owned, to ``mtb_ack_i[Number]``
+   * - ``mtb_rvalid_o``
+     - out
+     - 1
+     - answer to a read or descriptor read, to ``mtb_rvalid_i[Number]``
+   * - ``mtb_rdata_o``
+     - out
+     - 65
+     - answer, to ``mtb_rdata_i[Number]``; zero while ``mtb_rvalid_o`` is low
+   * - ``mtb_err_o``
+     - out
+     - 2
+     - [0] user access while owned, [1] functional read check failed; each a
+       one-cycle pulse per event, to ``mtb_err_i[Number]``
+
+The wrapper registers every ``mtb_*`` input before use, and every ``mtb_*``
+output, ``test_req_o``, ``owned_o`` and ``lost_o`` is a flop output.
+``rd_data_o`` and ``rd_error_o`` come from the array's read port through the
+check logic.
+
+Functional reads and writes
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A user write in cycle t stores ``wr_data_i`` and a check bit, the parity of
+the data bits XOR the parity of the address bits, and is seen by a read
+issued in cycle t+1 or later. A user read in cycle t returns ``rd_data_o`` and
+``rd_error_o`` in cycle t+1, from the array through one multiplexer level and
+with no added cycle. Both outputs are undefined in a cycle that follows no
+read. ``rd_error_o`` is high when the stored check bit differs from the parity
+of the stored data XOR the parity of the read address, and the wrapper then
+also pulses ``mtb_err_o[1]`` for one cycle, no later than two cycles after the
+read. A user that wants correction keeps its own code inside ``Width``.
+
+A read and a write of the same word in one cycle return undefined read data,
+with ``rd_error_o`` low and no report, because the array does not define the
+result. A user read or write in a cycle in which ``owned_o`` is high is not
+performed: a read returns zero data with ``rd_error_o`` low, a write is
+dropped, and ``mtb_err_o[0]`` pulses once for that cycle. User accesses in
+every other cycle are performed, including those between ``test_req_o`` and
+the acknowledge. While ``rst_ni`` of the wrapper is low no access is
+performed, a read returns zero data with ``rd_error_o`` low, and nothing is
+reported.
+
+Ownership
+~~~~~~~~~
+
+The block asks for the array with ``mtb_own_o[n]``. The wrapper passes the
+request to its user as ``test_req_o``, and the user raises ``test_ack_i``
+once it has stopped using the buffer. The wrapper is owned while
+``test_req_o`` and ``test_ack_i`` are both high. ``owned_o`` and
+``mtb_ack_o`` rise in the cycle after the first cycle in which both are high,
+and from that cycle on the array is on the test port. The user must hold
+``test_ack_i`` high until ``test_req_o`` falls and drop it afterwards.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``test_req_o``
+     - ``test_ack_i``
+     - ``owned_o`` in the next cycle
+     - array
+   * - low
+     - low
+     - low
+     - user
+   * - high
+     - low
+     - low
+     - user (request pending)
+   * - high
+     - high
+     - high
+     - test port
+   * - low
+     - high
+     - low
+     - user (the user must drop the acknowledge)
+
+``test_req_o`` rises only when the wrapper has seen ``mtb_own_i`` low since
+its last release or its reset, and has seen ``test_ack_i`` low since
+``test_req_o`` last fell. It falls when the release takes effect, when
+``mtb_own_i`` falls, or when the user drops ``test_ack_i`` while owned. In
+each of these cycles ``owned_o`` and ``mtb_ack_o`` fall together, and the
+array is back on the user's ports in that cycle, so a user access in it is
+performed.
+
+Contents-lost status
+~~~~~~~~~~~~~~~~~~~~
+
+``lost_o`` tells the user that the array no longer holds what it wrote. It
+is set:
+
+* by the wrapper's reset, and while ``rst_ni`` is low;
+* by a release without keep;
+* when the array leaves the test port after a test write other than by a
+  release with keep, that is when ``mtb_own_i`` falls, the user drops
+  ``test_ack_i`` or the wrapper is reset while owned after a test write of
+  that grant.
+
+It rises in the same cycle in which ``owned_o`` falls, so a user read in the
+first cycle back already sees it. It stays high until the user pulses
+``lost_clear_i``. A clear in the cycle in which a cause sets it leaves it
+set. A read of a word that has not been written since ``lost_o`` rose may
+return any value and raise ``rd_error_o``, except after a march test, which
+leaves every word reading zero without error.
+
+Test operations at the wrapper
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+An operation sampled at the wrapper's inputs in cycle t is performed in
+cycle t+1, provided ``mtb_valid_i`` is high, ``mtb_id_i`` equals ``Number``
+and ``owned_o`` is high in cycle t+1. Any other operation is ignored. Address
+bits at and above ``log2(Words)`` are ignored.
+
+.. list-table::
+   :header-rows: 1
+
+   * - operation
+     - effect
+   * - read (0)
+     - reads the raw word, ``Width`` data bits and the check bit, into
+       ``mtb_rdata_o[Width:0]`` with ``mtb_rvalid_o`` in cycle t+3; the bits
+       above are zero
+   * - write (1)
+     - writes ``mtb_wdata_i[Width:0]`` exactly as sent, check bit included;
+       the bits above are ignored
+   * - descriptor read (2)
+     - answers in cycle t+3, in order with the reads, with the descriptor
+       word below
+   * - release (3)
+     - after every earlier operation, connects the array back to the user,
+       drops ``test_req_o``, ``owned_o`` and ``mtb_ack_o`` from cycle t+2,
+       and sets ``lost_o`` unless ``mtb_keep_i`` is high; later operations
+       are ignored until the next grant
+
+Descriptor word, all other bits zero:
+
+.. list-table::
+   :header-rows: 1
+
+   * - bits
+     - field
+   * - 3:0
+     - ``log2(Words)``, 6 to 12
+   * - 10:4
+     - ``Width``, 8 to 64
+   * - 14:11
+     - ``log2(RowWords)``, 0 to 12
+   * - 17:15
+     - ``Number``
+   * - 18
+     - 1, so that an all-zero bus never matches
+
+Memory test bus at the block
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Block parameters (wrapper n uses field n of each vector, and wrappers at and
+above ``NumWrappers`` are absent):
+
+.. list-table::
+   :header-rows: 1
+
+   * - parameter
+     - default
+     - meaning
+   * - ``NumWrappers``
+     - 4
+     - wrappers connected, 0 to 8
+   * - ``WrapWordsLog2``
+     - ``{4'd6, 4'd6, 4'd6, 4'd6, 4'd6, 4'd12, 4'd8, 4'd10}``
+     - 8 x 4 bits, ``log2(Words)`` of wrapper n in bits ``4n+3:4n``
+   * - ``WrapWidth``
+     - 64, 32, 16, 48 for wrappers 0 to 3, 8 above
+     - 8 x 7 bits, ``Width`` of wrapper n in bits ``7n+6:7n``
+   * - ``WrapRowLog2``
+     - 5, 4, 6, 3 for wrappers 0 to 3, 3 above
+     - 8 x 4 bits, ``log2(RowWords)`` of wrapper n in bits ``4n+3:4n``
+
+The defaults describe the four buffers of the testbench: 1,024 x 64,
+256 x 32, 4,096 x 16 and 64 x 48.
+
+Ports of ``pcs_mbist``, where W is ``NumWrappers``, or 1 when
+``NumWrappers`` is 0 (the outputs are then held low and the inputs ignored):
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+     - meaning
+   * - ``mtb_valid_o``
+     - out
+     - 1
+     - test operation valid, shared by every wrapper
+   * - ``mtb_id_o``
+     - out
+     - 3
+     - wrapper number
+   * - ``mtb_op_o``
+     - out
+     - 2
+     - 0 read, 1 write, 2 descriptor read, 3 release
+   * - ``mtb_addr_o``
+     - out
+     - 12
+     - word address
+   * - ``mtb_wdata_o``
+     - out
+     - 65
+     - write data, data bits and check bit, zero above the wrapper's width
+   * - ``mtb_keep_o``
+     - out
+     - 1
+     - keep bit of a release, zero with other operations
+   * - ``mtb_own_o``
+     - out
+     - W
+     - request, bit n for wrapper n
+   * - ``mtb_ack_i``
+     - in
+     - W
+     - acknowledge of wrapper n
+   * - ``mtb_rvalid_i``
+     - in
+     - W
+     - answer valid of wrapper n
+   * - ``mtb_rdata_i``
+     - in
+     - W x 65
+     - answer of wrapper n in bits ``65n+64:65n``
+   * - ``mtb_err_i``
+     - in
+     - W x 2
+     - error pulses of wrapper n in bits ``2n+1:2n``
+
+The block sends at most one operation per cycle. While ``mtb_valid_o`` is low
+the other request outputs are zero. At most one bit of ``mtb_own_o`` is high
+at a time.
+
+Bus timing
+~~~~~~~~~~
+
+Both ends register what they send and what they receive. Between them the
+integrator may place 0 to 4 pipeline stages (flops on ``clk_i``, with or
+without reset) on each signal group, and the groups need not have equal
+counts:
+
+.. list-table::
+   :header-rows: 1
+
+   * - group
+     - signals
+   * - request
+     - ``mtb_valid``, ``mtb_id``, ``mtb_op``, ``mtb_addr``, ``mtb_wdata``,
+       ``mtb_keep``, all with the same count
+   * - ownership of wrapper n
+     - ``mtb_own[n]``
+   * - acknowledge of wrapper n
+     - ``mtb_ack[n]``
+   * - answer of wrapper n
+     - ``mtb_rvalid[n]`` and ``mtb_rdata[n]``, with the same count
+   * - error of wrapper n
+     - ``mtb_err[n]``
+
+A read issued at ``mtb_valid_o`` in cycle t is answered at ``mtb_rvalid_i``
+in cycle t + 3 + (request stages) + (answer stages), at most t+11. Answers
+come in the order of the reads. The engines issue one operation per cycle
+without waiting on a read for any fixed round trip up to 16 cycles, counted
+inside the block, which covers the block's own output and input registers.
+No rule of the protocol depends on the stage counts: the descriptor and the
+release travel in band with the operations, and stale acknowledges and
+answers are discarded in the drain window.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - value
+   * - pipeline stages per signal group
+     - 0 to 4
+   * - read round trip inside the block, engine to engine
+     - at most 16 cycles
+   * - drain window after every fall of ``mtb_own_o[n]`` and after reset
+     - 32 cycles
+   * - response limit, read or descriptor issue to its answer
+     - 32 cycles
+   * - acknowledge fall limit, release issue to the fall seen
+     - 32 cycles
+   * - grant timeout, rise of ``mtb_own_o[n]`` to the acknowledge seen
+     - ``WRAP_GRANT_TIMEOUT`` cycles, 1,024 after reset
+   * - alarm latency, cause to ``fault_o``
+     - at most 16 cycles
+
+Grants
+~~~~~~
+
+The controller serves the wrappers whose mode in force is not off, in turn by
+wrapper number from the one after the last served, and owns at most one at a
+time. A wrapper is passed over while it is in its drain window or while its
+acknowledge is high. At the start of each request the controller latches the
+wrapper's mode, skip-pause bit and deadline and the global grant timeout;
+``WRAP_ACTIVE`` shows the latched values.
+
+1. The block raises ``mtb_own_o[n]``.
+2. When it sees ``mtb_ack_i[n]`` high, the wrapper is granted. If the
+   acknowledge is not seen within the grant timeout, the block withdraws the
+   request: ``mtb_own_o[n]`` falls, ``WRAP_ERRORS.grant_timeouts``
+   increments, and nothing is logged. An acknowledge that arrives within
+   the timeout always grants, one that arrives more than two cycles after
+   it never does, and one in between may do either.
+3. The first operation of a grant is a descriptor read. The answer must equal
+   the descriptor of the block's parameters for wrapper n, all 65 bits.
+4. The engine runs the test of the mode (see Wrapper tests).
+5. The last operation is a release, with ``mtb_keep_o`` high only when the
+   contents are as before the grant.
+6. When the block sees ``mtb_ack_i[n]`` fall after its release, it drops
+   ``mtb_own_o[n]``, so the release is never overtaken by the fall of the
+   request.
+
+After every fall of ``mtb_own_o[n]``, and for every wrapper after reset of the
+block, wrapper n is in a 32-cycle drain window. Its acknowledge and its
+answers are discarded without error in the window, because they may still be
+in the pipeline stages. A new request to n waits for the end of the window and
+for its acknowledge to be low, without a time limit. Reports on
+``mtb_err_i[n]`` are never discarded, since each is a real event. An
+acknowledge that rises while the block does not request it is ignored and
+is not an error. Answers that arrive between the release and the end of the
+drain window are discarded without error, so reads still in flight at a
+release cost nothing.
+
+Protocol errors
+~~~~~~~~~~~~~~~
+
+Each protocol error is logged in class 14 (``wrap_protocol``) with memory
+``0x30 + n``, address 0 and the reason in the syndrome field, increments
+``WRAP_ERRORS.protocol_errors``, is shown in ``WRAP_STATUS.last_error`` and
+sets alarm bit 9 within 16 cycles of its detection. If the wrapper is granted
+and its release has not been sent, the test ends at once with a release
+without keep, the engine stops without a verdict, and the test or segment
+counts as neither done nor failed, so a transparent segment is taken again
+at the next grant. The block reports at most one of reasons 1 to 5 per grant,
+the first it detects; every ``mtb_err_i`` report is logged.
+
+.. list-table::
+   :header-rows: 1
+
+   * - reason
+     - name
+     - detected when
+   * - 1
+     - timeout
+     - a read or descriptor read issued in cycle t has no answer by cycle
+       t+32; detected by cycle t+34
+   * - 2
+     - stray answer
+     - ``mtb_rvalid_i[n]`` high outside the grant, the release and the drain
+       window of n, or during the grant with no read of n outstanding
+   * - 3
+     - descriptor
+     - the descriptor answer differs from the block's parameters of n
+   * - 4
+     - acknowledge early
+     - ``mtb_ack_i[n]`` seen low during the grant before the release was
+       sent
+   * - 5
+     - acknowledge late
+     - ``mtb_ack_i[n]`` not seen low by 32 cycles after the release was
+       sent; ``mtb_own_o[n]`` then falls anyway
+   * - 6
+     - access while owned
+     - a pulse on ``mtb_err_i[n][0]``
+
+A pulse on ``mtb_err_i[n][1]`` is a functional read whose check failed. It is
+logged in class 13 (``wrap_read``) with memory ``0x30 + n``, address 0 and
+syndrome 0, increments ``WRAP_FAILS.read_errors``, sets alarm bit 9 and has
+no effect on a test. Both bits in one cycle give two reports. The counters of
+``WRAP_FAILS`` and ``WRAP_ERRORS`` count every event. Reports of one wrapper
+and class that meet a report of the same wrapper and class not yet taken by
+the logger are merged into it, so ``ERR_COUNT`` of classes 13 and 14 may count
+fewer events than the wrapper counters, never more.
+
+Wrapper tests
+~~~~~~~~~~~~~
+
+``WRAP_MODE.mode`` selects the test of a wrapper: 0 off, 1 march, 2
+transparent, 3 off. ``WRAP_MODE.skip_pause`` skips the pause elements of the
+program. Both engines use the programs in force (``MARCH_ELEM``,
+``MARCH_CTRL``, ``TTE_ELEM``, ``TTE_CTRL``) with the wrapper's geometry from
+the block parameters: the address orders run over the ``log2(Words)`` address
+bits, with the column in the low ``log2(RowWords)`` bits and the row above
+them, and the backgrounds and patterns cover the ``Width + 1`` stored bits, check
+bit included. Test reads and writes are raw.
+
+In march mode one grant covers one whole test of the march program, which
+ends with every word cleared to zero data with the check bit equal to the
+parity of its address, so that each reads zero without a read error, and a
+release without keep. A test that completes increments ``WRAP_DONE.tests``,
+and a test that passes also ``WRAP_DONE.sweeps``. A failure increments
+``WRAP_FAILS.failed``, sets ``WRAP_STATUS.last_failed`` and sends the fail
+log to the logger: one ``march_fail`` report (class 4) per failing word of
+the log, up to 16, with memory ``0x30 + n`` and the word as the address,
+which sets alarm bit 2. ``WRAP_LAST_FAIL`` holds the last word reported.
+
+In transparent mode one grant covers one 64-word segment, words ``64s`` to
+``64s + 63``: the prediction pass with its copy reads, the test, the
+signature compare and the restore. A wrapper of 64 words is one segment. The
+segments are taken in turn, s from 0 to ``Words / 64 - 1``, and the last one
+completes a sweep (``WRAP_DONE.sweeps``). Each copy read is checked against
+its check bit. A copy read that fails is reported as ``ref_ue`` (class 3,
+memory ``0x30 + n``, the word, alarm bit 1) and the word is restored exactly
+as read, so the user's next read of it still raises ``rd_error_o``. A
+signature mismatch is reported as ``signature`` (class 7, memory
+``0x30 + n``, the segment's first word, alarm bit 5). Either marks the
+segment failed (``WRAP_FAILS.failed``, ``WRAP_STATUS.last_failed``) and a
+segment that completes increments ``WRAP_DONE.tests``. The release keeps the
+contents only when the restore wrote every word, the signatures matched, no
+copy read failed its check and no protocol error occurred, because a faulty
+cell may not take its restored value. Otherwise ``lost_o`` is set. The user is
+stalled for the whole segment, so no reader sees a test state and no write
+meets the test.
+
+The next segment number is in ``WRAP_STATUS.segment``. It advances when a
+segment completes, pass or fail, and returns to 0 after the last one, when
+the mode in force of the wrapper changes and at reset. A segment ended by a
+protocol error or a withdrawal is taken again.
+
+A wrapper has no repair and is never retired. The default march program takes
+about 73,000 cycles on a 1,024-word wrapper with its pauses skipped and about
+158,000 with them, and one transparent segment about 2,800 cycles.
+Retention faults are found by the check bit at the next read of the word and
+by the march with its pauses, not by a transparent segment with its pauses
+skipped.
+
+Deadline
+~~~~~~~~
+
+``WRAP_DEADLINE`` gives the time allowed for one march test or one sweep, in
+units of 1,024 cycles, with 0 for none. The deadline of wrapper n restarts
+at reset, whenever its mode in force changes and whenever a test (march) or
+sweep (transparent) of n completes, and it runs while the mode in force is
+not off, whether or not the wrapper grants. When no completion has happened
+for D units of the deadline in force, at least ``1024 * D - 1024`` and at
+most ``1024 * D`` cycles after the restart, the wrapper is overdue: an
+``wrap_overdue`` report (class 15, memory ``0x30 + n``, address and syndrome
+0) is logged once, ``WRAP_STATUS.overdue`` is set, and alarm bit 10 is set
+within 16 cycles. The overdue bit clears at the next restart, and a wrapper
+that stays overdue is not reported again. A user that never grants is found
+this way, since a grant timeout alone is only counted.
+
+Reset of either side
+~~~~~~~~~~~~~~~~~~~~
+
+A reset of the block drops every ``mtb_own_o`` bit and ``mtb_valid_o`` at its
+first edge, clears every wrapper register, and starts the drain window of
+every wrapper when it ends. A reset of a wrapper alone returns the array to
+the user at once, sets ``lost_o`` and drops ``mtb_ack_o``; after it the
+wrapper ignores ``mtb_own_i`` until it has seen it low, so a request that
+was high before the reset never starts a grant. Test operations still in
+flight then reach a wrapper that is not owned and are ignored.
+
+.. list-table::
+   :header-rows: 1
+
+   * - state of wrapper n (``WRAP_STATUS.state``)
+     - reset of the block
+     - reset of the wrapper
+   * - idle (0)
+     - drain window, then served as usual
+     - ``lost_o`` set, nothing seen by the block
+   * - requesting (1)
+     - the request falls; a late acknowledge is discarded in the window;
+       contents untouched
+     - ``test_req_o`` falls; the block withdraws at the grant timeout and
+       asks again after the window
+   * - granted (2)
+     - the array returns to the user when the wrapper sees the request
+       fall; ``lost_o`` set after a test write of the grant
+     - ``lost_o`` set; the block sees the acknowledge fall early
+       (reason 4) and ends the test with a release, which is ignored
+   * - releasing (3)
+     - the wrapper leaves the test port through the release or the fall of
+       the request, whichever reaches it first; ``lost_o`` follows the keep
+       bit in the first case and the test-write rule in the second
+     - ``lost_o`` set; the block sees the acknowledge fall after its
+       release, which is no error
+   * - drain (4)
+     - the window starts again
+     - ``lost_o`` set; the window runs on
+
+An acknowledge dropped by the user during a grant acts like a reset of the
+wrapper in state 2, except that ``lost_o`` is set only after a test write of
+the grant.
+
+Wrapper registers
+~~~~~~~~~~~~~~~~~
+
+``WRAP_MODE``, ``WRAP_DEADLINE`` and ``WRAP_GRANT_TIMEOUT`` are shadow
+registers committed with the global values (see Configuration and commit)
+and latched by the controller at the start of each request, so a commit
+while a wrapper is requested or under test takes effect at its next request.
+Each wrapper has a block of eight words at ``0xA00 + 0x20 * n``. Blocks of
+wrappers at and above ``NumWrappers`` read as zero and ignore writes without
+``pslverr_o``. Counters saturate at their largest value, and all wrapper
+status is cleared by reset of the block.
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - name
+     - type
+     - reset
+     - fields
+   * - 0x9F0
+     - ``WRAP_GRANT_TIMEOUT``
+     - SH
+     - 0x400
+     - [15:0] grant timeout in cycles; a write of 0 stores 0x400
+   * - 0x9F4
+     - ``WRAP_INFO``
+     - RO
+     - see fields
+     - [3:0] wrappers (``NumWrappers``), [8] busy (a request is raised),
+       [11:9] owned_id (the wrapper granted, zero when none), [12] owned (a
+       wrapper is in state 2 or 3)
+   * - 0xA00 + 0x20n
+     - ``WRAP_MODE[n]``
+     - SH
+     - 0
+     - [1:0] mode (0 off, 1 march, 2 transparent, 3 off), [2] skip_pause
+   * - 0xA04 + 0x20n
+     - ``WRAP_DEADLINE[n]``
+     - SH
+     - 0
+     - [15:0] deadline in units of 1,024 cycles, 0 for none
+   * - 0xA08 + 0x20n
+     - ``WRAP_STATUS[n]``
+     - RO
+     - 0
+     - [2:0] state (0 idle, 1 requesting, 2 granted, 3 releasing, 4 drain),
+       [3] overdue, [4] last_failed, [5] last_kept (keep bit of the last
+       release), [15:8] segment (next transparent segment), [19:16]
+       last_error (reason of the last protocol error, 0 none)
+   * - 0xA0C + 0x20n
+     - ``WRAP_DONE[n]``
+     - RO
+     - 0
+     - [15:0] tests (march tests and transparent segments completed),
+       [31:16] sweeps (transparent sweeps completed plus march tests
+       passed)
+   * - 0xA10 + 0x20n
+     - ``WRAP_FAILS[n]``
+     - RO
+     - 0
+     - [15:0] failed (tests and segments), [31:16] read_errors (functional
+       read check errors)
+   * - 0xA14 + 0x20n
+     - ``WRAP_LAST_FAIL[n]``
+     - RO
+     - 0
+     - [11:0] word (last failing word reported), [31] valid
+   * - 0xA18 + 0x20n
+     - ``WRAP_ERRORS[n]``
+     - RO
+     - 0
+     - [15:0] grant_timeouts, [31:16] protocol_errors
+   * - 0xA1C + 0x20n
+     - ``WRAP_ACTIVE[n]``
+     - RO
+     - 0
+     - values latched at the last request: [1:0] mode, [2] skip_pause,
+       [31:16] deadline
+
+``WRAP_STATUS.state`` is 4 from the fall of the request, or from reset,
+until the window has ended and the acknowledge is low.
+
+Outcomes that meet
+~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - requests that meet
+     - outcome
+   * - withdrawal at the grant timeout and the acknowledge in the same cycle
+     - the withdrawal wins, the acknowledge is discarded in the drain window
+       and the grant timeout is counted; the wrapper drops ownership when it
+       sees the request fall, without a test write, so ``lost_o`` is not set
+   * - user access in the cycle in which ``owned_o`` rises
+     - not performed, reported on ``mtb_err_o[0]``
+   * - user access in the cycle before ``owned_o`` rises, including the first
+       cycle of the acknowledge
+     - performed
+   * - user access in the cycle in which ``owned_o`` falls
+     - performed, with ``lost_o`` already showing the release
+   * - release with reads in flight
+     - every operation sent before the release is performed and answered;
+       the answers are discarded by the block without error
+   * - test operations after the release, or after the wrapper's reset
+     - ignored by the wrapper
+   * - block reset or wrapper reset in a handshake state
+     - see Reset of either side
+   * - acknowledge dropped by the user in mid-segment
+     - the array returns to the user at once with ``lost_o`` set after a
+       test write; protocol error reason 4; the segment is taken again
+   * - commit of ``WRAP_*`` while a wrapper is requested or under test
+     - the grant runs with the values latched at its request; the new values
+       apply from the next request; a change of the mode in force restarts
+       the deadline and the segment number
+   * - ``lost_clear_i`` and a cause of ``lost_o`` in one cycle
+     - ``lost_o`` stays set
+   * - ``mtb_err_i`` report in the drain window or outside any grant
+     - logged and counted
+   * - user read and write of one word in one cycle
+     - read data undefined, no read error, no report
+   * - functional read check failure and access-while-owned of one wrapper
+       in one cycle
+     - two reports, classes 13 and 14
+
 Fault injection
 ---------------
 
@@ -1923,8 +2691,9 @@ the one that is injected.
 Errors, alarms and interrupts
 -----------------------------
 
-Every error is a report of one class, with a memory (bank number, or 63 for
-the reference store), a word address and a syndrome.
+Every error is a report of one class, with a memory (bank number, 63 for
+the reference store, or ``0x30 + n`` for wrapper n), a word address and a
+syndrome.
 
 .. list-table::
    :header-rows: 1
@@ -1991,10 +2760,30 @@ the reference store), a word address and a syndrome.
      - power handshake error (memory = bank, address 0, syndrome = reason,
        see Power errors)
      - 8
+   * - 13
+     - ``wrap_read``
+     - functional read check failed in a wrapper (memory ``0x30 + n``,
+       address and syndrome 0)
+     - 9
+   * - 14
+     - ``wrap_protocol``
+     - wrapper protocol error (memory ``0x30 + n``, address 0, syndrome =
+       reason, see Protocol errors)
+     - 9
+   * - 15
+     - ``wrap_overdue``
+     - wrapper test or sweep not completed within its deadline (memory
+       ``0x30 + n``, address and syndrome 0)
+     - 10
 
 Alarm bit 6 is the forced fault (``FAULT_FORCE``). Power errors set alarm
 bit 8 from the power controller's pending errors, so the bit is set within 16
-cycles even when several banks fail in one cycle. Fuse reports are logged
+cycles even when several banks fail in one cycle. Wrapper read check
+failures and protocol errors share alarm bit 9, and overdue wrappers set bit
+10. A wrapper march failure, a failed copy read and a wrapper signature
+mismatch use classes 4, 3 and 7 with memory ``0x30 + n``, so they set bits 2,
+1 and 5 as for the banks and the store. A grant timeout is counted in
+``WRAP_ERRORS`` only. Fuse reports are logged
 during boot, while ``fault_o`` shows the fault code in any case, so an
 enabled fuse alarm keeps ``fault_o`` at the fault code after boot until it is
 cleared. A report reaches its counter, the FIFO and the alarm and interrupt
@@ -2045,7 +2834,9 @@ are both set. An alarm reaches ``fault_o`` within 16 cycles of its cause:
 the corrupt read leaving the memory, the failing march compare, the
 retirement decision, the signature compare, the failing fuse check or fuse
 timeout, the power timeout or the change of the synchronized power
-acknowledge.
+acknowledge, a report on ``mtb_err_i`` reaching the block's ports, the
+block's detection of a wrapper protocol error, or the deadline of a wrapper
+passing.
 
 Collisions
 ----------
@@ -2094,3 +2885,5 @@ Collisions
      - not accepted (``pready_o`` low)
    * - ``REF_CMD`` before the reference clear has finished
      - ``pslverr_o``, no effect
+   * - requests on the memory test bus
+     - see Outcomes that meet under Memory wrappers
