@@ -39,7 +39,7 @@ module pcs_ref_segment
   typedef logic [SegmentAddrWidth-1:0] offset_t;
   typedef logic [SegmentAddrWidth:0] pointer_t;
 
-  word_t                       buffer_q         [SegmentWords];
+  word_t                       buffer_q             [SegmentWords];
   logic     [SegmentWords-1:0] valid_q;
   logic     [SegmentWords-1:0] write_back_q;
   pointer_t                    pointer_q;
@@ -133,7 +133,7 @@ module pcs_ref_segment
       write_back_pointer_q <= write_back_here;
     end
   end
-  assign restore_step = restore_gnt_i || restore_pass;
+  assign restore_step   = restore_gnt_i || restore_pass;
   assign restore_addr_o = {seg.segment, restore_offset};
   assign restore_word_o = buffer_q[restore_offset];
 
