@@ -7,8 +7,9 @@ added three cases (SR-1 to SR-3). The change to two bank tests in flight with
 retention pauses was reviewed the same way before its RTL was merged, and
 added TR-1 to TR-6. The transparent-test campaign added TR-7, and the review
 of the changes after the first release candidate added RR-1 and TR-8, and the
-review of power gating of idle spares added PG-1 to PG-5, and the review of
-zoom histograms added ZM-1 to ZM-4. Each row gives the failing case,
+review of power gating of idle spares added PG-1 to PG-5, the review of
+zoom histograms added ZM-1 to ZM-4, and the review of the test of the peak
+detector's buffers through a memory wrapper added WR-1 to WR-6. Each row gives the failing case,
 its severity, the fix, and the test or run that covers it. A covering test
 marked "not in the suite" is planned and does not exist yet.
 
@@ -388,3 +389,77 @@ marked "not in the suite" is planned and does not exist yet.
      - The low f bits of the window start are stored as zero.
      - ``zoom_map`` (unaligned window starts at every f, checked against the
        model), ``model_selftest``, the map-stage proof
+   * - WR-1
+     - Without a code in the wrapper, a transparent segment takes whatever a
+       word holds as its reference, so a decoder fault between segments, a
+       coupling fault whose aggressor lies in another segment, and every
+       retention fault with pauses skipped are missed: about 83% detection
+       on a 1,024 x 64 wrapper against the 95% target, while the user's data
+       is changed.
+     - serious
+     - Every word stores one check bit, the data parity XOR the address
+       parity, written on every user write and checked on every user read
+       (read error flag to the user, report to the block) and on the
+       transparent engine's copy reads, which count a failure as a
+       detection.
+     - ``wrap_check_bit`` (a cross-segment coupling fault, a one-bit decoder
+       fault and a retention fault found by the check bit, read check
+       failures counted), the transparent campaign on a 1,024 x 64 wrapper
+   * - WR-2
+     - A reset of the wrapper cleared the contents-lost status after a march
+       had wiped the buffer, returned a segment of test states with the
+       status clear, and took a request still high from before the reset as
+       a new grant, so test operations in flight were performed
+       mid-element. An acknowledge dropped by the user gave inverted words
+       with no flag until the block's release arrived.
+     - serious
+     - The status resets to set, the wrapper sets it itself whenever the
+       array leaves the test port after a test write other than by a
+       release with keep, and after its reset it ignores the request until
+       it has seen it low.
+     - ``wrap_reset`` (a wrapper reset in each handshake state and an
+       acknowledge dropped in mid-segment, each followed by a user read in
+       the next cycle), the handshake Murphi model (``make model``)
+   * - WR-3
+     - A segment that found a fault still released with keep, so a cell
+       with a transition fault that could not take its restored value
+       handed the user a wrong bit with no flag.
+     - serious
+     - The release keeps the contents only when the restore wrote every
+       word, the signatures matched, no copy read failed its check and no
+       protocol error occurred.
+     - ``wrap_faults`` (a transition fault against the user's value leaves
+       the contents-lost status set)
+   * - WR-4
+     - Acknowledges and read data still in the bus stages were taken as new
+       events. An acknowledge arriving after a withdrawal started a test
+       that the wrapper then dropped, and reads returning after a block
+       reset or an aborted test raised protocol-error alarms with no fault
+       anywhere.
+     - serious
+     - A 32-cycle drain window follows every fall of the request and every
+       block reset, in which the wrapper's acknowledge and read data are
+       discarded without error, and a new request waits for the end of the
+       window with the acknowledge low. Error reports are never discarded.
+     - ``wrap_drain`` (a withdrawal racing a late acknowledge with four
+       stages each way, a block reset with reads in flight), the handshake
+       Murphi model (``make model``)
+   * - WR-5
+     - "Owned" named both the request alone and the completed grant, so
+       user writes between the request and the acknowledge could be dropped
+       and reported.
+     - minor
+     - Owned means the block's request and the user's acknowledge are both
+       high, and user accesses before that are performed.
+     - ``wrap_user_early`` (user writes in the cycles between request and
+       acknowledge, checked by the peak detector's copy)
+   * - WR-6
+     - With unequal stage counts on separately wired signals, the request's
+       fall could overtake the last restore writes, and the descriptor
+       could be sampled from stale read-data lines.
+     - minor
+     - The descriptor read and the release with its keep bit travel in band
+       on the request and answer streams, and the block drops its request
+       only after it sees the acknowledge fall after the release.
+     - ``wrap_stages`` (unequal stage counts of 0 to 4 per signal group),
+       the handshake Murphi model (``make model``)
