@@ -1,7 +1,9 @@
 Pocosin-MBIST architecture
 ==========================
 
-The block is built from twelve units around two memory systems. The
+The block is built from fourteen units around two memory systems, and it
+tests a third kind of memory outside it, the peak detector's buffers, through
+memory wrappers delivered with it. The
 histogram banks are 34 memories of 1,088 x 55 bits (1,024 logical words and
 two spare rows of 32 words) behind one bank port router. The reference store is one 16,384 x 55-bit memory behind an arbiter.
 One clock and one synchronous reset serve everything. The top,
@@ -25,6 +27,7 @@ unit (``rtl/sva``).
    every unit ──err──► pcs_err_log ──► fault_o, irq_o
    fuse macro ◄──► pcs_boot ──test, repair──► pcs_march, pcs_repair
                      └──row map──► pcs_bank_router, assignment ──► pcs_bank_map
+   pcs_wrap_test (pcs_march, pcs_tte) ◄──memory test bus──► pcs_mem_wrapper[n]
 
 Units
 -----
@@ -80,6 +83,15 @@ Units
      - ``pcs_power``
      - per-bank power handshake, acknowledge synchronizers, timeouts,
        spurious acknowledges, power errors, boot power phase
+   * - wrapper test controller
+     - ``pcs_wrap_test``
+     - memory test bus, wrapper ownership, drain windows, descriptor check,
+       protocol errors, deadlines, its own march and transparent test
+       engines, wrapper status
+   * - memory wrapper (outside the block)
+     - ``pcs_mem_wrapper`` (one per buffer)
+     - the user's array with a check bit, the user handshake, the
+       contents-lost status, the test port
 
 Shared leaf modules are the SECDED encoder, syndrome and correction stages
 (``pcs_secded_*``), the RAM wrapper ``pcs_ram_1r1w``, which places arrays
@@ -434,6 +446,45 @@ The boot controller holds the initialization clear until the power phase
 ends and leaves out the banks that did not come up. The readout engine ORs
 the suspect flag of its bank into the packet's invalid-point flag from the
 cycle after the job is taken until the last beat is first presented.
+
+Memory test bus
+---------------
+
+The wrapper test controller ``pcs_wrap_test`` owns its own instances of
+``pcs_march`` and ``pcs_tte``, built with the wrapper port, a 12-bit address
+and 65 data bits. The bank and reference-store instances keep their ports and
+behaviour, and the wrapper instances take the geometry of the wrapper under
+test at run time: address bits, data mask of ``Width + 1`` bits, row bits and
+the skip-pause bit. Separate instances keep the bank rotation and the
+reference sweep on their own budgets. The controller turns the engines' test
+ports into bus operations, one per cycle, and turns answers back into read
+data in order. For the transparent engine it sets the word state of each
+answer from the check bit of the word at the address of its read, clean or
+uncorrectable, so a copy read that fails its check counts as a detection as
+a decode error does on the reference store.
+
+The controller serves one wrapper at a time. Its grant sequence is the
+request, the descriptor read and its compare, the engine's run, the release
+with its keep bit and the wait for the acknowledge to fall. Each wrapper has
+its own drain timer, deadline timer and status counters, so drains and
+deadlines run while another wrapper is served. Outstanding reads of the
+wrapper under test sit in an in-order queue with their issue times, which
+gives the response limit and the stray-answer check. Every protocol error,
+read check report and overdue deadline waits as a pending bit and leaves on
+the controller's own report port, one per cycle, and the engines have a
+report port each.
+
+Every ``mtb_*`` output of the block is a flop, and every input is registered
+before use. The wrapper registers its inputs, performs an operation in the
+next cycle and registers its answer one cycle after the array read, so its
+latency is three cycles. With four stages each way, a read issued by an
+engine comes back in at most 13 cycles: the output flop, four stages, the
+wrapper's three cycles, four stages and the input flop. The engines accept
+any fixed round trip up to 16 cycles, and the response limit of 32 cycles and
+the drain window of 32 cycles both cover the longest round trip with room.
+The wrapper's functional ports reach the array through one multiplexer, whose
+select is the registered owned state, so a user read takes the array's own
+single cycle.
 
 Repair CAM
 ----------
