@@ -54,14 +54,14 @@ module tb_err_log;
   pcs_err_log #(
       .NumSources(NumSources)
   ) dut (
-      .clk_i      (clk),
-      .rst_ni     (rst_n),
-      .init_done_i(init_done),
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .init_done_i  (init_done),
       .power_alarm_i(power_alarm),
-      .report     (report),
-      .log        (log),
-      .fault_o    (fault),
-      .irq_o      (irq)
+      .report       (report),
+      .log          (log),
+      .fault_o      (fault),
+      .irq_o        (irq)
   );
 
   always #5 clk = ~clk;
@@ -100,6 +100,9 @@ module tb_err_log;
       ErrSignature: return AlarmSignature;
       ErrFuse: return AlarmFuse;
       ErrPower: return AlarmPower;
+      ErrWrapRead: return AlarmWrapper;
+      ErrWrapProtocol: return AlarmWrapper;
+      ErrWrapOverdue: return AlarmOverdue;
       default: return NumAlarms;
     endcase
   endfunction
@@ -227,8 +230,7 @@ module tb_err_log;
     m_lost = saturating_add(m_lost, m_lost_pending);
     m_lost_pending = lost_next;
 
-    m_fault = (!init_done || (|(alarm_next & alarm_enable))) ?
-        FaultCodeFault : FaultCodeOk;
+    m_fault = (!init_done || (|(alarm_next & alarm_enable))) ? FaultCodeFault : FaultCodeOk;
     m_alarm = alarm_next;
 
     // input registers
@@ -287,6 +289,8 @@ module tb_err_log;
   int unsigned popped_total;
   int unsigned alarm_reports;
   int unsigned power_alarms;
+  int unsigned wrapper_alarms;
+  int unsigned wrapper_latency_max;
   int unsigned latency_max;
   longint alarm_pending_since = -1;
   logic [NumAlarms-1:0] pending_enable;
@@ -359,7 +363,7 @@ module tb_err_log;
     end
     for (int source = 0; source < NumSources; source++) begin
       drive_valid[source] = !quiet && ($urandom_range(99) < report_percent);
-      drive_record[source].err_class = err_class_e'($urandom_range(ErrPower));
+      drive_record[source].err_class = err_class_e'($urandom_range(ErrWrapOverdue));
       drive_record[source].mem = mem_id_t'($urandom);
       drive_record[source].addr = ref_addr_t'($urandom);
       drive_record[source].syndrome = check_t'($urandom);
@@ -368,9 +372,14 @@ module tb_err_log;
     irq_clear = ($urandom_range(99) < 8) ? NumIrqs'($urandom) : '0;
     count_clear = ($urandom_range(99) < clear_percent) ? NumErrClasses'($urandom) : '0;
     fifo_pop = $urandom_range(99) < pop_percent;
-    if ($urandom_range(999) < 5) force_fault = !force_fault;
+    // quiet cycles keep the forced fault, whose checks expect it where they left it
+    if (!quiet && $urandom_range(999) < 5) force_fault = !force_fault;
     // the power controller holds its alarm while errors are pending, for a few cycles at a time
-    if (!quiet && (power_alarm ? ($urandom_range(9) < 3) : ($urandom_range(999) < power_permille))) begin
+    if (!quiet && (power_alarm ? ($urandom_range(
+            9
+        ) < 3) : ($urandom_range(
+            999
+        ) < power_permille))) begin
       power_alarm = !power_alarm;
     end
     if ($urandom_range(999) < 5) alarm_enable = NumAlarms'($urandom);
@@ -426,6 +435,56 @@ module tb_err_log;
       errors++;
       $display("mismatch: popped and lost reports do not add up to the reports");
     end
+  endtask
+
+  // one wrapper report of a class from its first cycle to fault_o, with its counter and the
+  // threshold interrupt when the counter reaches the threshold
+  task automatic wrapper_check(err_class_e err_class, int unsigned alarm_bit);
+    int unsigned waited = 0;
+    alarm_clear = '1;
+    irq_clear = '1;
+    count_clear[err_class] = 1'b1;
+    threshold[err_class] = ThresholdWidth'(1);
+    run_cycles(1, 1);
+    alarm_clear = '0;
+    irq_clear   = '0;
+    count_clear = '0;
+    run_cycles(4, 1);
+    checks++;
+    if (fault !== FaultCodeOk || log.alarm_status != '0) begin
+      errors++;
+      $display("mismatch at cycle %0d: class %0d: alarms not clear before the report", cycle,
+               err_class);
+    end
+    drive_valid[NumSources-1] = 1'b1;
+    drive_record[NumSources-1] = '{
+        err_class: err_class,
+        mem: MemIdWrapperBase + 6'(alarm_bit),
+        addr: '0,
+        syndrome: (err_class == ErrWrapProtocol) ? WrapErrAckLate : '0
+    };
+    run_cycles(1, 1);
+    drive_valid = '0;
+    while (fault !== FaultCodeFault && waited < 20) begin
+      run_cycles(1, 1);
+      waited++;
+    end
+    run_cycles(4, 1);
+    checks++;
+    if (waited > 16 || log.alarm_status != (NumAlarms'(1) << alarm_bit)) begin
+      errors++;
+      $display("mismatch at cycle %0d: class %0d: fault_o after %0d cycles, alarms %b", cycle,
+               err_class, waited, log.alarm_status);
+    end
+    checks++;
+    if (log.count[err_class] != 1 || !log.irq_status[IrqThreshold] ||
+        !log.irq_status[IrqAlarm]) begin
+      errors++;
+      $display("mismatch at cycle %0d: class %0d: count %0d, interrupts %b", cycle, err_class,
+               log.count[err_class], log.irq_status);
+    end
+    if (waited > wrapper_latency_max) wrapper_latency_max = waited;
+    wrapper_alarms++;
   endtask
 
   task automatic power_check(string what, bit alarm_bit, logic [1:0] code);
@@ -541,6 +600,13 @@ module tb_err_log;
       errors++;
       $display("mismatch: class 12 report not counted or not queued");
     end
+
+    // wrapper classes: read check and protocol errors share alarm bit 9, overdue sets bit 10
+    fifo_pop = 1'b1;
+    wrapper_check(ErrWrapRead, AlarmWrapper);
+    wrapper_check(ErrWrapProtocol, AlarmWrapper);
+    wrapper_check(ErrWrapOverdue, AlarmOverdue);
+    fifo_pop = 1'b0;
     directed = 1'b0;
 
     // counter saturation from a value near the top
@@ -574,10 +640,12 @@ module tb_err_log;
     $display(
         "alarm latency to fault_o: at most %0d cycles over %0d alarm reports and %0d power alarms",
         latency_max, alarm_reports, power_alarms);
+    $display("wrapper alarms: %0d classes, at most %0d cycles to fault_o", wrapper_alarms,
+             wrapper_latency_max);
     $display("fifo pushes %0d, holding register collisions %0d, clear races %0d", fifo_pushes,
              arrive_collisions, clear_races);
     $display("checks %0d, errors %0d, cycles %0d", checks, errors, cycle);
-    if (latency_max > 16 || alarm_reports == 0 || power_alarms == 0) begin
+    if (latency_max > 16 || alarm_reports == 0 || power_alarms == 0 || wrapper_alarms != 3) begin
       errors++;
       $display("mismatch: alarm latency %0d over %0d reports", latency_max, alarm_reports);
     end
