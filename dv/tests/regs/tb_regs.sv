@@ -1174,6 +1174,56 @@ module tb_regs #(
     values.push_back(20);
     names.push_back("PCS_TUSER_WINDOW_SHIFT");
     values.push_back(22);
+    names.push_back("PCS_ALARM_WRAPPER");
+    values.push_back(9);
+    names.push_back("PCS_ALARM_OVERDUE");
+    values.push_back(10);
+    names.push_back("PCS_CLASS_WRAP_READ");
+    values.push_back(13);
+    names.push_back("PCS_CLASS_WRAP_PROTOCOL");
+    values.push_back(14);
+    names.push_back("PCS_CLASS_WRAP_OVERDUE");
+    values.push_back(15);
+    names.push_back("PCS_MEMORY_WRAPPER_BASE");
+    values.push_back(48);
+    names.push_back("PCS_WRAP_GRANT_TIMEOUT_OFFSET");
+    values.push_back(RegWrapGrantTimeout);
+    names.push_back("PCS_WRAP_GRANT_TIMEOUT_RESET");
+    values.push_back(WrapGrantTimeoutReset);
+    names.push_back("PCS_WRAP_INFO_OFFSET");
+    values.push_back(RegWrapInfo);
+    names.push_back("PCS_WRAP_BASE");
+    values.push_back(RegWrap);
+    names.push_back("PCS_WRAP_STRIDE");
+    values.push_back(WrapStride);
+    names.push_back("PCS_WRAPPERS_MAX");
+    values.push_back(MaxWrappers);
+    names.push_back("PCS_WRAP_MODE_BASE");
+    values.push_back(RegWrap);
+    names.push_back("PCS_WRAP_DEADLINE_BASE");
+    values.push_back(RegWrap + 4);
+    names.push_back("PCS_WRAP_STATUS_BASE");
+    values.push_back(RegWrap + 8);
+    names.push_back("PCS_WRAP_DONE_BASE");
+    values.push_back(RegWrap + 12);
+    names.push_back("PCS_WRAP_FAILS_BASE");
+    values.push_back(RegWrap + 16);
+    names.push_back("PCS_WRAP_LAST_FAIL_BASE");
+    values.push_back(RegWrap + 20);
+    names.push_back("PCS_WRAP_ERRORS_BASE");
+    values.push_back(RegWrap + 24);
+    names.push_back("PCS_WRAP_ACTIVE_BASE");
+    values.push_back(RegWrap + 28);
+    names.push_back("PCS_WRAP_ERR_TIMEOUT");
+    values.push_back(1);
+    names.push_back("PCS_WRAP_ERR_OWNED_ACCESS");
+    values.push_back(6);
+    names.push_back("PCS_MTB_DRAIN_CYCLES");
+    values.push_back(32);
+    names.push_back("PCS_MTB_RESPONSE_LIMIT");
+    values.push_back(32);
+    names.push_back("PCS_MTB_ACK_FALL_LIMIT");
+    values.push_back(32);
     for (int e = 0; e < 8; e++) begin
       names.push_back($sformatf("PCS_MARCH_ELEM_RESET_%0d", e));
       values.push_back(default_march(e));
@@ -1233,6 +1283,10 @@ module tb_regs #(
     if (offset >= RegMarchElem && offset < RegTteElem + 64 && !value[2]) begin
       value[6:4] = 3'($urandom_range(1, 6));
     end
+    if (offset == RegWrapGrantTimeout) begin
+      value[7:0]  = 8'($urandom_range(1, 255));
+      value[15:8] = 8'($urandom_range(1, 255));
+    end
     return value;
   endfunction
 
@@ -1285,9 +1339,16 @@ module tb_regs #(
 
   task automatic ro_write_checks(ref reg_desc_t regs[$]);
     int count = 0;
+    int absent = 0;
     foreach (regs[i]) begin
       logic [31:0] previous;
       logic [31:0] after;
+      if (regs[i].access == AccessAbsent) begin
+        wr_ok(regs[i].offset, 32'hffff_ffff);
+        rd_check(regs[i].offset, 32'h0, {regs[i].name, " of an absent wrapper after a write"});
+        absent++;
+        continue;
+      end
       if (regs[i].access != AccessRo) continue;
       rd_ok(regs[i].offset, previous);
       wr_err(regs[i].offset, ~previous, {"write to read-only ", regs[i].name});
@@ -1299,6 +1360,7 @@ module tb_regs #(
     wr_err(RegId, 32'h0, "write to read-only ID with pstrb 0", 4'h0);
     rd_check(RegId, IdValue, "ID after writes");
     $display("read-only registers: %0d writes refused with pslverr and without effect", count);
+    $display("absent wrappers: %0d words took writes without pslverr and read zero", absent);
   endtask
 
   function automatic logic [54:0] peek_ref(int unsigned addr);

@@ -5,7 +5,9 @@ package tb_regs_pkg;
     AccessRw,
     AccessSh,
     AccessWo,
-    AccessW1c
+    AccessW1c,
+    // a word of an absent wrapper: reads zero, takes writes without pslverr and without effect
+    AccessAbsent
   } access_e;
 
   // one register of the map as the specification lists it
@@ -100,11 +102,18 @@ package tb_regs_pkg;
   localparam int unsigned RegChBinMap = 32'h900;
   localparam int unsigned RegChActiveMap = 32'h940;
   localparam logic [31:0] BinMapMask = 32'h7fff_0313;
+  localparam int unsigned RegWrapGrantTimeout = 32'h9F0;
+  localparam int unsigned RegWrapInfo = 32'h9F4;
+  localparam int unsigned RegWrap = 32'hA00;
+  localparam int unsigned WrapStride = 32'h20;
+  localparam int unsigned MaxWrappers = 8;
+  localparam int unsigned DefaultWrappers = 4;
+  localparam logic [31:0] WrapGrantTimeoutReset = 32'h400;
 
   localparam logic [31:0] IdValue = 32'h5043_5331;
   localparam int unsigned MemRef = 63;
-  localparam int unsigned AlarmBits = 9;
-  localparam logic [31:0] AlarmMask = 32'h1ff;
+  localparam int unsigned AlarmBits = 11;
+  localparam logic [31:0] AlarmMask = 32'h7ff;
   localparam int unsigned AlarmPowerBit = 8;
   localparam int unsigned ClassPower = 12;
   localparam logic [31:0] PwrCtrlReset = 32'h2;
@@ -423,6 +432,41 @@ package tb_regs_pkg;
           make_reg($sformatf("CH_BIN_MAP[%0d]", c), RegChBinMap + 4 * c, AccessRw, 0, BinMapMask));
       regs.push_back(make_reg(
                      $sformatf("CH_ACTIVE_MAP[%0d]", c), RegChActiveMap + 4 * c, AccessRo, 0, '0));
+    end
+    // no wrapper is tested in these builds; the drain state after reset is volatile
+    regs.push_back(
+        make_reg(
+        "WRAP_GRANT_TIMEOUT", RegWrapGrantTimeout, AccessSh, WrapGrantTimeoutReset, 32'hffff));
+    regs.push_back(make_reg("WRAP_INFO", RegWrapInfo, AccessRo, DefaultWrappers, '0));
+    for (int unsigned n = 0; n < MaxWrappers; n++) begin
+      string names[8] = '{
+          "WRAP_MODE",
+          "WRAP_DEADLINE",
+          "WRAP_STATUS",
+          "WRAP_DONE",
+          "WRAP_FAILS",
+          "WRAP_LAST_FAIL",
+          "WRAP_ERRORS",
+          "WRAP_ACTIVE"
+      };
+      for (int unsigned k = 0; k < 8; k++) begin
+        access_e access = (k < 2) ? AccessSh : AccessRo;
+        logic [31:0] mask = (k == 0) ? 32'h7 : (k == 1) ? 32'hffff : 32'h0;
+        if (n >= DefaultWrappers) begin
+          access = AccessAbsent;
+          mask   = '0;
+        end
+        regs.push_back(make_reg(
+                       $sformatf(
+                           "%s[%0d]", names[k], n
+                       ),
+                       RegWrap + WrapStride * n + 4 * k,
+                       access,
+                       0,
+                       mask,
+                       (k == 2 && n < DefaultWrappers) ? 32'h7 : 32'h0
+                       ));
+      end
     end
     for (int unsigned k = 0; k < (banks + 1) / 2; k++) begin
       regs.push_back(make_reg(
