@@ -1,21 +1,22 @@
 interface pcs_bank_if #(
-    parameter int unsigned AddrWidth = pcs_pkg::BankAddrWidth
+    parameter int unsigned AddrWidth = pcs_pkg::BankAddrWidth,
+    parameter int unsigned DataWidth = pcs_pkg::WordWidth
 );
   import pcs_pkg::*;
 
   // request, driven from engine flops
   // a march engine's port is PhysAddrWidth wide and reaches the spare rows through rows 32 and 33
-  logic                 rd_en;
-  bank_id_t             rd_bank;
-  logic [AddrWidth-1:0] rd_addr;
-  logic                 wr_en;
-  bank_id_t             wr_bank;
-  logic [AddrWidth-1:0] wr_addr;
-  word_t                wr_data;
+  logic                     rd_en;
+  bank_id_t                 rd_bank;
+  logic     [AddrWidth-1:0] rd_addr;
+  logic                     wr_en;
+  bank_id_t                 wr_bank;
+  logic     [AddrWidth-1:0] wr_addr;
+  logic     [DataWidth-1:0] wr_data;
 
-  // read return, BankReadLatency cycles after rd_en
-  logic                 rd_valid;
-  word_t                rd_data;
+  // read return, BankReadLatency cycles after rd_en at a bank, in request order at a wrapper
+  logic                     rd_valid;
+  logic     [DataWidth-1:0] rd_data;
 
   modport engine(
       output rd_en,
