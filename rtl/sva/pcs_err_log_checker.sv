@@ -3,31 +3,32 @@ module pcs_err_log_checker
 #(
     parameter int unsigned NumSources = 1
 ) (
-    input logic                                                clk_i,
-    input logic                                                rst_ni,
-    input logic                                                init_done_i,
-    input logic                                                power_alarm_i,
-    input logic [               1:0]                           fault_o,
-    input logic                                                irq_o,
-    input logic [    NumSources-1:0]                           report_valid_q,
-    input logic [     NumAlarms-1:0]                           alarm_set,
-    input logic [     NumAlarms-1:0]                           alarm_status_q,
-    input logic [     NumAlarms-1:0]                           alarm_clear_q,
-    input logic [       NumIrqs-1:0]                           irq_status_q,
-    input logic [       NumIrqs-1:0]                           irq_clear_q,
-    input logic [       NumIrqs-1:0]                           irq_enable,
-    input logic [     NumAlarms-1:0]                           alarm_enable,
-    input logic                                                force_q,
-    input logic [ NumErrClasses-1:0]                           count_clear_q2,
-    input logic [ NumErrClasses-1:0][$clog2(NumSources+1)-1:0] increment_q,
-    input logic [ NumErrClasses-1:0][        CounterWidth-1:0] count_q,
-    input logic [  CounterWidth-1:0]                           lost_count_q,
-    input logic [    NumSources-1:0]                           hold_valid_q,
-    input logic [    NumSources-1:0]                           grant,
-    input logic                                                fifo_push,
-    input logic                                                fifo_full,
-    input logic                                                pop_q,
-    input logic [FifoCountWidth-1:0]                           fifo_count
+    input logic                                                      clk_i,
+    input logic                                                      rst_ni,
+    input logic                                                      init_done_i,
+    input logic                                                      power_alarm_i,
+    input logic       [               1:0]                           fault_o,
+    input logic                                                      irq_o,
+    input logic       [    NumSources-1:0]                           report_valid_q,
+    input err_class_e [    NumSources-1:0]                           report_class_q,
+    input logic       [     NumAlarms-1:0]                           alarm_set,
+    input logic       [     NumAlarms-1:0]                           alarm_status_q,
+    input logic       [     NumAlarms-1:0]                           alarm_clear_q,
+    input logic       [       NumIrqs-1:0]                           irq_status_q,
+    input logic       [       NumIrqs-1:0]                           irq_clear_q,
+    input logic       [       NumIrqs-1:0]                           irq_enable,
+    input logic       [     NumAlarms-1:0]                           alarm_enable,
+    input logic                                                      force_q,
+    input logic       [ NumErrClasses-1:0]                           count_clear_q2,
+    input logic       [ NumErrClasses-1:0][$clog2(NumSources+1)-1:0] increment_q,
+    input logic       [ NumErrClasses-1:0][        CounterWidth-1:0] count_q,
+    input logic       [  CounterWidth-1:0]                           lost_count_q,
+    input logic       [    NumSources-1:0]                           hold_valid_q,
+    input logic       [    NumSources-1:0]                           grant,
+    input logic                                                      fifo_push,
+    input logic                                                      fifo_full,
+    input logic                                                      pop_q,
+    input logic       [FifoCountWidth-1:0]                           fifo_count
 );
 
   // outputs are undefined until the first reset edge, so checking starts after one.
@@ -109,6 +110,19 @@ module pcs_err_log_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       power_alarm_i ##1 alarm_enable[AlarmPower] |=> fault_o == FaultCodeFault);
 
+  // wrapper read check and protocol reports share alarm bit 9, overdue reports set bit 10
+  for (genvar source = 0; source < NumSources; source++) begin : g_wrap_alarm
+    a_wrap_error_alarm :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        report_valid_q[source] && report_class_q[source] inside {ErrWrapRead, ErrWrapProtocol}
+        |=> alarm_status_q[AlarmWrapper]);
+
+    a_wrap_overdue_alarm :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        report_valid_q[source] && report_class_q[source] == ErrWrapOverdue
+        |=> alarm_status_q[AlarmOverdue]);
+  end
+
   for (genvar bit_index = 0; bit_index < NumIrqs; bit_index++) begin : g_irq
     a_irq_sticky :
     assert property (@(posedge clk_i) disable iff (!rst_ni) past_valid && $fell(
@@ -184,6 +198,7 @@ bind pcs_err_log pcs_err_log_checker #(
     .fault_o       (fault_o),
     .irq_o         (irq_o),
     .report_valid_q(report_valid_q),
+    .report_class_q(report_class_q),
     .alarm_set     (alarm_set),
     .alarm_status_q(alarm_status_q),
     .alarm_clear_q (alarm_clear_q),
