@@ -132,73 +132,71 @@ module pcs_mem_wrapper_formal
   logic test_descriptor;
   logic test_release;
   logic user_access;
-  logic exit_port;
+  logic same_word;
 
-  assign owned = rst_ni && test_req && test_ack_i && own_q;
+  assign owned = rst_ni && owned_port;
   assign addressed = owned && valid_q && (id_q == mtb_id_t'(Number));
   assign test_read = addressed && (op_q == MtbRead);
   assign test_write = addressed && (op_q == MtbWrite);
   assign test_descriptor = addressed && (op_q == MtbDescriptor);
   assign test_release = addressed && (op_q == MtbRelease);
   assign user_access = rd_en_i || wr_en_i;
+  assign same_word = rd_en_i && wr_en_i && (rd_addr_i == wr_addr_i);
 
-  // the history that the properties need
+  // the history that the properties need, each the value of the cycle before
   logic running_q = 1'b0;
   logic owned_q;
-  logic written_q;
-  logic own_low_seen_q;
-  logic ended_q;
   logic request_q;
   logic ack_q;
   logic own_prev_q;
+  logic start_q;
+  logic hold_q;
+  logic end_q;
+  logic written_q;
+  logic own_low_seen_q;
+  logic ended_q;
   logic lost_due_q;
-  logic ack_expect_q;
   logic blocked_q;
   logic user_read_q;
+  logic same_word_q;
   logic [1:0] response_q;
   logic [1:0] descriptor_q;
 
-  assign exit_port = owned_q && !owned;
-
   always_ff @(posedge clk_i) begin
     running_q <= rst_ni;
+    owned_q <= owned_port;
     request_q <= test_req;
     ack_q <= test_ack_i;
     own_prev_q <= own_q;
-    lost_due_q <= !rst_ni || (test_release && !keep_q) || (exit_port && written_q);
-    ack_expect_q <= owned;
-    blocked_q <= rst_ni && owned && user_access;
+    start_q <= rst_ni && test_req && !owned_port && test_ack_i && own_q;
+    hold_q <= owned && test_ack_i && own_q && !test_release;
+    end_q <= owned && (!test_ack_i || !own_q || test_release);
+    lost_due_q <= !rst_ni || (test_release && !keep_q) ||
+        (owned && (written_q || test_write) && !test_release && (!test_ack_i || !own_q));
+    blocked_q <= owned && user_access;
     user_read_q <= rst_ni && !owned && rd_en_i;
-    response_q <= {rst_ni && response_q[0], rst_ni && (test_read || test_descriptor)};
-    descriptor_q <= {rst_ni && descriptor_q[0], rst_ni && test_descriptor};
+    same_word_q <= same_word;
+    response_q <= {rst_ni && response_q[0], test_read || test_descriptor};
+    descriptor_q <= {rst_ni && descriptor_q[0], test_descriptor};
     if (!rst_ni) begin
-      owned_q <= 1'b0;
       written_q <= 1'b0;
       own_low_seen_q <= 1'b0;
       ended_q <= 1'b0;
     end else begin
-      owned_q <= owned;
-      if (test_write) begin
-        written_q <= 1'b1;
-      end else if (test_release || !test_req) begin
-        written_q <= 1'b0;
-      end
-      if (exit_port) begin
-        ended_q <= 1'b1;
-      end else if (!test_req) begin
-        ended_q <= 1'b0;
-      end
+      written_q <= owned && (written_q || test_write);
       if (!own_q && running_q) begin
         own_low_seen_q <= 1'b1;
+      end
+      if (!own_q) begin
+        ended_q <= 1'b0;
+      end else if (owned && (!test_ack_i || test_release)) begin
+        ended_q <= 1'b1;
       end
     end
   end
 
   always_comb begin
     if (started_q) begin
-      // ownership is the request, the acknowledge and the block's request, all high
-      assert (owned_port == owned);
-
       // no functional access while owned, the user's accesses exactly otherwise
       if (!owned) begin
         assert (ram_rd_en == (rst_ni && rd_en_i));
@@ -218,35 +216,45 @@ module pcs_mem_wrapper_formal
         assert (!(ram_rd_en && ram_wr_en));
       end
 
-      // registered acknowledge and reports, responses two cycles after their operation
-      assert (mtb_ack == ack_expect_q);
+      // the acknowledge is the ownership, and reports and responses follow their cause
+      assert (mtb_ack == owned_port);
       assert (mtb_err[MtbErrOwnedAccess] == blocked_q);
       assert (mtb_rvalid == response_q[1]);
       assert (!descriptor_q[1] || mtb_rdata == Descriptor);
-      assert (!rd_error || user_read_q);
+      assert (!rd_error || (user_read_q && !same_word_q));
       assert (!blocked_q || (rd_data == '0 && !rd_error));
 
-      // contents lost on reset, on a release without keep and on any other exit after a write
+      // contents lost on reset, on a release without keep and on any other end of ownership
+      // after a test write of the grant
       assert (!lost_due_q || lost);
     end
 
     if (rst_ni && running_q) begin
-      // a request to the user only with the acknowledge low, the block's request high, and
-      // once the block's request was seen low after the reset
+      // ownership one cycle after the request and the acknowledge are both high, held until
+      // the release, the acknowledge's fall or the block request's fall, and then ended
+      // together with the request to the user
+      assert (!owned_port || test_req);
+      assert (!owned_port || owned_q || (request_q && ack_q && own_prev_q));
+      assert (!start_q || owned_port);
+      assert (!hold_q || owned_port);
+      assert (!end_q || (!owned_port && !test_req));
+
+      // a request to the user only with the acknowledge low and the block's request high,
+      // once the block's request was seen low after the reset, and never again on the same
+      // block request after a release or a dropped acknowledge
       assert (!test_req || request_q || (!ack_q && own_prev_q));
       assert (!test_req || own_low_seen_q);
-      // no second grant before the request to the user falls
-      assert (!ended_q || !owned);
+      assert (!ended_q || !test_req);
     end
   end
 
   // reachability, for the cover run
   always_comb begin
     if (rst_ni && running_q) begin
-      cover (owned && !owned_q);
+      cover (owned_port && !owned_q);
       cover (test_release && keep_q && written_q);
-      cover (exit_port && own_q && written_q);
-      cover (exit_port && !own_q && written_q);
+      cover (owned && !test_ack_i && own_q && written_q);
+      cover (owned && !own_q && written_q);
       cover (descriptor_q[1]);
       cover (response_q[1] && !descriptor_q[1] && test_write);
       cover (blocked_q);

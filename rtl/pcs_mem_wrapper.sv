@@ -89,27 +89,29 @@ module pcs_mem_wrapper #(
   own_state_e state_q;
   own_state_e state_next;
   logic       req_q;
-  logic       owned;
   logic       owned_q;
+  logic       owned_next;
   logic       written_q;
   logic       lost_q;
 
-  assign owned = rst_ni && (state_q == OwnGrant) && bus_own_q && test_ack_i;
-
   // test operation decode
-  logic test_op;
-  logic test_read;
-  logic test_write;
-  logic test_descriptor;
-  logic test_release;
+  logic       test_op;
+  logic       test_read;
+  logic       test_write;
+  logic       test_descriptor;
+  logic       test_release;
 
-  assign test_op = owned && bus_valid_q && (bus_id_q == WrapperId);
+  assign test_op = rst_ni && owned_q && bus_valid_q && (bus_id_q == WrapperId);
   assign test_read = test_op && (bus_op_q == pcs_pkg::MtbRead);
   assign test_write = test_op && (bus_op_q == pcs_pkg::MtbWrite);
   assign test_descriptor = test_op && (bus_op_q == pcs_pkg::MtbDescriptor);
   assign test_release = test_op && (bus_op_q == pcs_pkg::MtbRelease);
 
-  // a fall of the request, or of the acknowledge once owned, ends the grant
+  // a new request to the user needs the acknowledge low in that cycle, so a late acknowledge
+  // from a withdrawn request never completes the next one; a grant ends at the release, at a
+  // fall of the request, or at a fall of the acknowledge once owned, and after a release or a
+  // dropped acknowledge the request must fall before the next grant, so that operations
+  // still on their way never reach a later grant
   always_comb begin
     state_next = state_q;
     unique case (state_q)
@@ -134,11 +136,15 @@ module pcs_mem_wrapper #(
     endcase
   end
 
+  assign owned_next = (state_q == OwnGrant) && (state_next == OwnGrant) && test_ack_i;
+
   // contents lost: a release without keep, or the array leaving the test port after a test
-  // write other than by a release, which clears the write flag as it decides
+  // write of this grant other than by a release with keep
+  logic leave;
   logic lost_set;
 
-  assign lost_set = (test_release && !bus_keep_q) || (owned_q && !owned && written_q);
+  assign leave = owned_q && !owned_next && !(test_release && bus_keep_q);
+  assign lost_set = (test_release && !bus_keep_q) || (leave && (written_q || test_write));
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -148,31 +154,30 @@ module pcs_mem_wrapper #(
       written_q <= 1'b0;
       lost_q    <= 1'b1;
     end else begin
-      state_q <= state_next;
-      req_q   <= (state_next == OwnGrant);
-      owned_q <= owned;
-      if (test_write) begin
-        written_q <= 1'b1;
-      end else if (test_release || (state_q != OwnGrant)) begin
-        written_q <= 1'b0;
-      end
-      lost_q <= lost_set || (lost_q && !lost_clear_i);
+      state_q   <= state_next;
+      req_q     <= (state_next == OwnGrant);
+      owned_q   <= owned_next;
+      written_q <= owned_next && (written_q || test_write);
+      lost_q    <= lost_set || (lost_q && !lost_clear_i);
     end
   end
 
   assign test_req_o = req_q;
-  assign owned_o = owned;
+  assign owned_o = owned_q;
   assign lost_o = lost_q;
 
-  // user side, performed unless owned and never in reset
+  // user side, performed unless owned and never in reset; a read that meets a write of the
+  // same word returns undefined data, so it is not checked
   logic   user_read;
+  logic   user_check;
   logic   user_write;
   logic   user_blocked;
   store_t user_wdata;
 
-  assign user_read = rst_ni && !owned && rd_en_i;
-  assign user_write = rst_ni && !owned && wr_en_i;
-  assign user_blocked = owned && (rd_en_i || wr_en_i);
+  assign user_read = rst_ni && !owned_q && rd_en_i;
+  assign user_check = user_read && !(wr_en_i && (wr_addr_i == rd_addr_i));
+  assign user_write = rst_ni && !owned_q && wr_en_i;
+  assign user_blocked = rst_ni && owned_q && (rd_en_i || wr_en_i);
   assign user_wdata = {(^wr_data_i) ^ (^wr_addr_i), wr_data_i};
 
   // array ports, one multiplexer level on the owner
@@ -184,7 +189,7 @@ module pcs_mem_wrapper #(
   store_t ram_wr_data;
 
   always_comb begin
-    if (owned) begin
+    if (owned_q) begin
       ram_rd_en   = test_read;
       ram_rd_addr = bus_addr_q[AddrWidth-1:0];
       ram_wr_en   = test_write;
@@ -215,6 +220,7 @@ module pcs_mem_wrapper #(
 
   // read stage: who read in the last cycle, and the parity of the user's read address
   logic user_read_q;
+  logic user_check_q;
   logic user_parity_q;
   logic test_read_q;
   logic descriptor_q;
@@ -222,10 +228,12 @@ module pcs_mem_wrapper #(
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       user_read_q  <= 1'b0;
+      user_check_q <= 1'b0;
       test_read_q  <= 1'b0;
       descriptor_q <= 1'b0;
     end else begin
       user_read_q  <= user_read;
+      user_check_q <= user_check;
       test_read_q  <= test_read;
       descriptor_q <= test_descriptor;
     end
@@ -238,7 +246,7 @@ module pcs_mem_wrapper #(
   // functional read check on the way out to the user
   logic read_error;
 
-  assign read_error = user_read_q && ((^ram_rd_data) ^ user_parity_q);
+  assign read_error = user_check_q && ((^ram_rd_data) ^ user_parity_q);
   assign rd_data_o  = user_read_q ? ram_rd_data[Width-1:0] : '0;
   assign rd_error_o = read_error;
 
@@ -255,7 +263,7 @@ module pcs_mem_wrapper #(
       rdata_q  <= '0;
       err_q    <= '0;
     end else begin
-      ack_q    <= owned;
+      ack_q    <= owned_next;
       rvalid_q <= test_read_q || descriptor_q;
       if (descriptor_q) begin
         rdata_q <= Descriptor;

@@ -52,6 +52,7 @@ module pcs_mem_wrapper_checker #(
   /* verilator lint_off PROCASSINIT */
   bit reset_seen = 1'b0;
   bit past_valid = 1'b0;
+  bit checking = 1'b0;
   /* verilator lint_on PROCASSINIT */
 
   always @(posedge clk_i) begin
@@ -59,6 +60,7 @@ module pcs_mem_wrapper_checker #(
       reset_seen <= 1'b1;
     end
     past_valid <= rst_ni && reset_seen;
+    checking   <= reset_seen;
   end
 
   // own copy of the bus input register
@@ -91,51 +93,70 @@ module pcs_mem_wrapper_checker #(
   logic test_descriptor;
   logic test_release;
   logic user_access;
+  logic same_word;
 
-  assign owned = rst_ni && test_req_o && test_ack_i && own_q;
+  assign owned = rst_ni && owned_o;
   assign addressed = owned && valid_q && (id_q == pcs_pkg::mtb_id_t'(Number));
   assign test_read = addressed && (op_q == pcs_pkg::MtbRead);
   assign test_write = addressed && (op_q == pcs_pkg::MtbWrite);
   assign test_descriptor = addressed && (op_q == pcs_pkg::MtbDescriptor);
   assign test_release = addressed && (op_q == pcs_pkg::MtbRelease);
   assign user_access = rd_en_i || wr_en_i;
+  assign same_word = rd_en_i && wr_en_i && (rd_addr_i == wr_addr_i);
 
-  // test writes since the grant or the last release
-  logic owned_q;
+  // test writes of this grant, the block's request seen low since the reset, and a grant
+  // ended by a release or a dropped acknowledge while the block's request stays high
   logic written_q;
   logic own_low_seen_q;
   logic ended_q;
 
   always @(posedge clk_i) begin
     if (!rst_ni) begin
-      owned_q <= 1'b0;
       written_q <= 1'b0;
       own_low_seen_q <= 1'b0;
       ended_q <= 1'b0;
     end else begin
-      owned_q <= owned;
-      if (test_write) begin
-        written_q <= 1'b1;
-      end else if (test_release || !test_req_o) begin
+      if (!owned) begin
         written_q <= 1'b0;
-      end
-      if (owned_q && !owned) begin
-        ended_q <= 1'b1;
-      end else if (!test_req_o) begin
-        ended_q <= 1'b0;
+      end else if (test_write) begin
+        written_q <= 1'b1;
       end
       if (!own_q && past_valid) begin
         own_low_seen_q <= 1'b1;
       end
+      if (!own_q) begin
+        ended_q <= 1'b0;
+      end else if (owned && (!test_ack_i || test_release)) begin
+        ended_q <= 1'b1;
+      end
     end
   end
 
-  // ownership
-  a_owned_port :
-  assert property (@(posedge clk_i) disable iff (!reset_seen) owned_o == owned);
+  // ownership, one cycle after the request and the acknowledge are both high
+  a_ack_is_owned :
+  assert property (@(posedge clk_i) disable iff (!checking) mtb_ack_o == owned_o);
 
-  a_ack_follows_owned :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) past_valid |-> mtb_ack_o == owned_q);
+  a_owned_with_request :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) owned_o |-> test_req_o);
+
+  a_owned_rise :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) past_valid && $rose(
+      owned_o
+  ) |-> $past(
+      test_req_o && test_ack_i && own_q
+  ));
+
+  a_owned_start :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      test_req_o && !owned_o && test_ack_i && own_q |=> owned_o);
+
+  a_owned_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      owned_o && test_ack_i && own_q && !test_release |=> owned_o);
+
+  a_owned_end :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      owned_o && (!test_ack_i || !own_q || test_release) |=> !owned_o && !test_req_o);
 
   a_request_after_ack_low :
   assert property (@(posedge clk_i) disable iff (!rst_ni) past_valid && $rose(
@@ -148,33 +169,33 @@ module pcs_mem_wrapper_checker #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) test_req_o |-> own_low_seen_q);
 
   a_no_regrant :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) ended_q |-> !owned);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ended_q |-> !test_req_o);
 
   // the array on one side only
   a_user_side :
-  assert property (@(posedge clk_i) disable iff (!reset_seen) !owned |-> ram_rd_en == (rst_ni && rd_en_i) &&
+  assert property (@(posedge clk_i) disable iff (!checking) !owned |-> ram_rd_en == (rst_ni && rd_en_i) &&
       ram_wr_en == (rst_ni && wr_en_i));
 
   a_user_addresses :
-  assert property (@(posedge clk_i) disable iff (!reset_seen) !owned |-> (!ram_rd_en || ram_rd_addr == rd_addr_i) &&
+  assert property (@(posedge clk_i) disable iff (!checking) !owned |-> (!ram_rd_en || ram_rd_addr == rd_addr_i) &&
       (!ram_wr_en || ram_wr_addr == wr_addr_i));
 
   a_user_check_bit :
-  assert property (@(posedge clk_i) disable iff (!reset_seen) !owned && ram_wr_en |-> ram_wr_data == {
+  assert property (@(posedge clk_i) disable iff (!checking) !owned && ram_wr_en |-> ram_wr_data == {
     (^wr_data_i) ^ (^wr_addr_i), wr_data_i
   });
 
   a_test_side :
-  assert property (@(posedge clk_i) disable iff (!reset_seen) owned |-> ram_rd_en == test_read && ram_wr_en == test_write);
+  assert property (@(posedge clk_i) disable iff (!checking) owned |-> ram_rd_en == test_read && ram_wr_en == test_write);
 
   a_test_operands :
-  assert property (@(posedge clk_i) disable iff (!reset_seen) owned |->
+  assert property (@(posedge clk_i) disable iff (!checking) owned |->
       (!ram_rd_en || ram_rd_addr == addr_q[AddrWidth-1:0]) &&
       (!ram_wr_en || (ram_wr_addr == addr_q[AddrWidth-1:0] &&
        ram_wr_data == wdata_q[StoreWidth-1:0])));
 
   a_one_operation :
-  assert property (@(posedge clk_i) disable iff (!reset_seen) !(ram_rd_en && ram_wr_en && owned));
+  assert property (@(posedge clk_i) disable iff (!checking) !(ram_rd_en && ram_wr_en && owned));
 
   a_owned_access_reported :
   assert property (@(posedge clk_i) disable iff (!rst_ni) owned && user_access |=> mtb_err_o[
@@ -192,10 +213,13 @@ module pcs_mem_wrapper_checker #(
 
   // functional read check
   a_read_data :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !owned && rd_en_i |=>
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !owned && rd_en_i && !same_word |=>
       rd_data_o == ram_rd_data[Width-1:0] && rd_error_o == ((^ram_rd_data) ^ $past(
       ^rd_addr_i
   )));
+
+  a_same_word_unchecked :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) same_word |=> !rd_error_o);
 
   a_read_error_source :
   assert property (@(posedge clk_i) disable iff (!rst_ni) past_valid && rd_error_o |-> $past(
@@ -238,7 +262,8 @@ module pcs_mem_wrapper_checker #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) test_release && !keep_q |=> lost_o);
 
   a_lost_exit :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) owned_q && !owned && written_q |=> lost_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) owned && (written_q || test_write) &&
+      !test_release && (!test_ack_i || !own_q) |=> lost_o);
 
   a_lost_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni) lost_o && !lost_clear_i |=> lost_o);
@@ -247,21 +272,22 @@ module pcs_mem_wrapper_checker #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) past_valid && $rose(
       lost_o
   ) |-> $past(
-      (test_release && !keep_q) || (owned_q && !owned && written_q)
+      (test_release && !keep_q) || (owned && (written_q || test_write) && !test_release &&
+      (!test_ack_i || !own_q))
   ));
 
   // reachability
   c_grant :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) $rose(owned));
+  cover property (@(posedge clk_i) disable iff (!rst_ni) $rose(owned_o));
 
   c_release_keep :
   cover property (@(posedge clk_i) disable iff (!rst_ni) test_release && keep_q && written_q);
 
   c_ack_dropped :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) owned_q && !owned && own_q && written_q);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) owned && !test_ack_i && own_q && written_q);
 
   c_withdrawn :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) test_req_o && !own_q);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) owned && !own_q && written_q);
 
   c_read_error :
   cover property (@(posedge clk_i) disable iff (!rst_ni) rd_error_o);

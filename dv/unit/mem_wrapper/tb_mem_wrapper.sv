@@ -125,10 +125,11 @@ module tb_mem_wrapper;
   bit m_keep;
   phase_e m_phase;
   bit m_req;
-  bit m_owned_prev;
+  bit m_owned;
   bit m_written;
   bit m_lost;
   bit m_user_read;
+  bit m_user_check;
   bit m_user_blocked;
   data_t m_user_data;
   bit m_user_error;
@@ -148,6 +149,7 @@ module tb_mem_wrapper;
   int n_blocked = 0;
   int n_read_errors = 0;
   int n_resets = 0;
+  int n_collisions = 0;
 
   function automatic mtb_data_t descriptor();
     mtb_data_t value;
@@ -168,19 +170,16 @@ module tb_mem_wrapper;
     return {(^data) ^ parity_of_address(addr), data};
   endfunction
 
-  function automatic bit model_owned();
-    return rst_n && m_phase == PhaseGrant && m_own && test_ack;
-  endfunction
-
   function automatic void model_reset();
     m_own = 1;
     m_valid = 0;
     m_phase = PhaseWait;
     m_req = 0;
-    m_owned_prev = 0;
+    m_owned = 0;
     m_written = 0;
     m_lost = 1;
     m_user_read = 0;
+    m_user_check = 0;
     m_user_blocked = 0;
     m_user_error = 0;
     m_stage_valid = 0;
@@ -191,12 +190,13 @@ module tb_mem_wrapper;
   endfunction
 
   function automatic void model_step();
-    bit owned_now;
     bit addressed;
     bit do_read;
     bit do_write;
     bit do_descriptor;
     bit do_release;
+    bit owned_next;
+    bit leave;
     bit lost_set;
     int unsigned test_word;
     phase_e phase_next;
@@ -207,45 +207,49 @@ module tb_mem_wrapper;
       return;
     end
 
-    owned_now = model_owned();
-    addressed = owned_now && m_valid && m_id == mtb_id_t'(Number);
+    addressed = m_owned && m_valid && m_id == mtb_id_t'(Number);
     do_read = addressed && m_op == MtbRead;
     do_write = addressed && m_op == MtbWrite;
     do_descriptor = addressed && m_op == MtbDescriptor;
     do_release = addressed && m_op == MtbRelease;
     test_word = int'(m_addr) % Words;
 
-    // ownership
+    // ownership: the request to the user rises with the acknowledge low, owned follows one
+    // cycle after both are high, and every end of a grant takes effect in the next cycle
     phase_next = m_phase;
     case (m_phase)
       PhaseWait: if (!m_own) phase_next = PhaseIdle;
       PhaseIdle: if (m_own && !test_ack) phase_next = PhaseGrant;
       default: begin
         if (!m_own) phase_next = PhaseIdle;
-        else if (do_release || (m_owned_prev && !test_ack)) phase_next = PhaseWait;
+        else if (do_release || (m_owned && !test_ack)) phase_next = PhaseWait;
       end
     endcase
-    lost_set = (do_release && !m_keep) || (m_owned_prev && !owned_now && m_written);
+    owned_next = m_phase == PhaseGrant && phase_next == PhaseGrant && test_ack;
+    leave = m_owned && !owned_next && !(do_release && m_keep);
+    lost_set = (do_release && !m_keep) || (leave && (m_written || do_write));
     if (do_release && !m_keep) n_lost_release++;
-    if (m_owned_prev && !owned_now && m_written) n_lost_exit++;
+    if (leave && !do_release && (m_written || do_write)) n_lost_exit++;
     if (do_release && m_keep) n_keep++;
-    if (owned_now && !m_owned_prev) n_grants++;
+    if (owned_next && !m_owned) n_grants++;
 
     // output register
-    m_ack = owned_now;
     m_rvalid = m_stage_valid;
     m_rdata = m_stage_valid ? m_stage_data : '0;
-    m_err[MtbErrOwnedAccess] = owned_now && (rd_en || wr_en);
-    m_err[MtbErrReadCheck] = m_user_read && m_user_error;
+    m_err[MtbErrOwnedAccess] = m_owned && (rd_en || wr_en);
+    m_err[MtbErrReadCheck] = m_user_check && m_user_error;
     if (m_err[MtbErrOwnedAccess]) n_blocked++;
     if (m_err[MtbErrReadCheck]) n_read_errors++;
 
-    // array: reads see the contents before this cycle's write
+    // array: reads see the contents before this cycle's write, and a read that meets a write
+    // of the same word returns undefined data without a check
     m_stage_valid = do_read || do_descriptor;
     m_stage_data  = do_descriptor ? descriptor() : mtb_data_t'(m_mem[test_word]);
     if (m_stage_valid) n_responses++;
-    m_user_read = rd_en && !owned_now;
-    m_user_blocked = rd_en && owned_now;
+    m_user_read = rd_en && !m_owned;
+    m_user_blocked = rd_en && m_owned;
+    m_user_check = m_user_read && !(wr_en && wr_addr == rd_addr);
+    if (m_user_read && !m_user_check) n_collisions++;
     if (m_user_read) begin
       read_word = m_mem[rd_addr];
       m_user_data = read_word[Width-1:0];
@@ -255,12 +259,12 @@ module tb_mem_wrapper;
       m_user_error = 0;
     end
     if (do_write) m_mem[test_word] = m_wdata[StoreWidth-1:0];
-    if (wr_en && !owned_now) m_mem[wr_addr] = user_word(wr_data, wr_addr);
+    if (wr_en && !m_owned) m_mem[wr_addr] = user_word(wr_data, wr_addr);
 
-    if (do_write) m_written = 1;
-    else if (do_release || m_phase != PhaseGrant) m_written = 0;
+    m_written = owned_next && (m_written || do_write);
     m_lost = lost_set || (m_lost && !lost_clear);
-    m_owned_prev = owned_now;
+    m_owned = owned_next;
+    m_ack = owned_next;
     m_phase = phase_next;
     m_req = phase_next == PhaseGrant;
 
@@ -283,7 +287,7 @@ module tb_mem_wrapper;
     if (m_ready && rst_n) begin
       checks++;
       if (test_req !== m_req) fail($sformatf("test_req %b, expected %b", test_req, m_req));
-      if (owned !== model_owned()) fail($sformatf("owned %b, expected %b", owned, model_owned()));
+      if (owned !== m_owned) fail($sformatf("owned %b, expected %b", owned, m_owned));
       if (lost !== m_lost) fail($sformatf("lost %b, expected %b", lost, m_lost));
       if (bus_ack !== m_ack) fail($sformatf("mtb_ack %b, expected %b", bus_ack, m_ack));
       if (bus_rvalid !== m_rvalid) begin
@@ -292,10 +296,10 @@ module tb_mem_wrapper;
         fail($sformatf("mtb_rdata %h, expected %h", bus_rdata, m_rdata));
       end
       if (bus_err !== m_err) fail($sformatf("mtb_err %b, expected %b", bus_err, m_err));
-      if (rd_error !== (m_user_read && m_user_error)) begin
-        fail($sformatf("rd_error %b, expected %b", rd_error, m_user_read && m_user_error));
+      if (rd_error !== (m_user_check && m_user_error)) begin
+        fail($sformatf("rd_error %b, expected %b", rd_error, m_user_check && m_user_error));
       end
-      if ((m_user_read || m_user_blocked) && rd_data !== m_user_data) begin
+      if ((m_user_check || m_user_blocked) && rd_data !== m_user_data) begin
         fail($sformatf("rd_data %h, expected %h", rd_data, m_user_data));
       end
     end
@@ -492,9 +496,9 @@ module tb_mem_wrapper;
     bus_send(MtbWrite, 51, '0);
     bus_own = 0;
     step();
-    expect_true(!owned, "not owned once the request is low");
+    expect_true(owned, "owned until the low request is registered");
     step();
-    expect_true(lost, "lost after a withdrawal that follows a test write");
+    expect_true(!owned && lost, "lost with the end of ownership after a withdrawal");
     test_ack   = 0;
     lost_clear = 1;
     step(2);
@@ -640,7 +644,7 @@ module tb_mem_wrapper;
       rd_addr = addr_t'($urandom_range(31));
       wr_en = $urandom_range(3) == 0;
       wr_addr = addr_t'($urandom_range(31));
-      if (rd_en && wr_en && rd_addr == wr_addr) wr_addr = wr_addr + 1'b1;
+      if (rd_en && wr_en && rd_addr == wr_addr && $urandom_range(1) != 0) wr_addr = wr_addr + 1'b1;
       wr_data = random_data();
       lost_clear = $urandom_range(19) == 0;
       if ($urandom_range(199) == 0) begin
@@ -699,11 +703,11 @@ module tb_mem_wrapper;
 
     $display("grants %0d, kept %0d, lost by release %0d, lost by exit %0d, responses %0d",
              n_grants, n_keep, n_lost_release, n_lost_exit, n_responses);
-    $display("blocked accesses %0d, read check failures %0d, resets %0d", n_blocked, n_read_errors,
-             n_resets);
+    $display("blocked accesses %0d, read check failures %0d, resets %0d, same-word reads %0d",
+             n_blocked, n_read_errors, n_resets, n_collisions);
     expect_true(n_grants > 100 && n_keep > 10 && n_lost_release > 10 && n_lost_exit > 10,
                 "random traffic reached every ownership case");
-    expect_true(n_blocked > 10 && n_read_errors > 10 && n_resets > 10,
+    expect_true(n_blocked > 10 && n_read_errors > 10 && n_resets > 10 && n_collisions > 10,
                 "random traffic reached every error case");
     $display("checks %0d, errors %0d, cycles %0d", checks, errors, now);
     if (errors == 0) begin
