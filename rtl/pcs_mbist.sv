@@ -346,14 +346,26 @@ module pcs_mbist #(
   pcs_tte #(
       .NumChannels(NumChannels)
   ) u_tte (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .init_done_i(init_done),
-      .cfg        (cfg_bus),
-      .ref_port   (tte_ref_bus),
-      .seg        (seg_bus),
-      .err        (err_bus[SourceTte]),
-      .status_o   (tte_status)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .init_done_i (init_done),
+      .cfg         (cfg_bus),
+      .ref_port    (tte_ref_bus),
+      .seg         (seg_bus),
+      .err         (err_bus[SourceTte]),
+      .status_o    (tte_status),
+      .start_i     (1'b0),
+      .segment_i   ('0),
+      .geometry_i  ('0),
+      .skip_pause_i(1'b0),
+      .mem_i       ('0),
+      .abort_i     (1'b0),
+      // the store's engine runs its own sweep and gives no segment verdict
+      /* verilator lint_off PINCONNECTEMPTY */
+      .done_o      (),
+      .pass_o      (),
+      .keep_o      ()
+      /* verilator lint_on PINCONNECTEMPTY */
   );
 
   pcs_scrub #(

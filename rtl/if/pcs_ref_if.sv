@@ -1,25 +1,28 @@
-interface pcs_ref_if;
+interface pcs_ref_if #(
+    parameter int unsigned AddrWidth = pcs_pkg::RefAddrWidth,
+    parameter int unsigned DataWidth = pcs_pkg::WordWidth
+);
   import pcs_pkg::*;
 
   // read request, held until granted
-  logic        rd_req;
-  ref_addr_t   rd_addr;
-  logic        rd_gnt;
+  logic                        rd_req;
+  logic        [AddrWidth-1:0] rd_addr;
+  logic                        rd_gnt;
 
   // read response, in grant order
-  logic        rsp_valid;
-  word_t       rsp_word;
-  data_t       rsp_data;
-  word_state_e rsp_state;
-  check_t      rsp_syndrome;
+  logic                        rsp_valid;
+  logic        [DataWidth-1:0] rsp_word;
+  data_t                       rsp_data;
+  word_state_e                 rsp_state;
+  check_t                      rsp_syndrome;
 
   // write request, held until granted
-  logic        wr_req;
-  ref_addr_t   wr_addr;
-  word_t       wr_word;
-  logic        wr_cond;
-  logic        wr_gnt;
-  logic        wr_drop;
+  logic                        wr_req;
+  logic        [AddrWidth-1:0] wr_addr;
+  logic        [DataWidth-1:0] wr_word;
+  logic                        wr_cond;
+  logic                        wr_gnt;
+  logic                        wr_drop;
 
   modport client(
       output rd_req,
