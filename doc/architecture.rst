@@ -483,10 +483,8 @@ wrapper's three cycles, four stages and the input flop. The engines accept
 any fixed round trip up to 16 cycles, and the response limit of 32 cycles and
 the drain window of 32 cycles both cover the longest round trip with room.
 The wrapper's functional ports reach the array through one multiplexer, whose
-select is the owned state, so a user read takes the array's own single cycle.
-The owned state is the wrapper's registered grant ANDed with the user's
-acknowledge, so the array leaves the test port in the cycle in which the
-acknowledge falls.
+select is the registered owned state, so a user read takes the array's own
+single cycle.
 
 Repair CAM
 ----------

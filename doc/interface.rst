@@ -2070,9 +2070,9 @@ Wrapper ports
        one-cycle pulse per event, to ``mtb_err_i[Number]``
 
 The wrapper registers every ``mtb_*`` input before use, and every ``mtb_*``
-output, ``test_req_o`` and ``lost_o`` is a flop output. ``owned_o`` follows
-``test_ack_i`` in the same cycle, and ``rd_data_o`` and ``rd_error_o`` come
-from the array's read port through the check logic.
+output, ``test_req_o``, ``owned_o`` and ``lost_o`` is a flop output.
+``rd_data_o`` and ``rd_error_o`` come from the array's read port through the
+check logic.
 
 Functional reads and writes
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2087,9 +2087,9 @@ of the stored data XOR the parity of the read address, and the wrapper then
 also pulses ``mtb_err_o[1]`` for one cycle, no later than two cycles after the
 read. A user that wants correction keeps its own code inside ``Width``.
 
-A user must not read and write the same word in one cycle. The array does not
-define the read data then, so ``rd_error_o`` and its report are undefined as
-well. A user read or write in a cycle in which ``owned_o`` is high is not
+A read and a write of the same word in one cycle return undefined read data,
+with ``rd_error_o`` low and no report, because the array does not define the
+result. A user read or write in a cycle in which ``owned_o`` is high is not
 performed: a read returns zero data with ``rd_error_o`` low, a write is
 dropped, and ``mtb_err_o[0]`` pulses once for that cycle. User accesses in
 every other cycle are performed, including those between the rise of
@@ -2102,11 +2102,10 @@ Ownership
 
 The block asks for the array with ``mtb_own_o[n]``. The wrapper passes the
 request to its user as ``test_req_o``, and the user raises ``test_ack_i``
-once it has stopped using the buffer, so it makes no access in the cycles in
-which its acknowledge is high. The wrapper is owned, and ``owned_o`` is high,
-in every cycle in which ``test_req_o`` and ``test_ack_i`` are both high and
-the grant has not ended. In those cycles the array is on the test port.
-``mtb_ack_o`` is ``owned_o`` delayed by one cycle. The user must hold
+once it has stopped using the buffer. The wrapper is owned while
+``test_req_o`` and ``test_ack_i`` are both high. ``owned_o`` and
+``mtb_ack_o`` rise in the cycle after the first cycle in which both are high,
+and from that cycle on the array is on the test port. The user must hold
 ``test_ack_i`` high until ``test_req_o`` falls and drop it afterwards.
 
 .. list-table::
@@ -2114,7 +2113,7 @@ the grant has not ended. In those cycles the array is on the test port.
 
    * - ``test_req_o``
      - ``test_ack_i``
-     - ``owned_o``
+     - ``owned_o`` in the next cycle
      - array
    * - low
      - low
@@ -2135,12 +2134,12 @@ the grant has not ended. In those cycles the array is on the test port.
 
 ``test_req_o`` rises only when the wrapper has seen ``mtb_own_i`` low since
 its last release or its reset, and has seen ``test_ack_i`` low since
-``test_req_o`` last fell. The grant ends when the release takes effect, when
-the wrapper sees ``mtb_own_i`` low, or when the user drops ``test_ack_i``.
-``owned_o`` falls in that cycle, the array is back on the user's ports in it,
-so a user access in it is performed. ``mtb_ack_o`` falls in the next cycle,
-and ``test_req_o`` in the same cycle at a release and in the next cycle
-otherwise.
+``test_req_o`` last fell. The grant ends in the cycle in which the release
+takes effect, the wrapper sees ``mtb_own_i`` low, or ``test_ack_i`` is low.
+``test_req_o``, ``owned_o`` and ``mtb_ack_o`` fall in the next cycle, and from
+that cycle on the array is back on the user's ports, so a user access in it is
+performed. A user access in the cycle in which the user drops its
+acknowledge is still made while owned, so it is not performed.
 
 Contents-lost status
 ~~~~~~~~~~~~~~~~~~~~
@@ -2155,8 +2154,8 @@ is set:
   ``test_ack_i`` or the wrapper is reset while owned after a test write of
   that grant.
 
-It rises no later than the cycle after ``owned_o`` falls, so the data of a
-user read issued in the first cycle back already come with it. It stays high until the user pulses
+It rises in the same cycle in which ``owned_o`` falls, so a user read in the
+first cycle back already sees it. It stays high until the user pulses
 ``lost_clear_i``. A clear in the cycle in which a cause sets it leaves it
 set. A read of a word that has not been written since ``lost_o`` rose may
 return any value and raise ``rd_error_o``, except after a march test, which
@@ -2186,11 +2185,10 @@ bits at and above ``log2(Words)`` are ignored.
      - answers in cycle t+3, in order with the reads, with the descriptor
        word below
    * - release (3)
-     - after every earlier operation, connects the array back to the user
-       and drops ``owned_o`` and ``test_req_o`` from cycle t+2 and
-       ``mtb_ack_o`` from cycle t+3, and sets ``lost_o`` from cycle t+2
-       unless ``mtb_keep_i`` is high; later operations are ignored until the
-       next grant
+     - after every earlier operation, connects the array back to the user,
+       drops ``test_req_o``, ``owned_o`` and ``mtb_ack_o`` from cycle t+2,
+       and sets ``lost_o`` from cycle t+2 unless ``mtb_keep_i`` is high;
+       later operations are ignored until the next grant
 
 Descriptor word, all other bits zero:
 
@@ -2646,13 +2644,15 @@ Outcomes that meet
      - the withdrawal wins, the acknowledge is discarded in the drain window
        and the grant timeout is counted; the wrapper drops ownership when it
        sees the request fall, without a test write, so ``lost_o`` is not set
-   * - user access in the first cycle of the acknowledge, in which
-       ``owned_o`` rises
+   * - user access in the cycle in which ``owned_o`` rises
      - not performed, reported on ``mtb_err_o[0]``
-   * - user access in a cycle before the acknowledge
+   * - user access in the cycle before ``owned_o`` rises, including the first
+       cycle of the acknowledge
      - performed
+   * - user access in the cycle in which the user drops its acknowledge
+     - not performed, reported on ``mtb_err_o[0]``
    * - user access in the cycle in which ``owned_o`` falls
-     - performed; a read's data come with ``lost_o`` showing the exit
+     - performed, with ``lost_o`` already showing the exit
    * - release with reads in flight
      - every operation sent before the release is performed and answered;
        the answers are discarded by the block without error
@@ -2672,7 +2672,7 @@ Outcomes that meet
    * - ``mtb_err_i`` report in the drain window or outside any grant
      - logged and counted
    * - user read and write of one word in one cycle
-     - not allowed; read data, read error flag and report undefined
+     - read data undefined, no read error, no report
    * - functional read check failure and access-while-owned of one wrapper
        in one cycle
      - two reports, classes 13 and 14
