@@ -2133,7 +2133,7 @@ and from that cycle on the array is on the test port. The user must hold
      - user (the user must drop the acknowledge)
 
 ``test_req_o`` rises only when the wrapper has seen ``mtb_own_i`` low since
-its last release or its reset, and has seen ``test_ack_i`` low since
+its last grant ended, or since its reset, and has seen ``test_ack_i`` low since
 ``test_req_o`` last fell. The grant ends in the cycle in which the release
 takes effect, the wrapper sees ``mtb_own_i`` low, or ``test_ack_i`` is low.
 ``test_req_o``, ``owned_o`` and ``mtb_ack_o`` fall in the next cycle, and from
