@@ -5,6 +5,7 @@ FORMAL_PROOFS += pcs_ref_arbiter pcs_ref_arbiter_cover
 FORMAL_PROOFS += pcs_bank_router pcs_bank_router_cover
 FORMAL_PROOFS += pcs_power pcs_power_cover
 FORMAL_PROOFS += pcs_mem_wrapper pcs_mem_wrapper_cover
+FORMAL_PROOFS += pcs_wrap_test pcs_wrap_test_cover
 FORMAL_BUILD := $(BUILD)/formal
 FORMAL_TIMEOUT ?= 280
 

@@ -1,0 +1,16 @@
+[options]
+mode cover
+depth 42
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang --top pcs_wrap_test_formal pcs_pkg.sv pcs_wrap_test_tracker.sv pcs_wrap_test_bus.sv pcs_wrap_test_formal.sv
+prep -top pcs_wrap_test_formal
+
+[files]
+../rtl/pcs_pkg.sv
+../rtl/pcs_wrap_test_tracker.sv
+../rtl/pcs_wrap_test_bus.sv
+pcs_wrap_test_formal.sv
