@@ -131,6 +131,7 @@ module pcs_march
   logic          [      MaxElements-1:0] run_first_q;
   logic          [      MaxElements-1:0] run_other_q;
   data_word_t                            data_mask;
+  data_word_t                            clear_check;
 
   // element pointer, pending element and issue stage
   logic                                  pointer_start_q;
@@ -330,6 +331,7 @@ module pcs_march
     assign issue_hold = 1'b0;
     assign last_column = '1;
     assign data_mask = '1;
+    assign clear_check = '0;
     assign err_mem = mem_id_t'(bank_q);
 
     always_comb begin
@@ -430,6 +432,7 @@ module pcs_march
     logic          [         ShiftWidth-1:0] shift_q;
     column_count_t                           last_column_q;
     data_word_t                              data_mask_q;
+    data_word_t                              check_bit_q;
     mem_id_t                                 mem_q;
     queue_entry_t  [     ReadQueueDepth-1:0] queue_q;
     logic          [ReadQueueIndexWidth-1:0] queue_write_q;
@@ -468,6 +471,7 @@ module pcs_march
         last_row_q <= '0;
         last_column_q <= '0;
         data_mask_q <= '0;
+        check_bit_q <= '0;
         mem_q <= '0;
       end else if (accept) begin
         shift_q <= row_log2;
@@ -477,6 +481,7 @@ module pcs_march
         end
         for (int unsigned index = 0; index < DataWidth; index++) begin
           data_mask_q[index] <= WrapWidthWidth'(index) <= geometry_i.width;
+          check_bit_q[index] <= WrapWidthWidth'(index) == geometry_i.width;
         end
         mem_q <= mem_i;
       end
@@ -487,6 +492,10 @@ module pcs_march
       issue_addr = test_addr_t'(current_row_q << shift_q) | test_addr_t'(current_column_q);
       issue_skip = 1'b0;
     end
+
+    // the clear leaves words that pass the wrapper's functional read check: zero data and the
+    // address parity in the check bit
+    assign clear_check = (state_q == StClear) ? ({DataWidth{^issue_addr}} & check_bit_q) : '0;
 
     // read queue: expected values in request order, taken by rd_valid; the issue stage holds a
     // read rather than let the queue overflow
@@ -733,7 +742,7 @@ module pcs_march
       request_wr_q <= issue_wr;
       if (issue_rd || issue_wr) begin
         request_addr_q <= issue_addr;
-        request_data_q <= (DataTable[current_q.bg] ^ {DataWidth{op.invert}}) & data_mask;
+        request_data_q <= ((DataTable[current_q.bg] ^ {DataWidth{op.invert}}) & data_mask) | clear_check;
         request_bg_q <= current_q.bg;
         request_invert_q <= op.invert;
       end

@@ -406,16 +406,19 @@ module tb_march_wrap;
       end
     end
 
-    // then the clear: a zero write per word in increasing order, back to back
+    // then the clear: a write of the cleared word to each word in increasing order, back to back
     for (index = 0; index < model.words(); index++) begin
       request_t clear;
       clear = requests[model.program_ops+index];
-      if (!clear.write || clear.addr != index || clear.data !== '0 ||
-          (index > 0 && clear.cycle != requests[model.program_ops+index-1].cycle + 1)) begin
-        fail(
-            $sformatf(
-            "%s: clear request %0d is not a zero write to word %0d in its cycle", name, index, index
-            ));
+      if (!clear.write || clear.addr != index || clear.data !== model.clear_word(
+              index
+          ) || (index > 0 && clear.cycle != requests[model.program_ops+index-1].cycle + 1)) begin
+        fail($sformatf(
+             "%s: clear request %0d is not the cleared word of word %0d in its cycle",
+             name,
+             index,
+             index
+             ));
         break;
       end
     end
@@ -436,7 +439,7 @@ module tb_march_wrap;
       fail($sformatf("%s: done before the last read data was compared", name));
     end
 
-    // the array: cleared to zero but for stuck cells, and untouched beyond the test's words
+    // the array: cleared but for stuck cells, and untouched beyond the test's words
     for (int unsigned addr = 0; addr < WrapMaxWords; addr++) begin
       wrap_word_t expected;
       expected = (addr < model.words()) ? model.memory.cells[addr] : final_cells[addr];
@@ -450,7 +453,9 @@ module tb_march_wrap;
              ));
         break;
       end
-      if (addr < model.words() && faults.size() == 0 && array.cells[addr] !== '0) begin
+      if (addr < model.words() && faults.size() == 0 && array.cells[addr] !== model.clear_word(
+              addr
+          )) begin
         fail($sformatf("%s: word %0d not cleared", name, addr));
         break;
       end

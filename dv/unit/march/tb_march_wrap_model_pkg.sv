@@ -146,6 +146,14 @@ package tb_march_wrap_model_pkg;
       return memory.mask;
     endfunction
 
+    // a cleared word passes the functional read check: zero data, address parity in the check bit
+    function wrap_word_t clear_word(int unsigned addr);
+      wrap_word_t word;
+      word = '0;
+      word[width] = ^addr;
+      return word;
+    endfunction
+
     // background k (1 to 6) has bit i equal to bit k-1 of i, over the stored bits
     function wrap_word_t pattern(int unsigned bg);
       wrap_word_t word;
@@ -258,7 +266,7 @@ package tb_march_wrap_model_pkg;
         end
       end
       for (int unsigned addr = 0; addr < words(); addr++) begin
-        memory.write(addr, '0);
+        memory.write(addr, clear_word(addr));
       end
       pass = first_fail_read < 0;
     endfunction
