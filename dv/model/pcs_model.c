@@ -196,6 +196,7 @@ typedef struct {
 
 static model_t model;
 static int boot_tracking;
+static model_wrap_hooks_t wrap_hooks;
 static int init_finished(long long cycle);
 static void rotation_reset(void);
 static void rotation_enable(int enabled, long long cycle);
@@ -339,6 +340,10 @@ void pcs_model_expect_report(int error_class, int memory, int addr, int syndrome
   }
   add_report(error_class, memory, addr, syndrome, NULL);
   model.reports[model.report_count - 1].origin = REPORT_TEST;
+}
+
+void pcs_model_expect_optional_report(int error_class, int memory, int addr, int syndrome) {
+  optional_report(error_class, memory, addr, syndrome);
 }
 
 void pcs_model_report_add(int error_class, int memory, int addr, int syndrome) {
@@ -669,6 +674,9 @@ void pcs_model_configure(int channels, int spares, int drop_slack) {
 }
 
 void pcs_model_reset(long long cycle) {
+  if (wrap_hooks.reset != NULL) {
+    wrap_hooks.reset(cycle);
+  }
   if (!model.in_reset) {
     reset_state();
     model.in_reset = 1;
@@ -732,6 +740,9 @@ void pcs_model_boundary(int channel, long long cycle) {
     model.active_march_ctrl = model.march_ctrl;
     memcpy(model.active_march_elem, model.march_elem, sizeof(model.active_march_elem));
     power_commit(cycle);
+    if (wrap_hooks.commit != NULL) {
+      wrap_hooks.commit(cycle, model.march_elem, model.march_ctrl, model.tte_elem, model.tte_ctrl);
+    }
     model.global_pending = 0;
     model.global_changed = cycle;
     model.active_changed = cycle;
@@ -1741,8 +1752,18 @@ enum {
   REG_PWR_ERRORS,
   REG_BANK_POWER,
   REG_CH_BIN_MAP,
-  REG_CH_ACTIVE_MAP
+  REG_CH_ACTIVE_MAP,
+  REG_WRAP_RW,
+  REG_WRAP_RO
 };
+
+void pcs_model_wrap_hooks(const model_wrap_hooks_t *hooks) {
+  if (hooks != NULL) {
+    wrap_hooks = *hooks;
+  } else {
+    memset(&wrap_hooks, 0, sizeof(wrap_hooks));
+  }
+}
 
 enum { ACCESS_RO, ACCESS_RW, ACCESS_WO, ACCESS_W1C };
 
@@ -1859,6 +1880,12 @@ static int decode_register(unsigned addr, unsigned *index) {
     *index = (addr - PCS_CAM_ENTRY_BASE) / PCS_CAM_ENTRY_STRIDE;
     return REG_CAM_ENTRY;
   }
+  if (wrap_hooks.decode != NULL) {
+    int kind = wrap_hooks.decode(addr);
+    if (kind != 0) {
+      return kind == 1 ? REG_WRAP_RW : REG_WRAP_RO;
+    }
+  }
   return REG_NONE;
 }
 
@@ -1898,6 +1925,7 @@ static int register_access(int reg) {
     case REG_FI_REF_MASK0:
     case REG_FI_REF_MASK1:
     case REG_FI_REF_ARM:
+    case REG_WRAP_RW:
       return ACCESS_RW;
     default:
       return ACCESS_RO;
@@ -1961,6 +1989,7 @@ static unsigned *register_store(int reg, unsigned index, unsigned addr) {
     case REG_REF_ADDR: return &model.ref_addr;
     case REG_REF_WDATA0: return &model.ref_wdata0;
     case REG_REF_WDATA1: return &model.ref_wdata1;
+    case REG_WRAP_RW: return wrap_hooks.store(addr);
     default: return &model.rw[(addr & 0xFFFu) / 4u];
   }
 }
@@ -2116,6 +2145,10 @@ static void apply_write(int reg, unsigned index, unsigned addr, unsigned value, 
       break;
   }
   store = register_store(reg, index, addr);
+  if (reg == REG_WRAP_RW) {
+    *store = ((*store & ~written_bits) | (value & written_bits)) & wrap_hooks.mask(addr);
+    return;
+  }
   if (reg == REG_CH_BIN_MAP) {
     model.channel[index].bin_map_before = *store;
     model.channel[index].bin_map_cycle = cycle;
@@ -2275,6 +2308,9 @@ static unsigned expected_read(int reg, unsigned index, unsigned addr, long long 
     }
     case REG_CH_ACTIVE_MAP:
       return 0u;
+    case REG_WRAP_RW:
+    case REG_WRAP_RO:
+      return wrap_hooks.expected(addr, cycle, value);
     /* boot can leave entries in the CAM, in an order the specification leaves free */
     case REG_CAM_ENTRY:
       *value = PCS_CAM_ENTRY_RESET;
@@ -2343,7 +2379,8 @@ static const char *register_name(int reg) {
       "BOOT_STATUS",   "BOOT_FUSE",    "BOOT_REPAIR",  "BOOT_CYCLES",    "BOOT_RETIRED0",
       "BOOT_RETIRED1", "ROW_MAP",      "PWR_CTRL",     "PWR_PACE",       "PWR_TIMEOUT",
       "ACTIVE_PWR_CTRL", "PACE_STATUS", "PACE_SLOT",   "PWR_GATINGS",    "PWR_WAKES",
-      "PWR_WAKE_FAILS", "PWR_ERRORS",  "BANK_POWER",   "CH_BIN_MAP",     "CH_ACTIVE_MAP"};
+      "PWR_WAKE_FAILS", "PWR_ERRORS",  "BANK_POWER",   "CH_BIN_MAP",     "CH_ACTIVE_MAP",
+      "WRAP",          "WRAP_STATUS"};
   return names[reg];
 }
 

@@ -296,6 +296,22 @@ long long pcs_model_power_error_cycle(int bank);
 int pcs_model_power_error_reason(int bank);
 int pcs_model_power_selftest(void);
 
+/* wrapper registers, commit and reset, served by the wrapper model once it is configured */
+typedef struct {
+  /* 0 not a wrapper register, 1 read-write shadow, 2 read-only */
+  int (*decode)(unsigned addr);
+  unsigned *(*store)(unsigned addr);
+  unsigned (*mask)(unsigned addr);
+  /* expected read value; returns the checked bits */
+  unsigned (*expected)(unsigned addr, long long cycle, unsigned *value);
+  void (*commit)(long long cycle, const unsigned *march, unsigned march_ctrl, const unsigned *tte,
+                 unsigned tte_ctrl);
+  void (*reset)(long long cycle);
+} model_wrap_hooks_t;
+void pcs_model_wrap_hooks(const model_wrap_hooks_t *hooks);
+/* a report the block may or may not log */
+void pcs_model_expect_optional_report(int error_class, int memory, int addr, int syndrome);
+
 /* self test */
 int pcs_model_selftest(void);
 

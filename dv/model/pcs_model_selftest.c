@@ -3,6 +3,7 @@
 
 #include "pcs_march.h"
 #include "pcs_model.h"
+#include "pcs_wrap.h"
 #include "pcs_secded.h"
 #include "../../sw/pcs_regs.h"
 
@@ -1260,6 +1261,7 @@ int pcs_model_selftest(void) {
   check_boot_cam_order();
   check_boot_timeout();
   check_boot_power();
+  failures += pcs_wrap_selftest();
   failures += pcs_model_rotation_selftest();
   failures += pcs_model_power_selftest();
   pcs_model_set_verbose(0);

@@ -7,3 +7,5 @@ dv/model/pcs_march_model.c
 dv/model/pcs_boot_model.c
 dv/model/pcs_hdr.c
 dv/model/pcs_model_selftest.c
+dv/model/pcs_wrap_model.c
+dv/model/pcs_wrap_selftest.c

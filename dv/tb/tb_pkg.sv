@@ -1,6 +1,7 @@
 package tb_pkg;
 
   `include "tb_power_dpi.svh"
+  `include "tb_wrap_dpi.svh"
 
   // register header and code, served by the C model
   import "DPI-C" function int pcs_hdr(input string name);
