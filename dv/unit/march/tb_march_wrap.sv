@@ -23,6 +23,72 @@ module tb_march_wrap;
       32'h0000_0010
   };
 
+  // the project's wrapper model: march outcome and array for a given geometry and fault map
+  import "DPI-C" function void pcs_wrap_configure(int count);
+  import "DPI-C" function void pcs_wrap_geometry(
+    int wrapper,
+    int words_log2,
+    int width,
+    int row_log2
+  );
+  import "DPI-C" function void pcs_wrap_clear_faults(int wrapper);
+  import "DPI-C" function int pcs_wrap_add_fault(
+    int wrapper,
+    int kind,
+    int addr,
+    int bit_index,
+    int partner_addr,
+    int partner_bit,
+    int trigger,
+    int value,
+    longint cycles
+  );
+  import "DPI-C" function void pcs_wrap_program(
+    int transparent,
+    int index,
+    int element
+  );
+  import "DPI-C" function void pcs_wrap_program_control(
+    int transparent,
+    int last,
+    int background_mask
+  );
+  import "DPI-C" function void pcs_wrap_poke(
+    int wrapper,
+    int addr,
+    longint low,
+    longint high,
+    longint cycle
+  );
+  import "DPI-C" function int pcs_wrap_march_run(
+    int wrapper,
+    int skip_pause,
+    longint cycle
+  );
+  import "DPI-C" function longint pcs_wrap_outcome(
+    int wrapper,
+    int which
+  );
+  import "DPI-C" function int pcs_wrap_fail_word(
+    int wrapper,
+    int index
+  );
+  import "DPI-C" function longint pcs_wrap_peek(
+    int wrapper,
+    int addr,
+    int half
+  );
+  import "DPI-C" function int pcs_model_errors();
+
+  // fault kinds and outcome fields of the model's header
+  localparam int ModelStuckAt = 0;
+  localparam int ModelCouplingInversion = 5;
+  localparam int ModelCouplingIdempotent = 6;
+  localparam int OutPass = 0;
+  localparam int OutFailTotal = 2;
+  localparam int OutFirstFail = 3;
+  localparam int OutOperations = 6;
+
   logic clk;
   logic rst_n;
   longint unsigned cycle = 0;
@@ -285,6 +351,11 @@ module tb_march_wrap;
       model.memory.poke(addr, word);
     end
     foreach (faults[index]) begin
+      if (faults[index].bit_index > model.width || faults[index].partner_bit > model.width ||
+          faults[index].addr >= model.words() || faults[index].partner_addr >= model.words()) begin
+        fail($sformatf(
+             "fault %0d lies outside the %0d x %0d array", index, model.words(), model.width));
+      end
       array.add_fault(faults[index]);
       model.memory.add_fault(faults[index]);
     end
@@ -310,7 +381,63 @@ module tb_march_wrap;
   longint unsigned base_overhead;
   bit base_overhead_known;
 
-  // one test: start, wait for done, compare everything with the model
+  // the same test in the C model, which takes only rows no longer than the array
+  bit c_model_run;
+  bit c_model_pass;
+  int c_model_total;
+  int c_model_first;
+  int c_model_words[$];
+  longint c_model_operations;
+
+  function automatic void run_c_model(wrap_march_model model, wrap_fault_t faults[$]);
+    int kind;
+    c_model_run = model.row_log2 <= model.words_log2;
+    if (!c_model_run) begin
+      return;
+    end
+    pcs_wrap_geometry(0, model.words_log2, model.width, model.row_log2);
+    pcs_wrap_clear_faults(0);
+    foreach (faults[index]) begin
+      case (faults[index].kind)
+        WrapStuckAt: kind = ModelStuckAt;
+        WrapCouplingInversion: kind = ModelCouplingInversion;
+        default: kind = ModelCouplingIdempotent;
+      endcase
+      if (pcs_wrap_add_fault(
+              0,
+              kind,
+              faults[index].addr,
+              faults[index].bit_index,
+              faults[index].partner_addr,
+              faults[index].partner_bit,
+              faults[index].trigger,
+              faults[index].value,
+              0
+          ) == 0) begin
+        fail($sformatf("the C model refuses fault %0d", index));
+      end
+    end
+    for (int unsigned addr = 0; addr < model.words(); addr++) begin
+      wrap_word_t word;
+      word = array.cells[addr];
+      pcs_wrap_poke(0, addr, longint'(word[63:0]), longint'(word[WrapMaxBits-1:64]), 0);
+    end
+    for (int unsigned index = 0; index < MaxElements; index++) begin
+      pcs_wrap_program(0, index, int'(model.program_words[index]));
+    end
+    pcs_wrap_program_control(0, model.last, model.bg_mask);
+    void'(pcs_wrap_march_run(0, model.skip_pause, 0));
+    c_model_pass = pcs_wrap_outcome(0, OutPass) != 0;
+    c_model_total = int'(pcs_wrap_outcome(0, OutFailTotal));
+    c_model_first = int'(pcs_wrap_outcome(0, OutFirstFail));
+    c_model_operations = pcs_wrap_outcome(0, OutOperations);
+    c_model_words.delete();
+    for (int index = 0; index < c_model_total && index < MaxFails; index++) begin
+      c_model_words.push_back(pcs_wrap_fail_word(0, index));
+    end
+  endfunction
+
+  // one test: start, wait for done, compare everything with the models
   task automatic run_test(string name, wrap_march_model model, wrap_fault_t faults[$],
                           int unsigned round_trip, bit timed, output longint unsigned total);
     longint unsigned start_cycle;
@@ -330,6 +457,7 @@ module tb_march_wrap;
     end
     prepare(model, faults);
     final_cells = array.cells;
+    run_c_model(model, faults);
     model.run();
     drive_program(model);
     extra = round_trip;
@@ -461,6 +589,46 @@ module tb_march_wrap;
       end
     end
 
+    // outcome and array against the C model
+    if (c_model_run) begin
+      if (result.pass != c_model_pass || result.count != ((c_model_total > MaxFails) ?
+          MaxFails : c_model_total) || result.overflow != (c_model_total > MaxFails) ||
+          c_model_operations != longint'(model.program_cycles + model.words())) begin
+        fail($sformatf(
+             "%s: pass %0d, %0d words, C model pass %0d, %0d words, %0d cycles",
+             name,
+             result.pass,
+             result.count,
+             c_model_pass,
+             c_model_total,
+             c_model_operations
+             ));
+      end
+      foreach (c_model_words[index]) begin
+        if (index < result.count && int'(result.words[index]) != c_model_words[index]) begin
+          fail($sformatf(
+               "%s: log entry %0d is word %0d, C model %0d",
+               name,
+               index,
+               result.words[index],
+               c_model_words[index]
+               ));
+        end
+      end
+      if (!c_model_pass && (reports.size() != 1 || int'(reports[0].addr) != c_model_first)) begin
+        fail($sformatf("%s: the C model fails first at word %0d", name, c_model_first));
+      end
+      for (int unsigned addr = 0; addr < model.words(); addr++) begin
+        wrap_word_t expected;
+        expected = wrap_word_t'({pcs_wrap_peek(0, addr, 1), pcs_wrap_peek(0, addr, 0)});
+        if (array.cells[addr] !== expected) begin
+          fail($sformatf(
+               "%s: word %0d holds %h, C model %h", name, addr, array.cells[addr], expected));
+          break;
+        end
+      end
+    end
+
     // result and fail log, in detection order
     if (result.pass != model.pass) begin
       fail($sformatf("%s: pass %0d, model %0d", name, result.pass, model.pass));
@@ -547,9 +715,10 @@ module tb_march_wrap;
     end
 
     $display(
-        "%s %s: %0d x %0d (rows of %0d), extra %0d, %0d operations, %0d cycles, %0d failing words",
+        "%s %s: %0d x %0d (rows of %0d), extra %0d, %0d operations, %0d cycles, %0d failing words%s",
         (errors == errors_before) ? "ok  " : "BAD ", name, model.words(), model.width,
-        model.row_words(), round_trip, model.program_ops, total, model.fail_words.size());
+        model.row_words(), round_trip, model.program_ops, total, model.fail_words.size(),
+        c_model_run ? "" : " (no C model run)");
   endtask
 
   // tests
@@ -667,7 +836,7 @@ module tb_march_wrap;
       int unsigned width;
       words_log2 = $urandom_range(6, 9);
       width = $urandom_range(8, 64);
-      model = new(words_log2, width, $urandom_range(0, 12));
+      model = new(words_log2, width, $urandom_range(0, words_log2));
       random_program(model);
       model.skip_pause = $urandom_range(0, 1) == 1;
       faults.delete();
@@ -743,7 +912,7 @@ module tb_march_wrap;
       if (test.busy || bank.rd_en || bank.wr_en) begin
         fail($sformatf("abort after %0d: engine active after the abort", abort_after[index]));
       end
-      faults = '{stuck_at(200, 33, 1'b0)};
+      faults = '{stuck_at(200, 32, 1'b0)};
       model  = default_model(8, 32, 4, 1'b1);
       run_test($sformatf("after an abort at %0d", abort_after[index]), model, faults, 3, 1'b1,
                total);
@@ -804,6 +973,7 @@ module tb_march_wrap;
     cfg.march_program = '0;
     cfg.march_last = '0;
     cfg.march_backgrounds = '0;
+    pcs_wrap_configure(1);
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);
@@ -816,6 +986,9 @@ module tb_march_wrap;
     test_abort();
     test_reset();
 
+    if (pcs_model_errors() != 0) begin
+      fail($sformatf("%0d errors in the C model", pcs_model_errors()));
+    end
     if (errors == 0) begin
       $display("PASS tb_march_wrap: %0d tests", tests_run);
     end else begin
