@@ -306,14 +306,6 @@ module tb_tte_wrapper;
       .keep_o      (keep)
   );
 
-  // controller model: grants at once unless its bus is taken, executes every operation at its
-  // grant and returns read data in order after a fixed round trip
-  typedef struct {
-    int unsigned due;
-    bus_word_t   word;
-    word_state_e state;
-  } response_t;
-
   // reports, with the cycle they appear in
   typedef struct {
     err_class_e  err_class;
@@ -321,6 +313,14 @@ module tb_tte_wrapper;
     int unsigned addr;
     int unsigned cycle;
   } report_t;
+
+  // controller model: grants at once unless its bus is taken, executes every operation at its
+  // grant and returns read data in order after a fixed round trip
+  typedef struct {
+    int unsigned due;
+    bus_word_t   word;
+    word_state_e state;
+  } response_t;
 
   report_t     reports                 [$];
   int unsigned test_read_end = 0;
@@ -593,6 +593,7 @@ module tb_tte_wrapper;
     int unsigned stored;
     fault_t fault;
     int unsigned victim;
+    int unsigned abort_cycles[4] = '{20, 400, 1800, 2690};
 
     repeat (4) @(posedge clk);
     rst_n = 1'b1;
@@ -665,23 +666,29 @@ module tb_tte_wrapper;
     run_segment("1024 x 64 decoder within the segment", 13, cycles, 1);
     clear_faults();
 
-    // an abort in the test pass: no done and no report, and the next segment runs as usual
-    reports.delete();
-    done_count = 0;
-    @(negedge clk);
-    segment = SegmentIdWidth'(1);
-    start   = 1'b1;
-    @(negedge clk);
-    start = 1'b0;
-    repeat (900) @(negedge clk);
-    abort = 1'b1;
-    @(negedge clk);
-    abort = 1'b0;
-    repeat (100) @(negedge clk);
-    if (done_count != 0 || reports.size() != 0 || status[8] !== 1'b0)
-      fail("abort left a done, a report or a busy engine");
-    clear_faults();
-    run_segment("1024 x 64 after an abort", 1, cycles);
+    // aborts in the copy, the prediction, the test and the restore: no done and no report, and
+    // the next segment runs as usual
+    extra_cycles = 5;
+    foreach (abort_cycles[index]) begin
+      reports.delete();
+      done_count = 0;
+      @(negedge clk);
+      segment = SegmentIdWidth'(1);
+      start   = 1'b1;
+      @(negedge clk);
+      start = 1'b0;
+      repeat (abort_cycles[index]) @(negedge clk);
+      abort = 1'b1;
+      @(negedge clk);
+      abort = 1'b0;
+      repeat (100) @(negedge clk);
+      if (done_count != 0 || reports.size() != 0 || status[8] !== 1'b0)
+        fail($sformatf(
+             "abort after %0d cycles left a done, a report or a busy engine", abort_cycles[index]));
+      clear_faults();
+      run_segment($sformatf("1024 x 64 after an abort at cycle %0d", abort_cycles[index]), 1,
+                  cycles);
+    end
 
     // 64 x 48 with 8 words per row, one segment
     set_geometry(6, 48, 3);
