@@ -20,21 +20,32 @@ task automatic toggle_gating(input bit gate, output longint landing);
   pwr_mon_hold = 1'b0;
 endtask
 
-// the wake check of a spare after its acknowledge fell, and where it went next
+// the wake check of a spare after its acknowledge fell, and where it went next. BANK_POWER is read
+// ahead of BANK_STATE, so that a choice is taken only from a read that came before any exchange;
+// chosen and last are the choice and the monitor's last arming at the last such read.
 task automatic expect_wake_check(input int bank, input longint answer, input string what,
-                                 output longint ready_at);
+                                 output longint ready_at, output bit chosen,
+                                 output pwr_arming_t last);
   int unsigned state;
   bank_power_t value;
+  bit running;
   longint deadline = cycle + 4000;
   ready_at = -1;
+  chosen = 1'b0;
+  last = pwr_last_arming();
   do begin
     wait_cycles(16);
-    rd(bank_state_reg(bank), state);
     read_bank_power(bank, value);
-  end while ((bank_role_of(state) == PwrRoleTesting || value.waking) && cycle < deadline);
+    rd(bank_state_reg(bank), state);
+    running = bank_role_of(state) == PwrRoleTesting || value.waking;
+    if (bank_role_of(state) > PwrRoleReadout) begin
+      chosen = value.chosen;
+      last = pwr_last_arming();
+    end
+  end while (running && cycle < deadline);
   ready_at = cycle;
-  $display("%s: spare %0d role %0d after its check by %0d, %0d reads since its wake", what, bank,
-           bank_role_of(state), cycle, reads[bank] - pwr_wake_reads[bank]);
+  $display("%s: spare %0d role %0d after its check by %0d, %0d reads since its wake, chosen %0d",
+           what, bank, bank_role_of(state), cycle, reads[bank] - pwr_wake_reads[bank], chosen);
   if (reads[bank] - pwr_wake_reads[bank] < 1024) begin
     tb_error($sformatf("%s: spare %0d back without a wake check", what, bank));
   end
@@ -56,6 +67,10 @@ task automatic test_pwr_live_toggle();
   longint ready_at;
   longint gated_again;
   bit seen;
+  bit served;
+  bit chosen_at_end;
+  pwr_arming_t last_at_end;
+  int unsigned state;
 
   pwr_boot();
   pwr_configure(pwr_ctrl(1'b1, 1'b1), PwrEdgePaceUnits, PwrToggleTimeout, PwrEdgeSlot);
@@ -97,15 +112,28 @@ task automatic test_pwr_live_toggle();
   end
   power_silent(spare, EdgeFall, 1'b0);
   wait_pin_ack(spare, 1'b0, 400, answer);
-  expect_wake_check(spare, answer, "pwr_live_toggle, gating on while leaving", ready_at);
+  expect_wake_check(spare, answer, "pwr_live_toggle, gating on while leaving", ready_at,
+                    chosen_at_end, last_at_end);
   wait_cycles(64);
   read_rot_status(rot);
+  rd(bank_state_reg(spare), state);
   gated_again = pwr_edge_at(spare, PwrLogRequest, 1'b1, answer);
-  $display("pwr_live_toggle: spare %0d gated again at %0d, chosen %0d (ROT_STATUS chooses %0d)",
-           spare, gated_again, rot.chosen && rot.chosen_bank == spare, rot.chosen_bank);
-  // the monitor judges whether the spare had to be gated again; one of the two must have happened
-  // unless the pace expired meanwhile
-  if (gated_again < 0 && !(rot.chosen && rot.chosen_bank == spare) &&
+  served = bank_role_of(state) <= PwrRoleReadout;
+  $display("pwr_live_toggle: spare %0d gated again at %0d, chosen %0d (ROT_STATUS chooses %0d), role %0d",
+           spare, gated_again, rot.chosen && rot.chosen_bank == spare, rot.chosen_bank,
+           bank_role_of(state));
+  // the monitor judges whether the spare had to be gated again. A chosen spare is never gated and
+  // may be exchanged in the cycle in which its check ends; a spare that is not chosen is gated
+  // again unless the pace expired meanwhile.
+  if (gated_again >= 0 && chosen_at_end) begin
+    tb_error($sformatf("spare %0d gated again at %0d, it was chosen when its check ended", spare,
+                       gated_again));
+  end
+  if (served && !chosen_at_end && last_at_end.lo + pwr_snap.pace > cycle) begin
+    tb_error($sformatf("spare %0d in service after its check, not chosen and the pace running",
+                       spare));
+  end
+  if (gated_again < 0 && !served && !(rot.chosen && rot.chosen_bank == spare) &&
       pwr_last_arming().lo + pwr_snap.pace > cycle) begin
     tb_error($sformatf("spare %0d neither gated again nor chosen while the pace ran", spare));
   end
@@ -129,7 +157,11 @@ task automatic test_pwr_live_toggle();
   end
   power_silent(chosen, EdgeFall, 1'b0);
   wait_pin_ack(chosen, 1'b0, 400, answer);
-  expect_wake_check(chosen, answer, "pwr_live_toggle, gating off while leaving", ready_at);
+  expect_wake_check(chosen, answer, "pwr_live_toggle, gating off while leaving", ready_at,
+                    chosen_at_end, last_at_end);
+  if (!chosen_at_end) begin
+    tb_error($sformatf("spare %0d woken for an arming, not chosen when its check ended", chosen));
+  end
   if (rot.armed) begin
     wait_role(rot.armed_bank, PwrRoleTesting, 3 * PwrEdgeSlot, seen);
     if (!seen) begin

@@ -4,10 +4,11 @@ localparam int PwrLongPaceSlot = 24_000;
 // spares woken because gating was turned off wait for the pace
 
 // both spares retained together while the pace runs with at least margin cycles left; the cycle of
-// the second one's acknowledge, and the last arming
+// the second one's acknowledge, and the last arming. With placed, that arming must have been seen in
+// ROT_STATUS, since one found only from its exchange is placed no closer than a monitor sweep.
 task automatic wait_both_retained(input longint limit, input longint margin, output int first,
                                   output int second, output longint at,
-                                  output pwr_arming_t last);
+                                  output pwr_arming_t last, input bit placed = 1'b0);
   longint deadline = cycle + limit;
   first  = -1;
   second = -1;
@@ -21,8 +22,8 @@ task automatic wait_both_retained(input longint limit, input longint margin, out
       end
     end
     last = pwr_last_arming();
-    if (found.size() == NumSpares && last.bank >= 0 && pwr_snap.pace > 0 &&
-        cycle + margin < last.lo + pwr_snap.pace) begin
+    if (found.size() == NumSpares && last.bank >= 0 && (last.seen || !placed) &&
+        pwr_snap.pace > 0 && cycle + margin < last.lo + pwr_snap.pace) begin
       first  = found[0];
       second = found[1];
       at = power.last_ack_edge[first] > power.last_ack_edge[second] ?
@@ -47,6 +48,29 @@ task automatic first_finished(input int first, input int second, output int bank
   bank = age[1] > age[0] || (age[1] == age[0] && second < first) ? second : first;
 endtask
 
+// one look for an arming after both spares are woken and checked. ROT_STATUS shows an arming while
+// its bank waits, but an idle armed bank is exchanged in its first armed cycle, which leaves only
+// the spare that the exchange put in service.
+task automatic pg4_arming_look(input int banks[2], output bit armed, output bit exchanged,
+                               output int bank, output longint at);
+  rot_status_t rot;
+  int unsigned state;
+  read_rot_status(rot);
+  armed = rot.armed;
+  exchanged = 1'b0;
+  bank = rot.armed_bank;
+  at = rot.at;
+  for (int index = 0; index < 2 && !armed; index++) begin
+    rd(bank_state_reg(banks[index]), state);
+    at = apb.last_done;
+    if (bank_role_of(state) <= PwrRoleReadout) begin
+      armed = 1'b1;
+      exchanged = 1'b1;
+      bank = banks[index];
+    end
+  end
+endtask
+
 task automatic test_pwr_pg4_ue();
   rot_status_t rot;
   pwr_arming_t last;
@@ -67,7 +91,7 @@ task automatic test_pwr_pg4_ue();
   pwr_edge_setup();
   pwr_monitor_start(1'b1);
   for (int attempt = 0; attempt < 6 && channel < 0; attempt++) begin
-    wait_both_retained(100_000, 3000, first, second, at, last);
+    wait_both_retained(100_000, 3000, first, second, at, last, 1'b1);
     if (first < 0) begin
       tb_error("never two spares retained while the pace ran");
       return;
@@ -136,7 +160,6 @@ endtask
 
 task automatic test_pwr_pg4_off();
   pwr_arming_t last;
-  rot_status_t rot;
   int first;
   int second;
   longint at;
@@ -146,6 +169,11 @@ task automatic test_pwr_pg4_off();
   longint deadline;
   int banks[2];
   int mask_channel;
+  bit armed;
+  bit exchanged;
+  int armed_bank;
+  longint armed_at;
+  longint clear_at = -1;
 
   // a pace of two slots of 12,000 cycles leaves room between the exchange and the expiry
   pwr_edge_setup(PwrLongPaceSlot, PwrLongPaceSlot / PaceUnit + 1);
@@ -154,7 +182,7 @@ task automatic test_pwr_pg4_off();
   // two spares retained, and a channel's next boundary early enough in the pace for the wake
   // checks to end before it expires; a commit on that channel alone lands there
   for (int attempt = 0; attempt < 8 && landing < 0; attempt++) begin
-    wait_both_retained(200_000, 4000, first, second, at, last);
+    wait_both_retained(200_000, 4000, first, second, at, last, 1'b1);
     if (first < 0) begin
       tb_error("never two spares retained while the pace ran");
       return;
@@ -199,24 +227,30 @@ task automatic test_pwr_pg4_off();
     end
   end
 
-  // no arming until the pace expires, then one
+  // no arming until the pace expires, then one; it lies after the last look that found none
   deadline = expiry - PwrReadSlack;
-  while (cycle < deadline) begin
-    read_rot_status(rot);
-    if (rot.armed && rot.at < deadline) begin
-      tb_error($sformatf("bank %0d armed by %0d, the pace runs until %0d", rot.armed_bank, rot.at,
-                         expiry));
-      break;
+  armed = 1'b0;
+  while (cycle < deadline && !armed) begin
+    pg4_arming_look(banks, armed, exchanged, armed_bank, armed_at);
+    if (!armed) begin
+      clear_at = armed_at;
+    end else if (armed_at < deadline) begin
+      tb_error($sformatf("arming seen by %0d (%s %0d), the pace runs until %0d", armed_at,
+                         exchanged ? "spare in service" : "armed bank", armed_bank, expiry));
     end
   end
   deadline = expiry + 400;
-  do begin
-    read_rot_status(rot);
-  end while (!rot.armed && cycle < deadline);
-  $display("pwr_pg4_off: armed %0d bank %0d at %0d, the pace expired at %0d", rot.armed,
-           rot.armed_bank, rot.at, expiry);
-  if (!rot.armed) begin
-    tb_error($sformatf("no arming by %0d, the pace expired at %0d", cycle, expiry));
+  while (!armed && cycle < deadline) begin
+    pg4_arming_look(banks, armed, exchanged, armed_bank, armed_at);
+    if (!armed) begin
+      clear_at = armed_at;
+    end
+  end
+  $display("pwr_pg4_off: armed %0d (%s %0d) after %0d and by %0d, the pace expired at %0d", armed,
+           exchanged ? "spare in service" : "armed bank", armed_bank, clear_at - PwrReadSlack,
+           armed_at, expiry);
+  if (!armed || armed_at - PwrReadSlack > deadline) begin
+    tb_error($sformatf("no arming by %0d, the pace expired at %0d", deadline, expiry));
   end
   if (pwr_request_edges(1'b1, landing, cycle) != 0) begin
     tb_error("a spare gated after gating was turned off");
