@@ -32,6 +32,8 @@ module tb_wrap_model
     input int       ack_late_hold,    // hold the acknowledge this many cycles after a release
     input bit       stray,            // one answer with nothing outstanding
     input mtb_err_t err_pulse,        // error report
+    input int       stuck_word,       // a word whose stuck bit reads as one, -1 for none
+    input int       stuck_bit,
 
     // what the wrapper saw
     output int grants,
@@ -203,7 +205,10 @@ module tb_wrap_model
             reads <= reads + 1;
             if (!drop_reads) begin
               answer_valid <= 1'b1;
-              answer_data  <= mem[addr_q[WordsLog2-1:0]] & stored_mask();
+              answer_data <= mem[addr_q[WordsLog2-1:0]] & stored_mask();
+              if (int'(addr_q) == stuck_word) begin
+                answer_data[stuck_bit] <= 1'b1;
+              end
             end
           end
           MtbWrite: begin

@@ -137,6 +137,8 @@ module tb_wrap_test;
   int       ack_late_hold   [NumWrappers];
   bit       stray           [NumWrappers];
   mtb_err_t err_pulse       [NumWrappers];
+  int       stuck_word      [NumWrappers];
+  int       stuck_bit       [NumWrappers];
   int       grants          [NumWrappers];
   int       descriptors     [NumWrappers];
   int       reads           [NumWrappers];
@@ -244,6 +246,8 @@ module tb_wrap_test;
         .ack_late_hold  (ack_late_hold[number]),
         .stray          (stray[number]),
         .err_pulse      (err_pulse[number]),
+        .stuck_word     (stuck_word[number]),
+        .stuck_bit      (stuck_bit[number]),
         .grants         (grants[number]),
         .descriptors    (descriptors[number]),
         .reads          (reads[number]),
@@ -349,6 +353,7 @@ module tb_wrap_test;
   } report_t;
 
   report_t reports[$];
+  report_t engine_log[$];
   longint  report_cycles[$];
   int      engine_reports = 0;
 
@@ -361,6 +366,10 @@ module tb_wrap_test;
         if (err.addr != '0) fail("controller report with an address");
       end
       if (march_err.valid || tte_err.valid) engine_reports++;
+      if (march_err.valid) begin
+        engine_log.push_back('{err_class: march_err.err_class, mem: march_err.mem,
+                               syndrome: check_t'(march_err.addr)});
+      end
     end
   end
 
@@ -455,6 +464,8 @@ module tb_wrap_test;
       ack_late_hold[number] = 0;
       stray[number] = 1'b0;
       err_pulse[number] = '0;
+      stuck_word[number] = -1;
+      stuck_bit[number] = 0;
     end
   endfunction
 
@@ -753,6 +764,58 @@ module tb_wrap_test;
     grant_timeout = 16'd0;
     expect_report(ErrWrapOverdue, 3, '0, 1);
     compare_reports();
+
+    // a stuck bit found by the march through the bus: one failing word, reported by the engine
+    phase_start("march failure");
+    engine_log.delete();
+    stuck_word[2] = 37;
+    stuck_bit[2] = 5;
+    set_mode(2, WrapMarch, 0);
+    while (releases[2] - releases_start[2] < 1 && now < CycleLimit) @(posedge clk);
+    settle();
+    stuck_word[2] = -1;
+    expect_equal(delta_field(wrap.done[2], done_start[2], 0), 1, "tests done");
+    expect_equal(delta_field(wrap.done[2], done_start[2], 1), 0, "tests passed");
+    expect_equal(delta_field(wrap.fails[2], fails_start[2], 0), 1, "tests failed");
+    expect_equal(status_of(2)[4], 1, "last failed");
+    expect_equal(wrap.last_fail[2], {1'b1, 19'd0, 12'd37}, "last failing word");
+    expect_equal(engine_log.size(), 1, "march fail reports");
+    if (engine_log.size() == 1) begin
+      expect_true(engine_log[0].err_class == ErrMarchFail &&
+                  engine_log[0].mem == MemIdWrapperBase + 2 && engine_log[0].syndrome == 37,
+                  "march fail report of word 37 of wrapper 2");
+    end
+    compare_reports();
+
+    // a transparent segment ended by a protocol error is taken again
+    if (use_tte) begin
+      phase_start("segment abort");
+      begin
+        logic [7:0] segment_before;
+        segment_before = status_of(1)[15:8];
+        ack_early_after[1] = 40;
+        set_mode(1, WrapTransparent, 0);
+        while (grants[1] - grants_start[1] < 2 && now < CycleLimit) @(posedge clk);
+        while (wrap.busy) @(posedge clk);
+        ack_early_after[1] = 0;
+        wait_cycles(2);
+        expect_report(ErrWrapProtocol, 1, WrapErrAckEarly, grants[1] - grants_start[1]);
+        expect_equal(status_of(1)[15:8], segment_before, "segment after aborted segments");
+        expect_equal(delta_field(wrap.done[1], done_start[1], 0), 0, "segments done");
+        expect_equal(status_of(1)[5], 0, "last kept after an abort");
+        while (releases_kept[1] - kept_start[1] < 1 && now < CycleLimit) @(posedge clk);
+        expect_equal(status_of(1)[15:8], 1, "segment after the first kept segment");
+        set_mode(1, WrapOff, 0);
+        while (wrap.busy) @(posedge clk);
+        // the mode in force is off now, so the segment number returns to 0
+        expect_equal(delta_field(wrap.done[1], done_start[1], 0),
+                     releases_kept[1] - kept_start[1], "segments done after the abort");
+        expect_equal(status_of(1)[15:8], 0, "segment after the mode change");
+        expect_equal(status_of(1)[5], 1, "last kept");
+        settle();
+      end
+      compare_reports();
+    end
 
     // block reset with reads in flight: the answers fall in the drain window after the reset
     phase_start("block reset");
