@@ -112,6 +112,66 @@ module tb_mem_wrapper;
       .mtb_err_o   (bus_err)
   );
 
+  // a second wrapper on the same request bus, small enough for the flop array
+  localparam int unsigned SmallWords = 64;
+  localparam int unsigned SmallWidth = 48;
+  localparam int unsigned SmallRowWords = 8;
+  localparam int unsigned SmallNumber = 3;
+
+  typedef logic [SmallWidth-1:0] small_data_t;
+  typedef logic [$clog2(SmallWords)-1:0] small_addr_t;
+
+  logic s_rd_en;
+  small_addr_t s_rd_addr;
+  small_data_t s_rd_data;
+  logic s_rd_error;
+  logic s_wr_en;
+  small_addr_t s_wr_addr;
+  small_data_t s_wr_data;
+  logic s_test_req;
+  logic s_test_ack;
+  logic s_owned;
+  logic s_lost;
+  logic s_lost_clear;
+  logic s_own;
+  logic s_ack;
+  logic s_rvalid;
+  mtb_data_t s_rdata;
+  mtb_err_t s_err;
+
+  pcs_mem_wrapper #(
+      .Words   (SmallWords),
+      .Width   (SmallWidth),
+      .RowWords(SmallRowWords),
+      .Number  (SmallNumber)
+  ) dut_small (
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .rd_en_i     (s_rd_en),
+      .rd_addr_i   (s_rd_addr),
+      .rd_data_o   (s_rd_data),
+      .rd_error_o  (s_rd_error),
+      .wr_en_i     (s_wr_en),
+      .wr_addr_i   (s_wr_addr),
+      .wr_data_i   (s_wr_data),
+      .test_req_o  (s_test_req),
+      .test_ack_i  (s_test_ack),
+      .owned_o     (s_owned),
+      .lost_o      (s_lost),
+      .lost_clear_i(s_lost_clear),
+      .mtb_valid_i (bus_valid),
+      .mtb_id_i    (bus_id),
+      .mtb_op_i    (bus_op),
+      .mtb_addr_i  (bus_addr),
+      .mtb_wdata_i (bus_wdata),
+      .mtb_keep_i  (bus_keep),
+      .mtb_own_i   (s_own),
+      .mtb_ack_o   (s_ack),
+      .mtb_rvalid_o(s_rvalid),
+      .mtb_rdata_o (s_rdata),
+      .mtb_err_o   (s_err)
+  );
+
   // reference model, stepped at every rising edge from the inputs of the ending cycle; its
   // registers hold the values of the cycle that follows
   bit m_ready = 0;
@@ -626,6 +686,85 @@ module tb_mem_wrapper;
     step();
   endtask
 
+  function automatic small_data_t small_pattern(int unsigned word);
+    return small_data_t'({32'h5a00_0000 + word * 32'h0101_0101, 16'h3c00 + 16'(word)});
+  endfunction
+
+  function automatic logic [SmallWidth:0] small_word(small_data_t data, int unsigned addr);
+    return {(^data) ^ (^small_addr_t'(addr)), data};
+  endfunction
+
+  // the flop array, its own number and descriptor, and operations for one wrapper that the
+  // other ignores while both see the same request bus
+  task automatic case_small();
+    mtb_data_t expected;
+    mtb_data_t raw;
+    case_name = "second wrapper";
+    expect_true(s_lost && !s_test_req && !s_owned, "second wrapper out of reset");
+    s_lost_clear = 1;
+    step();
+    s_lost_clear = 0;
+    for (int word = 0; word < 8; word++) begin
+      s_wr_en   = 1;
+      s_wr_addr = small_addr_t'(word);
+      s_wr_data = small_pattern(word);
+      step();
+      s_wr_en = 0;
+    end
+    for (int word = 0; word < 8; word++) begin
+      s_rd_en   = 1;
+      s_rd_addr = small_addr_t'(word);
+      step();
+      s_rd_en = 0;
+      @(negedge clk);
+      expect_true(s_rd_data == small_pattern(word) && !s_rd_error, "second wrapper read back");
+    end
+
+    s_own = 1;
+    for (int waited = 0; waited < 8 && !s_test_req; waited++) step();
+    expect_true(s_test_req && !test_req, "request to the second wrapper's user only");
+    s_test_ack = 1;
+    step();
+    expect_true(s_owned && !owned, "second wrapper owned");
+    expected = '0;
+    expected[3:0] = 4'($clog2(SmallWords));
+    expected[10:4] = 7'(SmallWidth);
+    expected[14:11] = 4'($clog2(SmallRowWords));
+    expected[17:15] = 3'(SmallNumber);
+    expected[18] = 1'b1;
+    bus_send(MtbDescriptor, 0, '0, 0, SmallNumber);
+    step(2);
+    @(negedge clk);
+    expect_true(s_rvalid && s_rdata == expected && !bus_rvalid, "second wrapper's descriptor");
+    step();
+    bus_send(MtbRead, 2, '0, 0, SmallNumber);
+    step(2);
+    @(negedge clk);
+    expect_true(s_rvalid && s_rdata == mtb_data_t'(small_word(small_pattern(2), 2)),
+                "raw test read of the flop array");
+    step();
+    // a raw write with the check bit inverted, then a release with keep
+    raw = mtb_data_t'(small_word(48'h1234_5678_9abc, 3));
+    raw[SmallWidth] = !raw[SmallWidth];
+    bus_send(MtbWrite, 3, raw, 0, SmallNumber);
+    bus_send(MtbRelease, 0, '0, 1, SmallNumber);
+    step(2);
+    expect_true(!s_owned && !s_test_req && !s_ack && !s_lost, "second wrapper released with keep");
+    s_test_ack = 0;
+    s_own = 0;
+    step();
+    s_rd_en   = 1;
+    s_rd_addr = 3;
+    step();
+    s_rd_en = 0;
+    @(negedge clk);
+    expect_true(s_rd_data == 48'h1234_5678_9abc && s_rd_error, "check bit written raw");
+    step();
+    @(negedge clk);
+    expect_true(s_err == 2'b10, "second wrapper reports the read check failure");
+    step(2);
+  endtask
+
   // free traffic against the model: both sides break the protocol now and then
   task automatic case_random();
     case_name = "random traffic";
@@ -682,6 +821,14 @@ module tb_mem_wrapper;
     wr_data = '0;
     test_ack = 0;
     lost_clear = 0;
+    s_rd_en = 0;
+    s_rd_addr = '0;
+    s_wr_en = 0;
+    s_wr_addr = '0;
+    s_wr_data = '0;
+    s_test_ack = 0;
+    s_lost_clear = 0;
+    s_own = 0;
     step();
     expect_true(sram_exists(MemId), "array is the memory cell model");
     for (int word = 0; word < Words; word++) m_mem[word] = store_t'(sram_peek(MemId, word));
@@ -699,6 +846,7 @@ module tb_mem_wrapper;
     case_owned_access();
     case_read_check();
     case_resets();
+    case_small();
     case_random();
 
     $display("grants %0d, kept %0d, lost by release %0d, lost by exit %0d, responses %0d",
