@@ -76,6 +76,7 @@ module pcs_wrap_test_bus
 );
 
   localparam int unsigned IdWidth = (NumWrappers > 1) ? $clog2(NumWrappers) : 1;
+  localparam int unsigned Slots = 1 << IdWidth;
   localparam int unsigned DrainWidth = $clog2(MtbDrainCycles + 2);
   localparam int unsigned AckFallWidth = $clog2(MtbAckFallLimit + 1);
   localparam int unsigned SegmentCountWidth = MtbAddrWidth - SegmentAddrWidth + 1;
@@ -182,16 +183,47 @@ module pcs_wrap_test_bus
   logic                                                          candidate;
   logic          [WrapGrantTimeoutWidth-1:0]                     grant_limit;
 
-  assign current_mode = active_q[current_q].mode;
-  assign current_ack = ack_q[current_q];
-  assign current_rvalid = rvalid_q[current_q];
-  assign current_rdata = rdata_q[current_q];
-  assign current_owned_access = err_q[current_q][MtbErrOwnedAccess];
+  // views padded to a power of two, so that a wrapper index never selects past the end
+  logic          [                Slots-1:0]                     ack_slot;
+  logic          [                Slots-1:0]                     rvalid_slot;
+  mtb_data_t     [                Slots-1:0]                     rdata_slot;
+  mtb_err_t      [                Slots-1:0]                     err_slot;
+  logic          [                Slots-1:0][    DrainWidth-1:0] drain_slot;
+  wrap_cfg_t     [                Slots-1:0]                     active_slot;
+  logic          [                Slots-1:0][SegmentIdWidth-1:0] segment_slot;
+  mtb_geometry_t [                Slots-1:0]                     geometry_slot;
+
+  always_comb begin
+    ack_slot = '0;
+    rvalid_slot = '0;
+    rdata_slot = '0;
+    err_slot = '0;
+    drain_slot = '0;
+    active_slot = '0;
+    segment_slot = '0;
+    geometry_slot = '0;
+    for (int unsigned number = 0; number < NumWrappers; number++) begin
+      ack_slot[number] = ack_q[number];
+      rvalid_slot[number] = rvalid_q[number];
+      rdata_slot[number] = rdata_q[number];
+      err_slot[number] = err_q[number];
+      drain_slot[number] = drain_q[number];
+      active_slot[number] = active_q[number];
+      segment_slot[number] = segment_q[number];
+      geometry_slot[number] = geometry_table[number];
+    end
+  end
+
+  assign current_mode = active_slot[current_q].mode;
+  assign current_ack = ack_slot[current_q];
+  assign current_rvalid = rvalid_slot[current_q];
+  assign current_rdata = rdata_slot[current_q];
+  assign current_owned_access = err_slot[current_q][MtbErrOwnedAccess];
   assign pointer_next = (pointer_q == IdWidth'(NumWrappers - 1)) ? '0 : pointer_q + 1'b1;
   assign current_next = (current_q == IdWidth'(NumWrappers - 1)) ? '0 : current_q + 1'b1;
   assign candidate = init_done_i && mode_on(
       cfg_wrap_i[pointer_q].mode
-  ) && drain_q[pointer_q] == '0 && !ack_q[pointer_q];
+  ) && drain_slot[pointer_q] == '0 && !ack_slot[pointer_q];
   assign grant_limit = (cfg_grant_timeout_i == '0) ? WrapGrantTimeoutReset : cfg_grant_timeout_i;
 
   // response tracker
@@ -263,6 +295,7 @@ module pcs_wrap_test_bus
   logic descriptor_bad;
   logic ack_late;
   logic grant_error;
+  logic current_stray;
   logic abort_now;
   check_t grant_reason;
 
@@ -272,7 +305,7 @@ module pcs_wrap_test_bus
   assign ack_late = state_q == SchRelease && current_ack &&
       release_count_q == AckFallWidth'(MtbAckFallLimit);
   assign grant_error = !reported_q &&
-      (ack_early || response_late || descriptor_bad || stray[current_q] || ack_late);
+      (ack_early || response_late || descriptor_bad || current_stray || ack_late);
   assign abort_now = granted && !aborted_q && (grant_error || current_owned_access);
 
   always_comb begin
@@ -310,8 +343,9 @@ module pcs_wrap_test_bus
     end
   end
 
+  assign current_stray = |(stray & engaged);
   assign protocol_o = protocol;
-  assign reason_o   = reason;
+  assign reason_o = reason;
 
   // engine operations, one a cycle; transparent requests are granted while the segment runs,
   // and an operation of the cycle of an abort is dropped
@@ -419,7 +453,7 @@ module pcs_wrap_test_bus
       (state_q == SchRelease && (!current_ack || release_count_q == AckFallWidth'(MtbAckFallLimit)));
   assign engine_done = tte_mode ? tte_done_i : march_done_i;
   assign engine_pass = tte_mode ? tte_pass_i : march_pass_i;
-  assign segment_last = segment_q[current_q] == SegmentIdWidth'(segments_q - 1'b1);
+  assign segment_last = segment_slot[current_q] == SegmentIdWidth'(segments_q - 1'b1);
   assign complete = state_q == SchFinish && tracker_empty && !abort_now;
 
   // scheduler
@@ -453,14 +487,13 @@ module pcs_wrap_test_bus
           if (candidate) begin
             state_q <= SchRequest;
             current_q <= pointer_q;
-            own_q[pointer_q] <= 1'b1;
             grant_count_q <= grant_limit;
             aborted_q <= 1'b0;
             reported_q <= 1'b0;
             keep_q <= 1'b0;
-            geometry_q <= geometry_table[pointer_q];
+            geometry_q <= geometry_slot[pointer_q];
             segments_q <= SegmentCountWidth'(1) <<
-                (geometry_table[pointer_q].words_log2 - WrapLog2Width'(SegmentAddrWidth));
+                (geometry_slot[pointer_q].words_log2 - WrapLog2Width'(SegmentAddrWidth));
           end else begin
             pointer_q <= pointer_next;
           end
@@ -519,8 +552,15 @@ module pcs_wrap_test_bus
         end
         default: state_q <= SchIdle;
       endcase
+      for (int unsigned number = 0; number < NumWrappers; number++) begin
+        if (state_q == SchIdle && candidate && pointer_q == IdWidth'(number)) begin
+          own_q[number] <= 1'b1;
+        end
+        if (request_fall && current_q == IdWidth'(number)) begin
+          own_q[number] <= 1'b0;
+        end
+      end
       if (request_fall) begin
-        own_q[current_q] <= 1'b0;
         pointer_q <= current_next;
       end
     end
@@ -545,8 +585,12 @@ module pcs_wrap_test_bus
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       active_q <= '0;
-    end else if (state_q == SchIdle && candidate) begin
-      active_q[pointer_q] <= cfg_wrap_i[pointer_q];
+    end else begin
+      for (int unsigned number = 0; number < NumWrappers; number++) begin
+        if (state_q == SchIdle && candidate && pointer_q == IdWidth'(number)) begin
+          active_q[number] <= cfg_wrap_i[number];
+        end
+      end
     end
   end
 
@@ -597,9 +641,9 @@ module pcs_wrap_test_bus
 
   // engine control
   assign current_o = mtb_id_t'(current_q);
-  assign skip_pause_o = active_q[current_q].skip_pause;
+  assign skip_pause_o = active_slot[current_q].skip_pause;
   assign geometry_o = geometry_q;
-  assign segment_o = segment_q[current_q];
+  assign segment_o = segment_slot[current_q];
   assign march_start_o = start_q && !tte_mode;
   assign tte_start_o = start_q && tte_mode;
   assign abort_o = abort_q;
