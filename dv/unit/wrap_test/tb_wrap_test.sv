@@ -310,6 +310,8 @@ module tb_wrap_test;
         fail("request fields not zero without an operation");
       end
       if (mtb_valid && mtb_keep && mtb_op != MtbRelease) fail("keep with an operation other than a release");
+      if (wrap.busy != (mtb_own != '0)) fail("busy differs from the requests");
+      if (wrap.owned && !mtb_own[wrap.owned_id[1:0]]) fail("owned wrapper not requested");
       if (mtb_valid) begin
         if (int'(mtb_id) >= NumWrappers || !mtb_own[mtb_id]) begin
           fail($sformatf("operation %0d to wrapper %0d, which is not requested", mtb_op, mtb_id));
@@ -562,6 +564,9 @@ module tb_wrap_test;
       end
       expect_equal(status_of(number)[2:0], 0, $sformatf("state of %0d", number));
     end
+    // values latched at the last request: march with pauses skipped and no deadline
+    expect_equal(wrap.active[0], 32'h5, "latched configuration of wrapper 0");
+    if (use_tte) expect_equal(wrap.active[1], 32'h6, "latched configuration of wrapper 1");
     expect_equal(engine_reports, 0, "engine reports of fault-free wrappers");
     compare_reports();
 
