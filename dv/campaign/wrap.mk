@@ -1,0 +1,25 @@
+# fault campaigns of the march and transparent programs on a 1,024 x 64 wrapper through the bus
+
+WRAP_CAMPAIGN_DIR := $(BUILD)/campaign/wrap
+WRAP_FAULTS := $(WRAP_CAMPAIGN_DIR)/faults.txt
+WRAP_CAMPAIGN = python3 dv/campaign/wrap/run.py --faults $(WRAP_FAULTS) --sim "$(SIM_CMD)" --jobs $(JOBS)
+
+.PHONY: campaign-march-wrap campaign-tte-wrap campaign-march-wrap-ci campaign-tte-wrap-ci
+
+$(WRAP_FAULTS): dv/campaign/wrap/draw.py
+	@mkdir -p $(@D)
+	python3 dv/campaign/wrap/draw.py --out $@
+
+campaign-march-wrap: $(WRAP_FAULTS)
+	$(WRAP_CAMPAIGN) --mode march --build $(WRAP_CAMPAIGN_DIR)/march
+
+campaign-tte-wrap: $(WRAP_FAULTS)
+	$(WRAP_CAMPAIGN) --mode tte --build $(WRAP_CAMPAIGN_DIR)/tte
+
+# every 67th fault, 24 in all, and every 19th, 60 in all, each cycling through the six classes, in
+# two processes; the detection rates come from the full campaigns
+campaign-march-wrap-ci: $(WRAP_FAULTS)
+	$(WRAP_CAMPAIGN) --mode march --build $(WRAP_CAMPAIGN_DIR)/march-ci --step 67 --count 24 --chunks 2
+
+campaign-tte-wrap-ci: $(WRAP_FAULTS)
+	$(WRAP_CAMPAIGN) --mode tte --build $(WRAP_CAMPAIGN_DIR)/tte-ci --step 19 --count 60 --chunks 2

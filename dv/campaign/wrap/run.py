@@ -1,0 +1,258 @@
+#!/usr/bin/env python3
+"""Run a wrapper fault campaign, march or transparent, in parallel simulator processes.
+
+The simulator command is called as
+    COMMAND BUILD_DIR TOP FILE_LIST SEED [PLUSARGS...]
+once for each chunk of faults. The run fails on a harness failure, a crash, a
+missing result, or, in march mode, a verdict or fail log that differs from the
+C wrapper model. A detection rate below the target is printed as a missed
+target and does not fail it.
+"""
+
+import argparse
+import concurrent.futures
+import re
+import shlex
+import subprocess
+import sys
+import time
+from collections import OrderedDict
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[3]
+sys.path.insert(0, str(ROOT / "dv"))
+from run_tests import CPUS, pinned, require_taskset  # noqa: E402
+
+TOP = "tb_wrap_campaign"
+FILE_LIST = "dv/campaign/wrap/files.f"
+CLASSES = ["stuck_at", "transition", "address_decoder", "intra_word", "inter_word", "retention"]
+TARGETS = {"march": 99.0, "tte": 95.0}
+
+RESULTS = {
+    "march": re.compile(
+        r"^RESULT (?P<index>\d+) (?P<cls>\S+) (?P<verdict>detected|missed) design (?P<design>pass|fail) "
+        r"model (?P<model>pass|fail) words (?P<words>\d+) model_words (?P<model_words>\d+) "
+        r"first (?P<first>-?\d+) model_first (?P<model_first>-?\d+) cycles (?P<cycles>\d+) "
+        r"log (?P<log>agree|differ) harness (?P<harness>ok|failed) words(?P<list>.*)$"),
+    "tte": re.compile(
+        r"^RESULT (?P<index>\d+) (?P<cls>\S+) (?P<verdict>detected|missed) signature (?P<signature>\d+) "
+        r"copy (?P<copy>\d+) segments_failed (?P<segments>\d+) model_copy (?P<model_copy>\d+) "
+        r"model_mismatch (?P<model_mismatch>\d+) read_flagged (?P<flagged>\d+) read_wrong (?P<wrong>\d+) "
+        r"changed (?P<changed>\d+) cycles (?P<cycles>\d+) harness (?P<harness>ok|failed) cell (?P<cell>\d)$"),
+}
+FAULT = re.compile(r"^FAULT (\d+) (.*)$")
+FAIL_PATTERN = re.compile(
+    r"\bFAIL\b|\bError\b|\bERROR\b|%Error|\bFatal\b|\bFATAL\b|%Fatal|[Aa]ssertion failed|assertion\s+\S*\s*failed"
+)
+
+
+def resolve_file_list(destination):
+    lines = []
+    for line in Path(ROOT, FILE_LIST).read_text().splitlines():
+        text = line.split("//", 1)[0].strip()
+        if text:
+            lines.append(str(Path(ROOT, text).resolve()))
+    Path(destination).write_text("\n".join(lines) + "\n")
+
+
+def read_faults(path):
+    faults = OrderedDict()
+    for line in Path(path).read_text().splitlines():
+        fields = line.split()
+        if len(fields) != 11:
+            sys.exit(f"{path}: unparsed line: {line}")
+        faults[int(fields[0])] = fields
+    return faults
+
+
+def run_chunk(chunk, args, faults_path, file_list):
+    number, first, count, step = chunk
+    build_dir = Path(args.build, f"chunk{number:02d}").resolve()
+    build_dir.mkdir(parents=True, exist_ok=True)
+    command = shlex.split(args.sim) + [
+        str(build_dir), TOP, str(file_list), str(args.seed), f"+mode={args.mode}",
+        f"+faults={faults_path}", f"+first={first}", f"+count={count}", f"+step={step}"
+    ]
+    log_path = build_dir / "sim.log"
+    start = time.monotonic()
+    cpu = CPUS.acquire()
+    try:
+        with open(log_path, "w") as log:
+            try:
+                code = subprocess.run(pinned(command, cpu), cwd=ROOT, stdout=log, stderr=subprocess.STDOUT,
+                                      timeout=args.timeout).returncode
+            except subprocess.TimeoutExpired:
+                code = "timeout"
+    finally:
+        CPUS.release(cpu)
+    return number, code, log_path, time.monotonic() - start
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--mode", choices=["march", "tte"], required=True)
+    parser.add_argument("--faults", required=True)
+    parser.add_argument("--sim", required=True)
+    parser.add_argument("--build", required=True)
+    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--chunks", type=int, default=0, help="processes, default four a job")
+    parser.add_argument("--first", type=int, default=0, help="first fault of the selection")
+    parser.add_argument("--step", type=int, default=1, help="run every step-th fault")
+    parser.add_argument("--count", type=int, default=0, help="faults to run, default all")
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--timeout", type=int, default=7200)
+    args = parser.parse_args()
+    require_taskset()
+    campaign = f"campaign-{args.mode}-wrap"
+
+    faults_path = Path(args.faults).resolve()
+    faults = read_faults(faults_path)
+    selected = list(faults)[args.first::args.step]
+    if args.count:
+        selected = selected[:args.count]
+    if not selected:
+        sys.exit("no faults selected")
+
+    build = Path(args.build)
+    build.mkdir(parents=True, exist_ok=True)
+    file_list = (build / "files.f").resolve()
+    resolve_file_list(file_list)
+
+    # contiguous chunks of the selection, one process each
+    chunk_count = min(args.chunks or 4 * args.jobs, len(selected))
+    size = -(-len(selected) // chunk_count)
+    chunks = []
+    for number in range(chunk_count):
+        part = selected[number * size:(number + 1) * size]
+        if part:
+            chunks.append((number, part[0], len(part), args.step))
+
+    print(f"{campaign}: {len(selected)} faults in {len(chunks)} processes, {args.jobs} at once", flush=True)
+    start = time.monotonic()
+    harness = []
+    results = {}
+    described = {}
+    cpu_seconds = 0.0
+    pattern = RESULTS[args.mode]
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        runs = [pool.submit(run_chunk, chunk, args, faults_path, file_list) for chunk in chunks]
+        for future in concurrent.futures.as_completed(runs):
+            number, code, log_path, seconds = future.result()
+            cpu_seconds += seconds
+            text = log_path.read_text(errors="replace")
+            done = 0
+            for line in text.splitlines():
+                match = pattern.match(line)
+                fault_line = FAULT.match(line)
+                if match:
+                    index = int(match.group("index"))
+                    if index in results:
+                        harness.append(f"fault {index}: two results")
+                    results[index] = match
+                    done += 1
+                    if match.group("harness") != "ok":
+                        harness.append(f"fault {index}: harness failure, see {log_path}")
+                elif fault_line:
+                    described[int(fault_line.group(1))] = fault_line.group(2)
+                elif FAIL_PATTERN.search(line):
+                    harness.append(f"chunk {number}: {line.strip()}")
+            if code != 0:
+                harness.append(f"chunk {number}: simulator exit {code}, see {log_path}")
+            if not re.search(r"^DONE ", text, re.M):
+                harness.append(f"chunk {number}: no DONE line, see {log_path}")
+            print(f"chunk {number}: {done} faults in {seconds:.0f} s, exit {code}", flush=True)
+    wall = time.monotonic() - start
+
+    for index in selected:
+        if index not in results:
+            harness.append(f"fault {index}: no result")
+        elif results[index].group("cls") != faults[index][1]:
+            harness.append(f"fault {index}: class {results[index].group('cls')}, drawn {faults[index][1]}")
+
+    per_class = {name: [0, 0] for name in CLASSES}
+    disagreements = []
+    model_notes = []
+    flagged_later = []
+    silent = []
+    cycles = 0
+    print("misses:")
+    for index in selected:
+        match = results.get(index)
+        if not match:
+            continue
+        text = described.get(index, " ".join(faults[index][3:]))
+        name = match.group("cls")
+        per_class[name][1] += 1
+        cycles += int(match.group("cycles"))
+        detected = match.group("verdict") == "detected"
+        if detected:
+            per_class[name][0] += 1
+        if args.mode == "march":
+            if match.group("design") != match.group("model"):
+                disagreements.append(f"fault {index} ({text}): model says {match.group('model')}, "
+                                     f"design says {match.group('design')}")
+            elif match.group("log") != "agree":
+                disagreements.append(
+                    f"fault {index} ({text}): model fails {match.group('model_words')} words from "
+                    f"{match.group('model_first')}, design logged {match.group('words')} words:"
+                    f"{match.group('list')}")
+            if not detected:
+                print(f"  miss {index} {name}: {text}")
+        else:
+            model_detects = int(match.group("model_copy")) != 0 or int(match.group("model_mismatch")) != 0
+            if model_detects != detected:
+                model_notes.append(index)
+            flagged = int(match.group("flagged"))
+            wrong = int(match.group("wrong"))
+            if not detected:
+                if flagged:
+                    flagged_later.append(index)
+                if wrong:
+                    silent.append(index)
+                after = ("flagged by the check bit at the next functional read" if flagged else
+                         "no word changed at the next functional read" if not wrong else "")
+                if wrong:
+                    after = (after + ", " if flagged else "") + f"{wrong} words read wrong without the flag"
+                print(f"  miss {index} {name}: {text}; cell held {match.group('cell')}; {after}")
+
+    print("detection by class:")
+    detected_total = 0
+    total = 0
+    for name in CLASSES:
+        hit, count = per_class[name]
+        detected_total += hit
+        total += count
+        if count:
+            print(f"  {name:16s} {hit:5d} of {count:5d}  {100.0 * hit / count:6.2f}%")
+    rate = 100.0 * detected_total / total if total else 0.0
+    print(f"overall {detected_total} of {total} detected, {rate:.2f}%")
+    if total:
+        print(f"{cycles / total:.0f} cycles a fault on average, {wall:.0f} s wall time, "
+              f"{cpu_seconds:.0f} s in simulator processes")
+    if args.mode == "tte":
+        print(f"misses flagged by the check bit at the next functional read (not counted as detected): "
+              f"{len(flagged_later)}")
+        print(f"misses with a word read wrong without the flag at the next functional read: {len(silent)}"
+              + (": " + " ".join(str(index) for index in silent) if silent else ""))
+        print(f"faults where the C model's segment run, on plain backgrounds and a full inverse, gives "
+              f"another verdict (not judged): {len(model_notes)}")
+    target = TARGETS[args.mode]
+    if rate < target:
+        print(f"MISSED TARGET: detection {rate:.2f}% below {target:.0f}%")
+    else:
+        print(f"target of {target:.0f}% met")
+
+    for line in disagreements:
+        print(f"DISAGREE {line}")
+    for line in harness[:50]:
+        print(f"harness: {line}")
+    if harness or disagreements:
+        print(f"{campaign}: FAILED with {len(harness)} harness failures and {len(disagreements)} "
+              f"disagreements with the model")
+        return 1
+    print(f"{campaign}: harness passed")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
