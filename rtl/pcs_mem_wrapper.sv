@@ -114,26 +114,19 @@ module pcs_mem_wrapper #(
   // still on their way never reach a later grant
   always_comb begin
     state_next = state_q;
-    unique case (state_q)
-      OwnWait: begin
-        if (!bus_own_q) begin
-          state_next = OwnIdle;
-        end
+    if (state_q == OwnGrant) begin
+      if (!bus_own_q) begin
+        state_next = OwnIdle;
+      end else if (test_release || (owned_q && !test_ack_i)) begin
+        state_next = OwnWait;
       end
-      OwnIdle: begin
-        if (bus_own_q && !test_ack_i) begin
-          state_next = OwnGrant;
-        end
+    end else if (state_q == OwnIdle) begin
+      if (bus_own_q && !test_ack_i) begin
+        state_next = OwnGrant;
       end
-      OwnGrant: begin
-        if (!bus_own_q) begin
-          state_next = OwnIdle;
-        end else if (test_release || (owned_q && !test_ack_i)) begin
-          state_next = OwnWait;
-        end
-      end
-      default: state_next = OwnWait;
-    endcase
+    end else begin
+      state_next = bus_own_q ? OwnWait : OwnIdle;
+    end
   end
 
   assign owned_next = (state_q == OwnGrant) && (state_next == OwnGrant) && test_ack_i;
