@@ -2,29 +2,29 @@ interface pcs_log_if;
   import pcs_pkg::*;
 
   // alarms and interrupts
-  logic [NumAlarms-1:0]                           alarm_status;
-  logic [NumAlarms-1:0]                           alarm_enable;
-  logic [NumAlarms-1:0]                           alarm_clear;
-  logic                                           force_fault;
-  logic [NumIrqs-1:0]                             irq_status;
-  logic [NumIrqs-1:0]                             irq_enable;
-  logic [NumIrqs-1:0]                             irq_clear;
+  logic       [     NumAlarms-1:0]                     alarm_status;
+  logic       [     NumAlarms-1:0]                     alarm_enable;
+  logic       [     NumAlarms-1:0]                     alarm_clear;
+  logic                                                force_fault;
+  logic       [       NumIrqs-1:0]                     irq_status;
+  logic       [       NumIrqs-1:0]                     irq_enable;
+  logic       [       NumIrqs-1:0]                     irq_clear;
 
   // fail-address fifo head
-  logic                                           fifo_pop;
-  logic [FifoCountWidth-1:0]                      fifo_count;
-  logic                                           fifo_empty;
-  logic                                           fifo_full;
-  logic [CounterWidth-1:0]                        fifo_lost;
-  err_class_e                                     head_class;
-  mem_id_t                                        head_mem;
-  ref_addr_t                                      head_addr;
-  check_t                                         head_syndrome;
+  logic                                                fifo_pop;
+  logic       [FifoCountWidth-1:0]                     fifo_count;
+  logic                                                fifo_empty;
+  logic                                                fifo_full;
+  logic       [  CounterWidth-1:0]                     fifo_lost;
+  err_class_e                                          head_class;
+  mem_id_t                                             head_mem;
+  ref_addr_t                                           head_addr;
+  check_t                                              head_syndrome;
 
   // per-class counters
-  logic [NumErrClasses-1:0]                       count_clear;
-  logic [NumErrClasses-1:0][CounterWidth-1:0]     count;
-  logic [NumErrClasses-1:0][ThresholdWidth-1:0]   threshold;
+  logic       [ NumErrClasses-1:0]                     count_clear;
+  logic       [ NumErrClasses-1:0][  CounterWidth-1:0] count;
+  logic       [ NumErrClasses-1:0][ThresholdWidth-1:0] threshold;
 
   modport regs(
       input alarm_status,
