@@ -17,6 +17,7 @@ module tb_bank_map #(
   localparam int unsigned RetireLatency = 2;
   localparam int unsigned NoSpareLatency = 4;
   localparam int unsigned OverrunLatency = NumChannels + 6;
+  localparam int unsigned EndWaitLimit = 200;
 
   // rotation phase: slot and test times in the ratio of the budget (72,704 of 85,000 cycles)
   localparam int unsigned RotationSlot = 800;
@@ -1650,7 +1651,8 @@ module tb_bank_map #(
             m_fail_order.push_back(engine);
             if (m_fail_order.size() + ((m_alloc_engine >= 0) ? 1 : 0) > 1) cov_two_failed++;
             verdict_plan[m_engine_bank[engine]] = RepairEnable && !m_retested[m_engine_bank[engine]]
-                && (cov_retest_fail == 0 || force_retest || $urandom_range(1, 0) == 1);
+                && (cov_retest_fail == 0 || force_retest || repair_step inside {[1 : 3]}
+                    || $urandom_range(1, 0) == 1);
           end
         end else if (march_done[engine]) begin
           fail($sformatf("engine %0d done without a test", engine));
@@ -1897,6 +1899,14 @@ module tb_bank_map #(
   bit pace_test;
   bit gate_test;
 
+  // directed repair sequence: 1 waits for a test to fail, 2 holds it until the other engine starts
+  // one, 3 runs the two retests, 4 is done
+  localparam longint HeldTest = 64'h7fff_ffff_ffff_ffff;
+  int repair_step;
+  int repair_held;
+  int unsigned repair_retests;
+  bit march_plain[NumSpares];
+
   // the rotation and power phases run fixed slots and no random commits
   function automatic bit fixed_phase();
     return phase == PhaseRotation || phase == PhasePower;
@@ -2113,7 +2123,7 @@ module tb_bank_map #(
         end
       end
       for (int channel = 0; channel < NumChannels; channel++) begin
-        if (upcoming == next_boundary[channel]) begin
+        if (upcoming == next_boundary[channel] && phase != PhaseEnd) begin
           int unsigned delay;
           boundary_next[channel] = 1'b1;
           last_boundary[channel] = upcoming;
@@ -2240,6 +2250,33 @@ module tb_bank_map #(
               ) == 0)) begin
             march_done_at[engine] = march_done_at[other];
           end
+          march_plain[engine] = !test_wake[engine] && !m_retest_started[engine];
+
+          // directed repair: the next plain test fails, and it ends together with a failing
+          // test on the other engine, which is either running already or held for
+          if (repair_step == 1 && march_plain[engine]) begin
+            march_plan_pass[engine] = 1'b0;
+            if (march_busy[other] && march_plain[other] && march_done_at[other] > upcoming + 1)
+            begin
+              march_plan_pass[other] = 1'b0;
+              march_done_at[engine] = march_done_at[other];
+              repair_step = 3;
+            end else begin
+              march_done_at[engine] = HeldTest;
+              repair_held = engine;
+              repair_step = 2;
+            end
+          end else if (repair_step == 2 && march_plain[engine]) begin
+            march_plan_pass[engine] = 1'b0;
+            march_done_at[engine] = upcoming + march_time();
+            march_done_at[repair_held] = march_done_at[engine];
+            repair_step = 3;
+          end else if (repair_step == 3 && m_retest_started[engine]) begin
+            // the first retest passes and the second fails
+            march_plan_pass[engine] = (repair_retests == 0);
+            repair_retests++;
+            if (repair_retests == 2) repair_step = 4;
+          end
         end
       end
     end
@@ -2356,6 +2393,18 @@ module tb_bank_map #(
     march_high = 400;
   endtask
 
+  // repair: two failed tests waiting together, one on each engine, each given a retest, of which
+  // the first passes and the second fails and retires its bank
+  task automatic run_repair_cases();
+    longint deadline;
+    deadline = now + StressCycles / 2;
+    repair_retests = 0;
+    repair_step = 1;
+    while (repair_step != 4 && now < deadline) @(posedge clk);
+    if (repair_step != 4) fail($sformatf("repair sequence stopped at step %0d", repair_step));
+    repair_step = 0;
+  endtask
+
   task automatic start_boundaries(longint from, bit random_phase);
     for (int channel = 0; channel < NumChannels; channel++) begin
       if (random_phase) begin
@@ -2455,6 +2504,10 @@ module tb_bank_map #(
     pg4_due = 0;
     fault_index = 0;
     force_retest = 0;
+    repair_step = 0;
+    repair_held = -1;
+    repair_retests = 0;
+    march_plain = '{default: 1'b0};
     fault_hold = 0;
     fault_next_at = 0;
     fault_release_at = 0;
@@ -2543,7 +2596,11 @@ module tb_bank_map #(
     repeat (StressCycles / 4) @(posedge clk);
     pair_ends = 0;
     repeat (StressCycles / 4) @(posedge clk);
-    fail_next_tests = (RepairEnable || fault_roles.len() == 0) ? (RepairEnable ? 2 : 1) : 0;
+    if (RepairEnable && fault_roles.len() == 0) begin
+      run_repair_cases();
+    end else begin
+      fail_next_tests = (RepairEnable || fault_roles.len() == 0) ? (RepairEnable ? 2 : 1) : 0;
+    end
     repeat (StressCycles / 2) @(posedge clk);
 
     // power errors in the roles of the list, and failing wake checks, with spares gated while the
@@ -2572,8 +2629,10 @@ module tb_bank_map #(
     phase = PhaseExhaust;
     fail_all_tests = 1;
     repeat (ExhaustCycles) @(posedge clk);
+    // no boundary after the end, so that the reports of the last ones all come in
     phase = PhaseEnd;
     repeat (2) @(posedge clk);
+    for (int cycle = 0; cycle < EndWaitLimit && m_reports.size() != 0; cycle++) @(posedge clk);
 
     $display(
         "coverage: overruns %0d, drained at boundary %0d, aligned cycles %0d, multi-seal cycles %0d",
