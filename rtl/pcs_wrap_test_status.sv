@@ -205,11 +205,15 @@ module pcs_wrap_test_status
     end
   end
 
-  // pending reports, sent one a cycle: protocol errors first, then read check failures, then
-  // missed deadlines, the lowest wrapper first within a kind
+  // pending reports, sent one a cycle; the kinds take turns, so that each kind with a report
+  // pending is sent within three cycles whatever the others do, and the lowest wrapper goes first
+  // within a kind
   logic [NumKinds-1:0][NumWrappers-1:0] pending_q;
   logic [NumKinds-1:0][NumWrappers-1:0] detect;
   logic [NumKinds-1:0][NumWrappers-1:0] grant;
+  logic [NumKinds-1:0] kind_pending;
+  logic [NumKinds-1:0] kind_turn_q;
+  logic [NumKinds-1:0] kind_pick;
   check_t [NumWrappers-1:0] pending_reason_q;
   err_class_e grant_class;
   mem_id_t grant_mem;
@@ -219,16 +223,32 @@ module pcs_wrap_test_status
   assign detect[KindRead] = read_error_i;
   assign detect[KindOverdue] = expire;
 
+  // the kind whose turn it is, else the next pending one after it
   always_comb begin
-    logic pending_before;
-    pending_before = 1'b0;
+    for (int unsigned kind = 0; kind < NumKinds; kind++) begin
+      kind_pending[kind] = |pending_q[kind];
+    end
+    kind_pick = '0;
+    for (int unsigned offset = NumKinds; offset > 0; offset--) begin
+      for (int unsigned kind = 0; kind < NumKinds; kind++) begin
+        if (kind_turn_q[kind] && kind_pending[(kind+offset-1)%NumKinds]) begin
+          kind_pick = '0;
+          kind_pick[(kind+offset-1)%NumKinds] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
     grant = '0;
     grant_class = ErrWrapProtocol;
     grant_mem = MemIdWrapperBase;
     grant_syndrome = '0;
     for (int unsigned kind = 0; kind < NumKinds; kind++) begin
+      logic pending_before;
+      pending_before = 1'b0;
       for (int unsigned number = 0; number < NumWrappers; number++) begin
-        grant[kind][number] = pending_q[kind][number] && !pending_before;
+        grant[kind][number] = kind_pick[kind] && pending_q[kind][number] && !pending_before;
         pending_before = pending_before || pending_q[kind][number];
         if (grant[kind][number]) begin
           grant_mem = MemIdWrapperBase + mem_id_t'(number);
@@ -242,6 +262,14 @@ module pcs_wrap_test_status
           endcase
         end
       end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      kind_turn_q <= NumKinds'(1);
+    end else begin
+      kind_turn_q <= {kind_turn_q[NumKinds-2:0], kind_turn_q[NumKinds-1]};
     end
   end
 

@@ -719,12 +719,15 @@ module tb_wrap_test;
       end
       expect_report(ErrWrapProtocol, 1, WrapErrOwnedAccess, 1);
       expect_report(ErrWrapProtocol, 3, WrapErrOwnedAccess, 1);
-      // one a cycle, protocol errors first
+      // one a cycle, and each kind within three cycles of the first report
       expect_equal(report_cycles.size(), 6, "reports");
       if (report_cycles.size() == 6) begin
         expect_equal(report_cycles[5] - report_cycles[0], 5, "cycles of the six reports");
-        expect_true(reports[0].err_class == ErrWrapProtocol &&
-                    reports[1].err_class == ErrWrapProtocol, "protocol errors sent first");
+        expect_true((reports[0].err_class == ErrWrapProtocol ||
+                     reports[1].err_class == ErrWrapProtocol ||
+                     reports[2].err_class == ErrWrapProtocol) &&
+                    (reports[0].err_class == ErrWrapRead || reports[1].err_class == ErrWrapRead ||
+                     reports[2].err_class == ErrWrapRead), "both kinds within three reports");
       end
     end
     compare_reports();
