@@ -67,11 +67,11 @@ module pcs_mem_wrapper_checker #(
   logic               valid_q;
   pcs_pkg::mtb_id_t   id_q;
   pcs_pkg::mtb_op_e   op_q;
-  // address bits above the word count are ignored
+  // address bits above the word count and data bits above the check bit are ignored
   /* verilator lint_off UNUSEDSIGNAL */
   pcs_pkg::mtb_addr_t addr_q;
-  /* verilator lint_on UNUSEDSIGNAL */
   pcs_pkg::mtb_data_t wdata_q;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic               keep_q;
   logic               own_q;
 
