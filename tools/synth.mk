@@ -1,5 +1,6 @@
 # synthesis and timing on ASAP7, included at the end of the Makefile
-# synth is the full size; synth-TOP or synth-TOP.SIZE is one build, and synth-units every unit alone
+# synth is the full size and one 1,024 x 64 memory wrapper; synth-TOP or synth-TOP.SIZE is one build, and
+# synth-units every unit alone
 
 SYNTH_CMD := tools/synth.sh
 SYNTH_BUILD = $(BUILD)/syn
@@ -18,8 +19,12 @@ SYNTH_LEFS = $(SYNTH_PLATFORM)/lef/asap7_tech_1x_201209.lef $(SYNTH_PLATFORM)/le
 SYNTH_DONT_USE = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 
 SYNTH_ENV = SYNTH_LIBS="$(call synth_corner_libs,SS)" SYNTH_FAST_LIBS="$(call synth_corner_libs,FF)" \
-  SYNTH_LEFS="$(SYNTH_LEFS)" SYNTH_SDC=syn/constraints.sdc SYNTH_DONT_USE="$(SYNTH_DONT_USE)" \
+  SYNTH_LEFS="$(SYNTH_LEFS)" SYNTH_SDC=$(SYNTH_SDC) SYNTH_DONT_USE="$(SYNTH_DONT_USE)" \
   SYNTH_BLACKBOX=fakeregfile_64x64 SYNTH_THREADS=$(JOBS) SYNTH_CHECK_IDEAL=$(SYNTH_CHECK_IDEAL)
+
+# the memory wrapper is delivered alone, with its own constraints
+SYNTH_SDC = syn/constraints.sdc
+synth-pcs_mem_wrapper: SYNTH_SDC = syn/wrapper/constraints.sdc
 
 # the full size must also meet the clock with ideal clocks before buffering
 SYNTH_CHECK_IDEAL = 0
@@ -27,7 +32,7 @@ synth-pcs_mbist.16: SYNTH_CHECK_IDEAL = 1
 
 .PHONY: synth synth-units clean-synth
 
-synth: synth-pcs_mbist.16
+synth: synth-pcs_mbist.16 synth-pcs_mem_wrapper
 
 # every unit runs, and the target fails if any of them failed
 synth-units:
