@@ -36,7 +36,7 @@ SLANG_LINT := slang --error-limit 0
 
 help:
 	@echo "targets:"
-	@echo "  lint            Verilator -Wall and slang on every build in LINT_TOPS, with the checkers"
+	@echo "  lint            Verilator -Wall and slang on every build in LINT_TOPS, with the checkers, and the RTL's format"
 	@echo "  elab            synthesis read of every build: no latch, loop, undriven or multiply driven net"
 	@echo "  test            every test of dv/tests.list under the simulator (TESTS=a,b for a subset)"
 	@echo "  test-verilator  the same tests under Verilator"
@@ -58,8 +58,36 @@ help:
 
 # lint
 
-lint: $(addprefix lint-,$(BUILDS))
-	@echo "lint: $(words $(BUILDS)) builds clean"
+lint: $(addprefix lint-,$(BUILDS)) lint-format
+	@echo "lint: $(words $(BUILDS)) builds clean, RTL formatted"
+
+# every SystemVerilog file under rtl/, checkers included, must equal the formatter's output with
+# the options of lint/verible_format.flags; the file list is read when the check runs, and a
+# formatter that gives up on a file fails it rather than passing it unchanged
+FORMAT_FLAGS := lint/verible_format.flags
+FORMAT_CMD := verible-verilog-format --flagfile=$(FORMAT_FLAGS) --failsafe_success=false
+
+.PHONY: lint-format
+
+lint-format:
+	@mkdir -p $(BUILD)/lint/format
+	@command -v verible-verilog-format >/dev/null || { echo "lint format: verible-verilog-format is not on PATH"; exit 1; }
+	@test -f $(FORMAT_FLAGS) || { echo "lint format: $(FORMAT_FLAGS) is missing"; exit 1; }
+	@status=0; count=0; \
+	files=$$(find rtl -type f \( -name '*.sv' -o -name '*.svh' \) | LC_ALL=C sort); \
+	for file in $$files; do \
+	  count=$$((count + 1)); \
+	  output=$(BUILD)/lint/format/$$(echo $$file | tr / _); \
+	  if ! $(FORMAT_CMD) $$file >$$output 2>$$output.log; then \
+	    echo "lint format: the formatter failed on $$file"; cat $$output.log; status=1; \
+	  elif ! cmp -s $$file $$output; then \
+	    echo "lint format: $$file differs from the formatter's output"; \
+	    diff -u $$file $$output | head -20 || true; status=1; \
+	  fi; \
+	done; \
+	if [ $$count -eq 0 ]; then echo "lint format: no files found under rtl/"; status=1; fi; \
+	if [ $$status -ne 0 ]; then echo "lint format: FAILED"; exit 1; fi; \
+	echo "lint format: $$count files formatted"
 
 lint-%:
 	@mkdir -p $(BUILD)/lint
