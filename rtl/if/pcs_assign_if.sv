@@ -5,13 +5,13 @@ interface pcs_assign_if #(
   import pcs_pkg::*;
 
   // role assignment at the end of boot, a one-cycle pulse ahead of init_done
-  logic                              load;
-  bank_role_e  [   NumBanks-1:0]     role;
-  channel_id_t [   NumBanks-1:0]     owner;
+  logic                          load;
+  bank_role_e  [   NumBanks-1:0] role;
+  channel_id_t [   NumBanks-1:0] owner;
   // a channel without two banks rejects every event as having no bank
-  logic        [NumChannels-1:0]     live;
-  bank_id_t    [NumChannels-1:0]     accum_bank;
-  bank_id_t    [NumChannels-1:0]     readout_bank;
+  logic        [NumChannels-1:0] live;
+  bank_id_t    [NumChannels-1:0] accum_bank;
+  bank_id_t    [NumChannels-1:0] readout_bank;
 
   modport boot(
       output load,

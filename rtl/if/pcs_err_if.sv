@@ -7,19 +7,7 @@ interface pcs_err_if;
   ref_addr_t  addr;
   check_t     syndrome;
 
-  modport source(
-      output valid,
-      output err_class,
-      output mem,
-      output addr,
-      output syndrome
-  );
+  modport source(output valid, output err_class, output mem, output addr, output syndrome);
 
-  modport logger(
-      input valid,
-      input err_class,
-      input mem,
-      input addr,
-      input syndrome
-  );
+  modport logger(input valid, input err_class, input mem, input addr, input syndrome);
 endinterface

@@ -4,25 +4,25 @@ interface pcs_power_if #(
   import pcs_pkg::*;
 
   // bank map to power controller, registered
-  power_want_e [NumBanks-1:0]                     want;
+  power_want_e  [NumBanks-1:0] want;
 
   // power controller to every unit, registered
-  power_state_e [NumBanks-1:0]                    state;
+  power_state_e [NumBanks-1:0] state;
   // retention selected for the handshake in progress or done
-  logic [NumBanks-1:0]                            ret;
+  logic         [NumBanks-1:0] ret;
   // state on and no power error: the bank may be accessed
-  logic [NumBanks-1:0]                            on;
+  logic         [NumBanks-1:0] on;
   // a power error was seen, the request is frozen until reset
-  logic [NumBanks-1:0]                            fault;
+  logic         [NumBanks-1:0] fault;
 
   // boot power phase: every acknowledge settled low, and the banks that did not come up
-  logic                                           boot_done;
-  logic [NumBanks-1:0]                            boot_dead;
+  logic                        boot_done;
+  logic         [NumBanks-1:0] boot_dead;
 
   // counts for the registers, saturating
-  logic [31:0]                                    gatings;
-  logic [31:0]                                    wakes;
-  logic [31:0]                                    errors;
+  logic         [        31:0] gatings;
+  logic         [        31:0] wakes;
+  logic         [        31:0] errors;
 
   modport power(
       input want,
@@ -37,13 +37,7 @@ interface pcs_power_if #(
       output errors
   );
 
-  modport map(
-      output want,
-      input state,
-      input ret,
-      input on,
-      input fault
-  );
+  modport map(output want, input state, input ret, input on, input fault);
 
   modport view(
       input want,

@@ -5,15 +5,15 @@ interface pcs_rowmap_if #(
   import pcs_pkg::*;
 
   // boot test: while active the router connects each engine to its boot bank alone
-  logic                                      active;
-  logic       [NumEngines-1:0]               test_valid;
-  bank_id_t   [NumEngines-1:0]               test_bank;
+  logic                                       active;
+  logic       [NumEngines-1:0]                test_valid;
+  bank_id_t   [NumEngines-1:0]                test_bank;
 
   // table write, one entry per cycle, boot only
-  logic                                      wr_en;
-  bank_id_t                                  wr_bank;
-  logic                                      wr_spare;
-  row_entry_t                                wr_entry;
+  logic                                       wr_en;
+  bank_id_t                                   wr_bank;
+  logic                                       wr_spare;
+  row_entry_t                                 wr_entry;
 
   // the table as the router holds it
   row_entry_t [  NumBanks-1:0][SpareRows-1:0] entry;
