@@ -2093,9 +2093,9 @@ result. A user read or write in a cycle in which ``owned_o`` is high is not
 performed: a read returns zero data with ``rd_error_o`` low, a write is
 dropped, and ``mtb_err_o[0]`` pulses once for that cycle. User accesses in
 every other cycle are performed, including those between the rise of
-``test_req_o`` and the acknowledge. While ``rst_ni`` of the wrapper is low no access is
-performed, a read returns zero data with ``rd_error_o`` low, and nothing is
-reported.
+``test_req_o`` and the acknowledge. While ``rst_ni`` of the wrapper is low no
+access is performed, a read returns zero data with ``rd_error_o`` low, and
+nothing is reported.
 
 Ownership
 ~~~~~~~~~
