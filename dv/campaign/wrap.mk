@@ -16,10 +16,10 @@ campaign-march-wrap: $(WRAP_FAULTS)
 campaign-tte-wrap: $(WRAP_FAULTS)
 	$(WRAP_CAMPAIGN) --mode tte --build $(WRAP_CAMPAIGN_DIR)/tte
 
-# every 67th fault, 24 in all, and every 19th, 60 in all, each cycling through the six classes, in
-# two processes; the detection rates come from the full campaigns
+# every 67th single fault, 24 in all, and every 19th, 60 in all, each cycling through the six
+# classes, and two row faults, in two processes; the detection rates come from the full campaigns
 campaign-march-wrap-ci: $(WRAP_FAULTS)
-	$(WRAP_CAMPAIGN) --mode march --build $(WRAP_CAMPAIGN_DIR)/march-ci --step 67 --count 24 --chunks 2
+	$(WRAP_CAMPAIGN) --mode march --build $(WRAP_CAMPAIGN_DIR)/march-ci --step 67 --count 24 --rows 2 --chunks 2
 
 campaign-tte-wrap-ci: $(WRAP_FAULTS)
-	$(WRAP_CAMPAIGN) --mode tte --build $(WRAP_CAMPAIGN_DIR)/tte-ci --step 19 --count 60 --chunks 2
+	$(WRAP_CAMPAIGN) --mode tte --build $(WRAP_CAMPAIGN_DIR)/tte-ci --step 19 --count 60 --rows 2 --chunks 2

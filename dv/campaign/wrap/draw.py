@@ -3,8 +3,10 @@
 
 One line per fault: index, class, kind number, kind name, address, bit,
 partner address, partner bit, trigger, value and cycles, for a wrapper of
-1,024 words of 64 data bits and a check bit, with 32 words per row. The draw
-depends on the seed alone.
+1,024 words of 64 data bits and a check bit, with 32 words per row. The
+single faults of the six classes come first, then the row faults of class
+row, which the detection targets do not count. The draw depends on the seed
+alone.
 """
 
 import argparse
@@ -21,6 +23,7 @@ RETENTION_MIN = 425
 RETENTION_MAX = 42500
 
 CLASSES = ["stuck_at", "transition", "address_decoder", "intra_word", "inter_word", "retention"]
+ROW_FAULTS = 64
 KINDS = [
     "FaultStuckAt",
     "FaultTransition",
@@ -31,6 +34,8 @@ KINDS = [
     "FaultCouplingIdempotent",
     "FaultCouplingState",
     "FaultRetention",
+    "FaultRowStuck",
+    "FaultRowUnwritable",
 ]
 COUPLING = ["FaultCouplingInversion", "FaultCouplingIdempotent", "FaultCouplingState"]
 DECODER = ["FaultAddrNoCell", "FaultAddrOtherCell", "FaultAddrMultiCell"]
@@ -71,6 +76,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--seed", type=int, default=20261222)
     parser.add_argument("--count", type=int, default=2000)
+    parser.add_argument("--rows", type=int, default=ROW_FAULTS)
     parser.add_argument("--out", required=True)
     args = parser.parse_args()
 
@@ -83,6 +89,13 @@ def main():
             index, class_name, KINDS.index(fault["kind"]), fault["kind"], fault["addr"],
             fault["bit"], fault["partner_addr"], fault["partner_bit"], fault["trigger"],
             fault["value"], fault["cycles"])))
+    # row faults after the single faults, outside the population of the detection target
+    for index in range(args.count, args.count + args.rows):
+        kind = "FaultRowStuck" if index % 2 == 0 else "FaultRowUnwritable"
+        addr = rng.randrange(WORDS // ROW_WORDS) * ROW_WORDS
+        value = rng.randrange(2) if kind == "FaultRowStuck" else 0
+        lines.append(" ".join(str(field) for field in (
+            index, "row", KINDS.index(kind), kind, addr, 0, addr, 0, 0, value, 0)))
     Path(args.out).parent.mkdir(parents=True, exist_ok=True)
     Path(args.out).write_text("\n".join(lines) + "\n")
 

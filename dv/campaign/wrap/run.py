@@ -26,12 +26,14 @@ from run_tests import CPUS, pinned, require_taskset  # noqa: E402
 TOP = "tb_wrap_campaign"
 FILE_LIST = "dv/campaign/wrap/files.f"
 CLASSES = ["stuck_at", "transition", "address_decoder", "intra_word", "inter_word", "retention"]
+# row faults are run beside the population and kept out of its figures
+ROW_CLASS = "row"
 TARGETS = {"march": 99.0, "tte": 95.0}
 
 RESULTS = {
     "march": re.compile(
         r"^RESULT (?P<index>\d+) (?P<cls>\S+) (?P<verdict>detected|missed) design (?P<design>pass|fail) "
-        r"model (?P<model>pass|fail) words (?P<words>\d+) model_words (?P<model_words>\d+) "
+        r"model (?P<model>pass|fail|none) words (?P<words>\d+) model_words (?P<model_words>\d+) "
         r"first (?P<first>-?\d+) model_first (?P<model_first>-?\d+) cycles (?P<cycles>\d+) "
         r"log (?P<log>agree|differ) harness (?P<harness>ok|failed) words(?P<list>.*)$"),
     "tte": re.compile(
@@ -65,13 +67,15 @@ def read_faults(path):
     return faults
 
 
-def run_chunk(chunk, args, faults_path, file_list):
-    number, first, count, step = chunk
+def run_chunk(chunk, args, faults, file_list):
+    number, part = chunk
     build_dir = Path(args.build, f"chunk{number:02d}").resolve()
     build_dir.mkdir(parents=True, exist_ok=True)
+    faults_path = build_dir / "faults.txt"
+    faults_path.write_text("".join(" ".join(faults[index]) + "\n" for index in part))
     command = shlex.split(args.sim) + [
         str(build_dir), TOP, str(file_list), str(args.seed), f"+mode={args.mode}",
-        f"+faults={faults_path}", f"+first={first}", f"+count={count}", f"+step={step}"
+        f"+faults={faults_path}", f"+count={len(part)}"
     ]
     log_path = build_dir / "sim.log"
     start = time.monotonic()
@@ -99,6 +103,8 @@ def main():
     parser.add_argument("--first", type=int, default=0, help="first fault of the selection")
     parser.add_argument("--step", type=int, default=1, help="run every step-th fault")
     parser.add_argument("--count", type=int, default=0, help="faults to run, default all")
+    parser.add_argument("--rows", type=int, default=-1,
+                        help="row faults to run as well, default all with the whole population, else none")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--timeout", type=int, default=7200)
     args = parser.parse_args()
@@ -107,9 +113,13 @@ def main():
 
     faults_path = Path(args.faults).resolve()
     faults = read_faults(faults_path)
-    selected = list(faults)[args.first::args.step]
+    singles = [index for index in faults if faults[index][1] != ROW_CLASS]
+    rows = [index for index in faults if faults[index][1] == ROW_CLASS]
+    selected = singles[args.first::args.step]
     if args.count:
         selected = selected[:args.count]
+    row_count = args.rows if args.rows >= 0 else (len(rows) if not args.count and args.step == 1 else 0)
+    selected += rows[:row_count]
     if not selected:
         sys.exit("no faults selected")
 
@@ -125,7 +135,7 @@ def main():
     for number in range(chunk_count):
         part = selected[number * size:(number + 1) * size]
         if part:
-            chunks.append((number, part[0], len(part), args.step))
+            chunks.append((number, part))
 
     print(f"{campaign}: {len(selected)} faults in {len(chunks)} processes, {args.jobs} at once", flush=True)
     start = time.monotonic()
@@ -135,7 +145,7 @@ def main():
     cpu_seconds = 0.0
     pattern = RESULTS[args.mode]
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        runs = [pool.submit(run_chunk, chunk, args, faults_path, file_list) for chunk in chunks]
+        runs = [pool.submit(run_chunk, chunk, args, faults, file_list) for chunk in chunks]
         for future in concurrent.futures.as_completed(runs):
             number, code, log_path, seconds = future.result()
             cpu_seconds += seconds
@@ -175,6 +185,7 @@ def main():
     flagged_later = []
     silent = []
     cycles = 0
+    cycles_rows = 0
     print("misses:")
     for index in selected:
         match = results.get(index)
@@ -182,13 +193,16 @@ def main():
             continue
         text = described.get(index, " ".join(faults[index][3:]))
         name = match.group("cls")
-        per_class[name][1] += 1
-        cycles += int(match.group("cycles"))
+        per_class.setdefault(name, [0, 0])[1] += 1
+        if name == ROW_CLASS:
+            cycles_rows += int(match.group("cycles"))
+        else:
+            cycles += int(match.group("cycles"))
         detected = match.group("verdict") == "detected"
         if detected:
             per_class[name][0] += 1
         if args.mode == "march":
-            if match.group("design") != match.group("model"):
+            if match.group("model") != "none" and match.group("design") != match.group("model"):
                 disagreements.append(f"fault {index} ({text}): model says {match.group('model')}, "
                                      f"design says {match.group('design')}")
             elif match.group("log") != "agree":
@@ -200,11 +214,11 @@ def main():
                 print(f"  miss {index} {name}: {text}")
         else:
             model_detects = int(match.group("model_copy")) != 0 or int(match.group("model_mismatch")) != 0
-            if model_detects != detected:
+            if name != ROW_CLASS and model_detects != detected:
                 model_notes.append(index)
             flagged = int(match.group("flagged"))
             wrong = int(match.group("wrong"))
-            if not detected:
+            if not detected and name != ROW_CLASS:
                 if flagged:
                     flagged_later.append(index)
                 if wrong:
@@ -226,12 +240,16 @@ def main():
             print(f"  {name:16s} {hit:5d} of {count:5d}  {100.0 * hit / count:6.2f}%")
     rate = 100.0 * detected_total / total if total else 0.0
     print(f"overall {detected_total} of {total} detected, {rate:.2f}%")
+    if ROW_CLASS in per_class:
+        hit, count = per_class[ROW_CLASS]
+        print(f"row faults, outside the population: {hit} of {count} detected")
     if total:
         print(f"{cycles / total:.0f} cycles a fault on average, {wall:.0f} s wall time, "
               f"{cpu_seconds:.0f} s in simulator processes")
     if args.mode == "tte":
         print(f"misses flagged by the check bit at the next functional read (not counted as detected): "
-              f"{len(flagged_later)}")
+              f"{len(flagged_later)}, which would make "
+              f"{100.0 * (detected_total + len(flagged_later)) / max(total, 1):.2f}%")
         print(f"misses with a word read wrong without the flag at the next functional read: {len(silent)}"
               + (": " + " ".join(str(index) for index in silent) if silent else ""))
         print(f"faults where the C model's segment run, on plain backgrounds and a full inverse, gives "

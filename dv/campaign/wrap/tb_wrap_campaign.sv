@@ -464,21 +464,13 @@ module tb_wrap_campaign;
     mode = WrapOff;
   endtask
 
-  // march: one test of the default program with its pauses
+  // the C model takes the single faults, not the row faults
+  bit modelled;
 
-  task automatic run_march();
-    bit timed_out;
-    bit model_pass;
-    int model_total;
-    int model_first;
-    logic [15:0] fails_before;
-    logic [15:0] fails_after;
-    longint unsigned start;
-    bit detected;
-    bit agree;
-    string log_text;
-
+  function automatic bit model_add_fault();
+    modelled = !(fault.kind inside {FaultRowStuck, FaultRowUnwritable});
     pcs_wrap_clear_faults(0);
+    if (!modelled) return 1'b1;
     if (pcs_wrap_add_fault(
             0,
             int'(fault.kind),
@@ -491,11 +483,31 @@ module tb_wrap_campaign;
             longint'(fault.cycles)
         ) == 0) begin
       harness_failure("the model refuses the fault");
-      return;
+      return 1'b0;
     end
-    model_pass = pcs_wrap_march_run(0, 0, longint'(cycle)) != 0;
-    model_total = int'(pcs_wrap_outcome(0, OutFailTotal));
-    model_first = int'(pcs_wrap_outcome(0, OutFirstFail));
+    return 1'b1;
+  endfunction
+
+  // march: one test of the default program with its pauses
+
+  task automatic run_march();
+    bit timed_out;
+    bit model_pass = 1'b1;
+    int model_total = 0;
+    int model_first = -1;
+    logic [15:0] fails_before;
+    logic [15:0] fails_after;
+    longint unsigned start;
+    bit detected;
+    bit agree;
+    string log_text;
+
+    if (!model_add_fault()) return;
+    if (modelled) begin
+      model_pass  = pcs_wrap_march_run(0, 0, longint'(cycle)) != 0;
+      model_total = int'(pcs_wrap_outcome(0, OutFailTotal));
+      model_first = int'(pcs_wrap_outcome(0, OutFirstFail));
+    end
 
     march_reports = 0;
     reported_words.delete();
@@ -519,15 +531,15 @@ module tb_wrap_campaign;
     // the design's verdict and log against the model's
     log_text = "";
     foreach (reported_words[index]) log_text = {log_text, $sformatf(" %0d", reported_words[index])};
-    agree = (!detected) == model_pass;
-    if (agree && detected) begin
+    agree = (!detected) == model_pass || !modelled;
+    if (agree && detected && modelled) begin
       agree = reported_words.size() == ((model_total < MaxFails) ? model_total : MaxFails) &&
           int'(reported_words[0]) == model_first;
     end
     $display(
         "RESULT %0d %s %s design %s model %s words %0d model_words %0d first %0d model_first %0d cycles %0d log %s harness %s words%s",
         fault_index, fault_class, detected ? "detected" : "missed", detected ? "fail" : "pass",
-        model_pass ? "pass" : "fail", reported_words.size(), model_total,
+        modelled ? (model_pass ? "pass" : "fail") : "none", reported_words.size(), model_total,
         detected ? int'(reported_words[0]) : -1, model_first, cycle - start,
         agree ? "agree" : "differ", failures == start_failures ? "ok" : "failed", log_text);
   endtask
@@ -558,21 +570,7 @@ module tb_wrap_campaign;
     bit detected;
 
     fill_wrapper(fault_index);
-    pcs_wrap_clear_faults(0);
-    if (pcs_wrap_add_fault(
-            0,
-            int'(fault.kind),
-            int'(fault.addr),
-            int'(fault.bit_index),
-            int'(fault.partner_addr),
-            int'(fault.partner_bit),
-            int'(fault.trigger),
-            int'(fault.value),
-            longint'(fault.cycles)
-        ) == 0) begin
-      harness_failure("the model refuses the fault");
-      return;
-    end
+    if (!model_add_fault()) return;
 
     signature_reports = 0;
     copy_reports = 0;
@@ -610,6 +608,7 @@ module tb_wrap_campaign;
     model_copy = 0;
     model_mismatch = 0;
     foreach (grant_cycles[segment]) begin
+      if (!modelled) break;
       void'(pcs_wrap_segment_run(0, segment, 1, longint'(grant_cycles[segment])));
       model_copy += int'(pcs_wrap_outcome(0, OutCopyFails));
       model_mismatch += int'(pcs_wrap_outcome(0, OutMismatch));
@@ -658,8 +657,16 @@ module tb_wrap_campaign;
   task automatic run_fault();
     start_failures = failures;
     touched.delete();
-    touched.push_back(fault.addr);
-    if (fault.partner_addr != fault.addr) touched.push_back(fault.partner_addr);
+    if (fault.kind inside {FaultRowStuck, FaultRowUnwritable}) begin
+      for (
+          int unsigned addr = fault.addr; addr < fault.addr + pcs_sram_fault_pkg::RowWords; addr++
+      ) begin
+        touched.push_back(addr);
+      end
+    end else begin
+      touched.push_back(fault.addr);
+      if (fault.partner_addr != fault.addr) touched.push_back(fault.partner_addr);
+    end
     sram_clear_faults(WrapMemory);
     if (!sram_valid_fault(WrapMemory, fault)) begin
       harness_failure($sformatf("fault breaks the partner rules: %s", sram_describe(fault)));
