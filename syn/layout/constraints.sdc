@@ -7,7 +7,7 @@ set_clock_uncertainty -setup 50 [get_clocks clk]
 set_clock_uncertainty -hold 10 [get_clocks clk]
 
 # port budgets
-set data_inputs [get_ports -quiet {evt_* slot_start_i m_axis_tready p*_i fuse_*_i boot_test_i bank_pwr_ack_i*}]
+set data_inputs [get_ports -quiet {evt_* slot_start_i m_axis_tready p*_i fuse_*_i boot_test_i bank_pwr_ack_i* mtb_*_i*}]
 set reset_inputs [get_ports rst_ni]
 set data_outputs [all_outputs]
 set input_delay_max [expr {0.2 * $clock_period}]
