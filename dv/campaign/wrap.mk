@@ -13,8 +13,11 @@ $(WRAP_FAULTS): dv/campaign/wrap/draw.py
 campaign-march-wrap: $(WRAP_FAULTS)
 	$(WRAP_CAMPAIGN) --mode march --build $(WRAP_CAMPAIGN_DIR)/march
 
+# the user's data is held 43,000 cycles, longer than any retention time, before each sweep
+WRAP_HOLD = --hold 43000
+
 campaign-tte-wrap: $(WRAP_FAULTS)
-	$(WRAP_CAMPAIGN) --mode tte --build $(WRAP_CAMPAIGN_DIR)/tte
+	$(WRAP_CAMPAIGN) --mode tte --build $(WRAP_CAMPAIGN_DIR)/tte $(WRAP_HOLD)
 
 # every 67th single fault, 24 in all, and every 19th, 60 in all, each cycling through the six
 # classes, and two row faults, in two processes; the detection rates come from the full campaigns
@@ -22,4 +25,4 @@ campaign-march-wrap-ci: $(WRAP_FAULTS)
 	$(WRAP_CAMPAIGN) --mode march --build $(WRAP_CAMPAIGN_DIR)/march-ci --step 67 --count 24 --rows 2 --chunks 2
 
 campaign-tte-wrap-ci: $(WRAP_FAULTS)
-	$(WRAP_CAMPAIGN) --mode tte --build $(WRAP_CAMPAIGN_DIR)/tte-ci --step 19 --count 60 --rows 2 --chunks 2
+	$(WRAP_CAMPAIGN) --mode tte --build $(WRAP_CAMPAIGN_DIR)/tte-ci --step 19 --count 60 --rows 2 --chunks 2 $(WRAP_HOLD)

@@ -75,7 +75,7 @@ def run_chunk(chunk, args, faults, file_list):
     faults_path.write_text("".join(" ".join(faults[index]) + "\n" for index in part))
     command = shlex.split(args.sim) + [
         str(build_dir), TOP, str(file_list), str(args.seed), f"+mode={args.mode}",
-        f"+faults={faults_path}", f"+count={len(part)}"
+        f"+faults={faults_path}", f"+count={len(part)}", f"+hold={args.hold}"
     ]
     log_path = build_dir / "sim.log"
     start = time.monotonic()
@@ -106,6 +106,7 @@ def main():
     parser.add_argument("--rows", type=int, default=-1,
                         help="row faults to run as well, default all with the whole population, else none")
     parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--hold", type=int, default=0, help="cycles from the fill to the sweep (transparent)")
     parser.add_argument("--timeout", type=int, default=7200)
     args = parser.parse_args()
     require_taskset()
@@ -137,7 +138,8 @@ def main():
         if part:
             chunks.append((number, part))
 
-    print(f"{campaign}: {len(selected)} faults in {len(chunks)} processes, {args.jobs} at once", flush=True)
+    print(f"{campaign}: {len(selected)} faults in {len(chunks)} processes, {args.jobs} at once"
+          + (f", data held {args.hold} cycles before the sweep" if args.mode == "tte" else ""), flush=True)
     start = time.monotonic()
     harness = []
     results = {}

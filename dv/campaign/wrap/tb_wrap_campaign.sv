@@ -547,6 +547,9 @@ module tb_wrap_campaign;
   // transparent: one sweep of the 16 segments with pauses skipped, then a functional read of every
   // word
 
+  // cycles between the fill and the sweep, the time the user's data has been held
+  int unsigned hold;
+
   task automatic fill_wrapper(int unsigned index);
     longint unsigned state;
     state = FillSeed ^ (64'(index + 1) * 64'h9e37_79b9_7f4a_7c15);
@@ -570,6 +573,7 @@ module tb_wrap_campaign;
     bit detected;
 
     fill_wrapper(fault_index);
+    repeat (hold) @(posedge clk);
     if (!model_add_fault()) return;
 
     signature_reports = 0;
@@ -706,6 +710,7 @@ module tb_wrap_campaign;
     if (!$value$plusargs("first=%d", first)) first = 0;
     if (!$value$plusargs("count=%d", count)) count = 1;
     if (!$value$plusargs("step=%d", step) || step == 0) step = 1;
+    if (!$value$plusargs("hold=%d", hold)) hold = 0;
     file = $fopen(path, "r");
     if (file == 0) $fatal(1, "FAIL: cannot open %s", path);
 
