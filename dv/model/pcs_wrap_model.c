@@ -1,5 +1,6 @@
 #include <stdint.h>
 #include <stdio.h>
+#include <stdlib.h>
 #include <string.h>
 
 #include "pcs_march.h"
@@ -8,6 +9,13 @@
 #include "../../sw/pcs_regs.h"
 
 typedef unsigned __int128 wword_t;
+
+/* one bus operation of a predicted test */
+typedef struct {
+  int write;
+  int addr;
+  wword_t value;
+} wrap_step_t;
 
 #define WRAP_BACKGROUNDS 7
 #define WRAP_TILE_WORDS 64
@@ -66,6 +74,7 @@ typedef struct {
   int ops;
   int descriptor_done;
   int errors_in_grant;
+  int errors_before_release;
   int test_writes;
   int release_keep;
   long long release_cycle;
@@ -79,6 +88,14 @@ typedef struct {
   long long deadline_restart;
   int overdue;
   long long last_report[2];
+
+  /* operations of the predicted march test, in bus order, and the next one expected */
+  wrap_step_t *steps;
+  size_t step_count;
+  size_t step_capacity;
+  size_t step_next;
+  int recording;
+  int steps_wrong;
 
   /* expectations */
   long long value[WRAP_VALUES];
@@ -333,6 +350,18 @@ static void record_fail(wrap_t *wrap, int addr) {
   }
 }
 
+static void step_add(wrap_t *wrap, int write, int addr, wword_t value) {
+  if (!wrap->recording) return;
+  if (wrap->step_count == wrap->step_capacity) {
+    wrap->step_capacity = wrap->step_capacity ? 2 * wrap->step_capacity : 4096;
+    wrap->steps = (wrap_step_t *)realloc(wrap->steps, wrap->step_capacity * sizeof(wrap_step_t));
+  }
+  wrap->steps[wrap->step_count].write = write;
+  wrap->steps[wrap->step_count].addr = addr;
+  wrap->steps[wrap->step_count].value = value;
+  wrap->step_count++;
+}
+
 static void outcome_clear(wrap_t *wrap) {
   wrap->first_fail = -1;
   wrap->fail_total = 0;
@@ -391,6 +420,7 @@ static int march_run(wrap_t *wrap, const unsigned *elements, unsigned ctrl, int 
           int write = (element >> (PCS_ELEM_OP_WRITE_SHIFT0 + PCS_ELEM_OP_STRIDE * op)) & 1u;
           int invert = (element >> (PCS_ELEM_OP_INVERT_SHIFT0 + PCS_ELEM_OP_STRIDE * op)) & 1u;
           wword_t value = invert ? (~pattern & stored_mask(wrap)) : pattern;
+          step_add(wrap, write, test_addr, value);
           if (write) {
             array_write(wrap, test_addr, value);
           } else if (array_read(wrap, test_addr) != value) {
@@ -402,6 +432,7 @@ static int march_run(wrap_t *wrap, const unsigned *elements, unsigned ctrl, int 
     }
   }
   for (addr = 0; addr < words; addr++) {
+    step_add(wrap, 1, addr, with_check(wrap, 0, addr));
     array_write(wrap, addr, with_check(wrap, 0, addr));
     wrap->now++;
   }
@@ -715,6 +746,9 @@ void pcs_wrap_configure(int count) {
     pcs_model_fail("wrapper model configured with %d wrappers", count);
     count = 0;
   }
+  for (index = 0; index < WRAP_MAX; index++) {
+    free(wraps.wrapper[index].steps);
+  }
   memset(&wraps, 0, sizeof(wraps));
   wraps.count = count;
   wraps.configured = 1;
@@ -928,6 +962,9 @@ static void protocol_error(wrap_t *wrap, int wrapper, int reason, long long cycl
   if (wrap->phase != PHASE_IDLE) {
     wrap->errors_in_grant++;
   }
+  if (wrap->phase == PHASE_REQUEST || wrap->phase == PHASE_OWNED) {
+    wrap->errors_before_release++;
+  }
   wrap->value[WRAP_PROTOCOL_MIN]++;
   wrap->value[WRAP_PROTOCOL_MAX]++;
   wrap->value[WRAP_LAST_REASON] = reason;
@@ -939,8 +976,13 @@ static void protocol_error(wrap_t *wrap, int wrapper, int reason, long long cycl
 /* prediction of the test that the grant covers, made when the block sees the grant */
 static void grant_predict(wrap_t *wrap, int wrapper, long long cycle) {
   int mode = wrap->grant_mode;
+  wrap->step_count = 0;
+  wrap->step_next = 0;
+  wrap->steps_wrong = 0;
   if (mode == WRAP_MODE_MARCH) {
+    wrap->recording = 1;
     march_run(wrap, wraps.active_program[0], wraps.active_ctrl[0], wrap->grant_skip, cycle);
+    wrap->recording = 0;
   } else if (mode == WRAP_MODE_TRANSPARENT) {
     int segment = (int)wrap->value[WRAP_NEXT_SEGMENT];
     segment_run(wrap, wraps.active_program[1], wraps.active_ctrl[1], segment, wrap->grant_skip, cycle);
@@ -953,7 +995,7 @@ static void grant_verdict(wrap_t *wrap, int wrapper, long long cycle) {
   int mem = WRAP_MEM_BASE + wrapper;
   wrap->value[WRAP_CHANGED] = cycle;
   wrap->value[WRAP_LAST_GRANT_END] = cycle;
-  if (wrap->errors_in_grant != 0 || !wrap->descriptor_done) {
+  if (wrap->errors_before_release != 0 || !wrap->descriptor_done) {
     wrap->value[WRAP_ABORTS]++;
     /* an aborted test reports nothing of its own verdict, except the copy reads already done */
     if (wrap->grant_mode == WRAP_MODE_TRANSPARENT) {
@@ -1000,7 +1042,7 @@ static void grant_verdict(wrap_t *wrap, int wrapper, long long cycle) {
     }
     wrap->value[WRAP_LAST_FAILED] = !wrap->pass;
     wrap->value[WRAP_LAST_KEPT] = wrap->keep;
-    wrap->value[WRAP_NEXT_SEGMENT] = (wrap->segment + 1) % segments_of(wrap);
+    wrap->value[WRAP_NEXT_SEGMENT] = (wrap->value[WRAP_NEXT_SEGMENT] + 1) % segments_of(wrap);
     if (wrap->value[WRAP_NEXT_SEGMENT] == 0) {
       wrap->value[WRAP_SWEEPS]++;
       wrap->deadline_restart = cycle;
@@ -1050,6 +1092,7 @@ static void own_rise(wrap_t *wrap, int wrapper, long long cycle) {
   wrap->ops = 0;
   wrap->descriptor_done = 0;
   wrap->errors_in_grant = 0;
+  wrap->errors_before_release = 0;
   wrap->test_writes = 0;
   wrap->read_count = 0;
   wrap->read_head = 0;
@@ -1070,6 +1113,10 @@ static void own_fall(wrap_t *wrap, int wrapper, long long cycle) {
   if (wrap->phase == PHASE_RELEASED && wrap->ack && cycle - wrap->release_cycle >= WRAP_ACK_FALL_LIMIT - WRAP_SLACK &&
       cycle - wrap->release_cycle < 1000000) {
     protocol_error(wrap, wrapper, WRAP_ERR_ACK_LATE, wrap->release_cycle + WRAP_ACK_FALL_LIMIT);
+  }
+  /* an acknowledge seen up to two cycles after the grant timeout may lose to the withdrawal */
+  if (wrap->phase == PHASE_OWNED && wrap->ops == 0 && cycle - wrap->own_rise + WRAP_SLACK >= timeout) {
+    wrap->phase = PHASE_REQUEST;
   }
   if (wrap->phase == PHASE_REQUEST) {
     long long waited = cycle - wrap->own_rise;
@@ -1159,9 +1206,7 @@ void pcs_wrap_expect_quiet(int wrapper, int quiet) {
 
 void pcs_wrap_op(int id, int op, int addr, long long wdata_low, long long wdata_high, int keep, long long cycle) {
   wrap_t *wrap = wrapper_at(id, "operation");
-  char text[160];
-  (void)wdata_low;
-  (void)wdata_high;
+  char text[320];
   if (wrap == NULL || !wraps.tracking) return;
   time_passes(cycle);
   if (!wrap->own || (wrap->phase != PHASE_OWNED && !(wrap->phase == PHASE_RELEASED && op == WRAP_OP_RELEASE))) {
@@ -1177,6 +1222,23 @@ void pcs_wrap_op(int id, int op, int addr, long long wdata_low, long long wdata_
     violation(wrap, id, cycle, "first operation of the grant is not the descriptor read");
   }
   wrap->ops++;
+  if (wrap->grant_mode == WRAP_MODE_MARCH && wrap->descriptor_done && !wrap->steps_wrong &&
+      (op == WRAP_OP_READ || op == WRAP_OP_WRITE)) {
+    const wrap_step_t *step = wrap->step_next < wrap->step_count ? &wrap->steps[wrap->step_next] : NULL;
+    wword_t sent = join(wdata_low, wdata_high);
+    if (step == NULL || step->write != (op == WRAP_OP_WRITE) || step->addr != addr ||
+        (step->write && step->value != sent)) {
+      snprintf(text, sizeof(text),
+               "march operation %zu is a %s of word %d data 0x%llx%016llx, the program gives %s of word %d data 0x%llx%016llx",
+               wrap->step_next, op == WRAP_OP_WRITE ? "write" : "read", addr, (unsigned long long)(sent >> 64),
+               (unsigned long long)sent, step == NULL ? "no operation" : step->write ? "a write" : "a read",
+               step ? step->addr : -1, step ? (unsigned long long)(step->value >> 64) : 0ull,
+               step ? (unsigned long long)step->value : 0ull);
+      violation(wrap, id, cycle, text);
+      wrap->steps_wrong = 1;
+    }
+    wrap->step_next++;
+  }
   switch (op) {
     case WRAP_OP_DESCRIPTOR:
     case WRAP_OP_READ:
@@ -1214,6 +1276,12 @@ void pcs_wrap_op(int id, int op, int addr, long long wdata_low, long long wdata_
         protocol_error(wrap, id, WRAP_ERR_TIMEOUT, wrap->read_issue[wrap->read_head] + WRAP_RESPONSE_LIMIT);
         wrap->read_head = (wrap->read_head + 1) % WRAP_MAX_READS;
         wrap->read_count--;
+      }
+      if (wrap->grant_mode == WRAP_MODE_MARCH && wrap->descriptor_done && !wrap->steps_wrong &&
+          wrap->errors_in_grant == 0 && wrap->step_next != wrap->step_count) {
+        snprintf(text, sizeof(text), "march test released after %zu of its %zu operations", wrap->step_next,
+                 wrap->step_count);
+        violation(wrap, id, cycle, text);
       }
       wrap->phase = PHASE_RELEASED;
       wrap->release_keep = keep;

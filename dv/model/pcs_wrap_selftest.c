@@ -186,7 +186,9 @@ static void check_judge(void) {
   pins(0, 0, 0, 0, cycle + 26);
   EXPECT_EQ("judge: grants", pcs_wrap_value(3, WRAP_GRANTS), 1);
   EXPECT_EQ("judge: tests", pcs_wrap_value(3, WRAP_TESTS), 1);
-  EXPECT_EQ("judge: no violation", pcs_model_errors() - errors_before, 0);
+  /* four of the program's writes, then a release: the judge finds the test cut short */
+  EXPECT_EQ("judge: march cut short", pcs_wrap_value(3, WRAP_VIOLATIONS), 1);
+  EXPECT_EQ("judge: one model error", pcs_model_errors() - errors_before, 1);
 
   /* an acknowledge that falls before the release is a protocol error of reason 4 */
   cycle = 400;
@@ -216,7 +218,7 @@ static void check_judge(void) {
 
   /* a request raised in the drain window is a violation */
   pins(1 << 3, 0, 0, 0, cycle + 72);
-  EXPECT_EQ("judge: request in the drain window", pcs_wrap_value(3, WRAP_VIOLATIONS), 0);
+  EXPECT_EQ("judge: request after the drain window", pcs_wrap_value(3, WRAP_VIOLATIONS), 1);
   pins(0, 0, 0, 0, cycle + 72 + 1024);
   EXPECT_EQ("judge: withdrawal counted", pcs_wrap_value(3, WRAP_GRANT_TIMEOUTS), 1);
 

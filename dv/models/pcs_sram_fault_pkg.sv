@@ -90,6 +90,7 @@ package pcs_sram_fault_pkg;
     sram_power_e      power;
     bit               closed;
     sram_flip_t       retention_flips[$ ];
+    int unsigned      fold_words;
 
     function new(int unsigned depth, int unsigned bits, pcs_pkg::mem_id_t identifier);
       words = depth;
@@ -104,6 +105,7 @@ package pcs_sram_fault_pkg;
       cycle = 0;
       power = SramOn;
       closed = 1'b0;
+      fold_words = 0;
       for (int unsigned addr = 0; addr < words; addr++) begin
         cells[addr] = random_word_urandom();
         written_at[addr] = 0;
@@ -369,6 +371,11 @@ package pcs_sram_fault_pkg;
       return (first + 1 == second || second + 1 == first) && first / TileWords == second / TileWords;
     endfunction
 
+    // a folded array places word addr + fold_words directly above word addr
+    function bit fold_neighbours(int unsigned first, int unsigned second);
+      return fold_words != 0 && (first + fold_words == second || second + fold_words == first);
+    endfunction
+
     function bit neighbour_bits(int unsigned first, int unsigned second);
       return first + 1 == second || second + 1 == first;
     endfunction
@@ -386,9 +393,11 @@ package pcs_sram_fault_pkg;
             return fault.partner_bit < width && neighbour_bits(fault.bit_index, fault.partner_bit);
           end
           return fault.partner_addr < words && fault.partner_bit == fault.bit_index &&
-              neighbour_words(
+              (neighbour_words(
               fault.addr, fault.partner_addr
-          );
+          ) || fold_neighbours(
+              fault.addr, fault.partner_addr
+          ));
         end
         FaultRowStuck, FaultRowUnwritable: begin
           return fault.addr % RowWords == 0 && fault.addr + RowWords <= words;
@@ -475,6 +484,12 @@ package pcs_sram_fault_pkg;
   function automatic bit sram_valid_fault(pcs_pkg::mem_id_t mem_id, sram_fault_t fault);
     sram_memory memory = sram_lookup(mem_id);
     return memory.valid_fault(fault);
+  endfunction
+
+  // words per row of a folded array, 0 for an array without rows
+  function automatic void sram_set_fold(pcs_pkg::mem_id_t mem_id, int unsigned row_words);
+    sram_memory memory = sram_lookup(mem_id);
+    memory.fold_words = row_words;
   endfunction
 
   // power state, set by the power controller model
