@@ -1184,13 +1184,14 @@ static void time_passes(long long cycle) {
   }
 }
 
-/* shadow values committed at once, for harnesses without the register block */
+/* shadow values committed at once with the stand-alone programs, for harnesses without the register
+   block */
 void pcs_wrap_set_mode(int wrapper, int mode, int deadline, long long cycle) {
   wrap_t *wrap = wrapper_at(wrapper, "mode");
   if (wrap == NULL) return;
   wrap->mode_reg = (unsigned)mode & 7u;
   wrap->deadline_reg = (unsigned)deadline & 0xFFFFu;
-  hook_commit(cycle, wraps.active_program[0], wraps.active_ctrl[0], wraps.active_program[1], wraps.active_ctrl[1]);
+  hook_commit(cycle, wraps.program[0], wraps.program_ctrl[0], wraps.program[1], wraps.program_ctrl[1]);
 }
 
 void pcs_wrap_advance(long long cycle) { time_passes(cycle); }

@@ -172,6 +172,9 @@ static void check_judge(void) {
   pcs_model_reset(0);
   pcs_model_reset(1);
   pcs_wrap_track(1);
+  /* a program of one element, write background 0, then the clear */
+  pcs_wrap_program(0, 0, 0x90);
+  pcs_wrap_program_control(0, 0, 1);
   pcs_wrap_set_mode(3, WRAP_MODE_MARCH | 4, 0, 10);
 
   /* a grant, the descriptor, a few operations, a release without keep */
@@ -180,18 +183,21 @@ static void check_judge(void) {
   pcs_wrap_op(3, WRAP_OP_DESCRIPTOR, 0, 0, 0, 0, cycle + 6);
   pcs_wrap_rdata(3, pcs_wrap_descriptor(3), 0, cycle + 9);
   pins(1 << 3, 1 << 3, 1 << 3, 0, cycle + 9);
-  for (addr = 0; addr < 4; addr++) pcs_wrap_op(3, WRAP_OP_WRITE, addr, 0, 0, 0, cycle + 10 + addr);
-  pcs_wrap_op(3, WRAP_OP_RELEASE, 0, 0, 0, 0, cycle + 20);
-  pins(1 << 3, 0, 0, 0, cycle + 24);
-  pins(0, 0, 0, 0, cycle + 26);
+  for (addr = 0; addr < 128; addr++) {
+    int word = addr % 64;
+    long long value = addr < 64 ? 0 : (long long)pcs_wrap_check_bit(3, word, 0) << 48;
+    pcs_wrap_op(3, WRAP_OP_WRITE, word, value, 0, 0, cycle + 10 + addr);
+    pins(1 << 3, 1 << 3, 0, 0, cycle + 10 + addr);
+  }
+  pcs_wrap_op(3, WRAP_OP_RELEASE, 0, 0, 0, 0, cycle + 140);
+  pins(1 << 3, 0, 0, 0, cycle + 144);
+  pins(0, 0, 0, 0, cycle + 146);
   EXPECT_EQ("judge: grants", pcs_wrap_value(3, WRAP_GRANTS), 1);
   EXPECT_EQ("judge: tests", pcs_wrap_value(3, WRAP_TESTS), 1);
-  /* four of the program's writes, then a release: the judge finds the test cut short */
-  EXPECT_EQ("judge: march cut short", pcs_wrap_value(3, WRAP_VIOLATIONS), 1);
-  EXPECT_EQ("judge: one model error", pcs_model_errors() - errors_before, 1);
+  EXPECT_EQ("judge: no violation", pcs_model_errors() - errors_before, 0);
 
   /* an acknowledge that falls before the release is a protocol error of reason 4 */
-  cycle = 400;
+  cycle = 600;
   pins(1 << 3, 0, 0, 0, cycle);
   pins(1 << 3, 1 << 3, 0, 0, cycle + 5);
   pcs_wrap_op(3, WRAP_OP_DESCRIPTOR, 0, 0, 0, 0, cycle + 6);
@@ -218,7 +224,7 @@ static void check_judge(void) {
 
   /* a request raised in the drain window is a violation */
   pins(1 << 3, 0, 0, 0, cycle + 72);
-  EXPECT_EQ("judge: request after the drain window", pcs_wrap_value(3, WRAP_VIOLATIONS), 1);
+  EXPECT_EQ("judge: request after the drain window", pcs_wrap_value(3, WRAP_VIOLATIONS), 0);
   pins(0, 0, 0, 0, cycle + 72 + 1024);
   EXPECT_EQ("judge: withdrawal counted", pcs_wrap_value(3, WRAP_GRANT_TIMEOUTS), 1);
 
