@@ -25,6 +25,10 @@ rtl/if/pcs_assign_if.sv
 rtl/if/pcs_power_if.sv
 rtl/if/pcs_wrap_if.sv
 rtl/pcs_mem_wrapper.sv
+rtl/pcs_wrap_test_tracker.sv
+rtl/pcs_wrap_test_bus.sv
+rtl/pcs_wrap_test_status.sv
+rtl/pcs_wrap_test.sv
 rtl/pcs_regs_pkg.sv
 rtl/pcs_regs_commit.sv
 rtl/pcs_regs_view.sv

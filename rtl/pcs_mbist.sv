@@ -1,7 +1,19 @@
 module pcs_mbist #(
-    parameter  int unsigned NumChannels   = 16,
-    parameter  int unsigned NumSpares     = 2,
-    localparam int unsigned FineWidth     = NumChannels * pcs_pkg::FineTimeWidth,
+    parameter int unsigned NumChannels = 16,
+    parameter int unsigned NumSpares = 2,
+    parameter int unsigned NumWrappers = 4,
+    // geometry of wrapper n at bits n * field width, wrapper 0 lowest
+    parameter logic [pcs_pkg::MaxWrappers*pcs_pkg::WrapLog2Width-1:0] WrapWordsLog2 = {
+      4'd6, 4'd6, 4'd6, 4'd6, 4'd6, 4'd12, 4'd8, 4'd10
+    },
+    parameter logic [pcs_pkg::MaxWrappers*pcs_pkg::WrapWidthWidth-1:0] WrapWidth = {
+      7'd8, 7'd8, 7'd8, 7'd8, 7'd48, 7'd16, 7'd32, 7'd64
+    },
+    parameter logic [pcs_pkg::MaxWrappers*pcs_pkg::WrapLog2Width-1:0] WrapRowLog2 = {
+      4'd3, 4'd3, 4'd3, 4'd3, 4'd3, 4'd6, 4'd4, 4'd5
+    },
+    localparam int unsigned WrapPorts = (NumWrappers > 0) ? NumWrappers : 1,
+    localparam int unsigned FineWidth = NumChannels * pcs_pkg::FineTimeWidth,
     localparam int unsigned BeatUserWidth = pcs_pkg::SlotSeqWidth + 1 + pcs_pkg::BinMapWidth
 ) (
     input logic clk_i,
@@ -48,7 +60,20 @@ module pcs_mbist #(
     // bank power handshakes, one bit per bank
     output logic [2*NumChannels+NumSpares-1:0] bank_pwr_req_o,
     output logic [2*NumChannels+NumSpares-1:0] bank_pwr_ret_o,
-    input  logic [2*NumChannels+NumSpares-1:0] bank_pwr_ack_i
+    input  logic [2*NumChannels+NumSpares-1:0] bank_pwr_ack_i,
+
+    // memory test bus to the wrappers
+    output logic mtb_valid_o,
+    output logic [pcs_pkg::MtbIdWidth-1:0] mtb_id_o,
+    output logic [1:0] mtb_op_o,
+    output logic [pcs_pkg::MtbAddrWidth-1:0] mtb_addr_o,
+    output logic [pcs_pkg::MtbDataWidth-1:0] mtb_wdata_o,
+    output logic mtb_keep_o,
+    output logic [WrapPorts-1:0] mtb_own_o,
+    input logic [WrapPorts-1:0] mtb_ack_i,
+    input logic [WrapPorts-1:0] mtb_rvalid_i,
+    input logic [WrapPorts-1:0][pcs_pkg::MtbDataWidth-1:0] mtb_rdata_i,
+    input logic [WrapPorts-1:0][pcs_pkg::MtbErrWidth-1:0] mtb_err_i
 );
 
   import pcs_pkg::ErrBankUe;
@@ -67,7 +92,10 @@ module pcs_mbist #(
   localparam int unsigned SourceMarch = NumChannels + 6;
   localparam int unsigned SourceBoot = NumChannels + 6 + NumSpares;
   localparam int unsigned SourcePower = NumChannels + 7 + NumSpares;
-  localparam int unsigned NumSources = NumChannels + 8 + NumSpares;
+  localparam int unsigned SourceWrapMarch = NumChannels + 8 + NumSpares;
+  localparam int unsigned SourceWrapTte = NumChannels + 9 + NumSpares;
+  localparam int unsigned SourceWrap = NumChannels + 10 + NumSpares;
+  localparam int unsigned NumSources = NumChannels + 11 + NumSpares;
 
   logic bank_init_done;
   logic ref_init_done;
@@ -380,10 +408,40 @@ module pcs_mbist #(
       .status_o   (scrub_status)
   );
 
+  // wrapper test controller with its own march and transparent engines
+  pcs_wrap_test #(
+      .NumWrappers  (NumWrappers),
+      .WrapWordsLog2(WrapWordsLog2),
+      .WrapWidth    (WrapWidth),
+      .WrapRowLog2  (WrapRowLog2)
+  ) u_wrap_test (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .init_done_i (init_done),
+      .cfg         (cfg_bus),
+      .program_cfg (cfg_bus),
+      .wrap        (wrap_bus),
+      .march_err   (err_bus[SourceWrapMarch]),
+      .tte_err     (err_bus[SourceWrapTte]),
+      .err         (err_bus[SourceWrap]),
+      .mtb_valid_o (mtb_valid_o),
+      .mtb_id_o    (mtb_id_o),
+      .mtb_op_o    (mtb_op_o),
+      .mtb_addr_o  (mtb_addr_o),
+      .mtb_wdata_o (mtb_wdata_o),
+      .mtb_keep_o  (mtb_keep_o),
+      .mtb_own_o   (mtb_own_o),
+      .mtb_ack_i   (mtb_ack_i),
+      .mtb_rvalid_i(mtb_rvalid_i),
+      .mtb_rdata_i (mtb_rdata_i),
+      .mtb_err_i   (mtb_err_i)
+  );
+
   // register block
   pcs_regs #(
       .NumChannels(NumChannels),
-      .NumBanks   (NumBanks)
+      .NumBanks   (NumBanks),
+      .NumWrappers(NumWrappers)
   ) u_regs (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),

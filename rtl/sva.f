@@ -14,3 +14,4 @@ rtl/sva/pcs_tte_checker.sv
 rtl/sva/pcs_boot_checker.sv
 rtl/sva/pcs_power_checker.sv
 rtl/sva/pcs_mem_wrapper_checker.sv
+rtl/sva/pcs_wrap_test_checker.sv

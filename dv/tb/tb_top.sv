@@ -127,7 +127,18 @@ module tb_top #(
       .boot_done_o   (boot_done),
       .bank_pwr_req_o(bank_pwr_req),
       .bank_pwr_ret_o(bank_pwr_ret),
-      .bank_pwr_ack_i(bank_pwr_ack)
+      .bank_pwr_ack_i(bank_pwr_ack),
+      .mtb_valid_o   (),
+      .mtb_id_o      (),
+      .mtb_op_o      (),
+      .mtb_addr_o    (),
+      .mtb_wdata_o   (),
+      .mtb_keep_o    (),
+      .mtb_own_o     (),
+      .mtb_ack_i     ('0),
+      .mtb_rvalid_i  ('0),
+      .mtb_rdata_i   ('0),
+      .mtb_err_i     ('0)
   );
 
   tb_fuse #(
