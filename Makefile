@@ -17,7 +17,7 @@ MACRO_LIST := syn/macros.f
 CELL_LIST := syn/cells.f
 
 # lint and elaboration tops; set LINT_TOPS = pcs_mbist once the top elaborates
-UNIT_TOPS := pcs_regs pcs_accum pcs_bank_map pcs_bank_router pcs_readout pcs_march pcs_ref_store pcs_err_log pcs_mem_wrapper
+UNIT_TOPS := pcs_regs pcs_accum pcs_bank_map pcs_bank_router pcs_readout pcs_march pcs_ref_store pcs_err_log pcs_mem_wrapper pcs_wrap_test
 LINT_TOPS ?= pcs_mbist pcs_mem_wrapper
 
 # tops with a channel count are checked at the full size and at the layout size
