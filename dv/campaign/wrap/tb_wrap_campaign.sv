@@ -405,7 +405,6 @@ module tb_wrap_campaign;
   logic [WordsLog2-1:0] read_addr_q;
   int unsigned reads_flagged;
   int unsigned reads_wrong;
-  int unsigned flagged_words[$];
 
   always @(posedge clk) begin
     read_q <= user_rd_en;
@@ -413,7 +412,6 @@ module tb_wrap_campaign;
     if (read_q) begin
       if (user_rd_error) begin
         reads_flagged++;
-        flagged_words.push_back(int'(read_addr_q));
       end else if (user_rd_data !== original[read_addr_q][DataBits-1:0]) begin
         reads_wrong++;
         if (!is_touched(read_addr_q)) begin
@@ -634,8 +632,7 @@ module tb_wrap_campaign;
     // the next functional read of every word, once the longest retention time has passed
     repeat (RetentionWait) @(posedge clk);
     reads_flagged = 0;
-    reads_wrong   = 0;
-    flagged_words.delete();
+    reads_wrong = 0;
     counting = 1'b1;
     for (int unsigned addr = 0; addr < Words; addr++) begin
       user_rd_en   <= 1'b1;
