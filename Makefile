@@ -208,7 +208,7 @@ ci-checks:
 # later for the runners, and the flow's files under FLOW_HOME; every missing item is named
 # TOOLS_TO_INSTALL leaves out commands that .ci/run installs after this check
 CI_TOOLS := make bash gcc g++ perl python3 taskset timeout cmp realpath sed grep \
-  verilator verilator_coverage slang sby yosys yosys-abc yosys-smtbmc bitwuzla eqy verible-verilog-format
+  verilator verilator_coverage slang sby yosys yosys-abc yosys-smtbmc bitwuzla yices-smt2 eqy verible-verilog-format
 TOOLS_TO_INSTALL ?=
 
 tools-check:
