@@ -46,6 +46,18 @@ module tb_regs #(
   logic [NumBanks-1:0] bank_pwr_req_o;
   logic [NumBanks-1:0] bank_pwr_ret_o;
   logic [NumBanks-1:0] bank_pwr_ack_i = '0;
+  // no wrapper answers on the memory test bus, and every wrapper's mode stays off
+  logic mtb_valid_o;
+  logic [2:0] mtb_id_o;
+  logic [1:0] mtb_op_o;
+  logic [11:0] mtb_addr_o;
+  logic [64:0] mtb_wdata_o;
+  logic mtb_keep_o;
+  logic [DefaultWrappers-1:0] mtb_own_o;
+  logic [DefaultWrappers-1:0] mtb_ack_i = '0;
+  logic [DefaultWrappers-1:0] mtb_rvalid_i = '0;
+  logic [DefaultWrappers-1:0][64:0] mtb_rdata_i = '0;
+  logic [DefaultWrappers-1:0][1:0] mtb_err_i = '0;
 
   pcs_mbist #(
       .NumChannels(NumChannels),
@@ -83,7 +95,18 @@ module tb_regs #(
       .boot_done_o(boot_done_o),
       .bank_pwr_req_o(bank_pwr_req_o),
       .bank_pwr_ret_o(bank_pwr_ret_o),
-      .bank_pwr_ack_i(bank_pwr_ack_i)
+      .bank_pwr_ack_i(bank_pwr_ack_i),
+      .mtb_valid_o(mtb_valid_o),
+      .mtb_id_o(mtb_id_o),
+      .mtb_op_o(mtb_op_o),
+      .mtb_addr_o(mtb_addr_o),
+      .mtb_wdata_o(mtb_wdata_o),
+      .mtb_keep_o(mtb_keep_o),
+      .mtb_own_o(mtb_own_o),
+      .mtb_ack_i(mtb_ack_i),
+      .mtb_rvalid_i(mtb_rvalid_i),
+      .mtb_rdata_i(mtb_rdata_i),
+      .mtb_err_i(mtb_err_i)
   );
 
   always #5 clk_i = ~clk_i;
