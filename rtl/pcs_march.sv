@@ -418,9 +418,10 @@ module pcs_march
   end else begin : g_wrapper
     localparam int unsigned ShiftWidth = WrapLog2Width;
 
-    // read queue: a round trip of up to 32 cycles from the request flop to rd_valid runs without
-    // a stall, with 32 reads outstanding, one in the request flop and one at issue
-    localparam int unsigned ReadQueueDepth = 2 * MtbRoundTripMax + 2;
+    // read queue: a round trip of up to 30 cycles from the request flop to rd_valid runs without
+    // a stall, which covers the bus's 16 cycles with the registers of both ends; a power of two,
+    // so that every pointer value names an entry
+    localparam int unsigned ReadQueueDepth = 2 * MtbRoundTripMax;
     localparam int unsigned ReadQueueIndexWidth = $clog2(ReadQueueDepth);
     localparam int unsigned ReadQueueCountWidth = $clog2(ReadQueueDepth + 1);
 
