@@ -47,6 +47,7 @@ help:
 	@echo "  coverage        line and branch coverage of the RTL under Verilator over every test"
 	@echo "  campaign-march  the 2,000-fault campaign of the default march program (campaign-march-ci: 40 faults)"
 	@echo "  campaign-tte    the 2,000-fault campaign of the transparent test (campaign-tte-ci: a fixed subset)"
+	@echo "  campaign-march-wrap, campaign-tte-wrap  both campaigns on a 1,024 x 64 wrapper (-ci: fixed subsets)"
 	@echo "  rotation-period the rotation period on the real engines at two slot lengths, two spares and one, and with gated spares"
 	@echo "  synth           synthesis and timing of the full size at 425 MHz"
 	@echo "  pnr             synthesis, place and route, equivalence and report at four channels"
@@ -202,6 +203,8 @@ ci-checks:
 	  MUTANT_BASELINE=$(BUILD)/test/results.tsv || status=1; \
 	$(MAKE) campaign-march-ci JOBS=$(ci_jobs) || status=1; \
 	$(MAKE) campaign-tte-ci JOBS=$(ci_jobs) || status=1; \
+	$(MAKE) campaign-march-wrap-ci JOBS=$(ci_jobs) || status=1; \
+	$(MAKE) campaign-tte-wrap-ci JOBS=$(ci_jobs) || status=1; \
 	echo $$status >$(BUILD)/ci-checks.status
 
 # everything that CI takes from the machine: the commands that its steps call, Python 3.9 or
@@ -244,3 +247,4 @@ include formal/formal.mk
 include dv/campaign/march.mk
 include dv/unit/rotation/rotation.mk
 include dv/campaign/tte.mk
+include dv/campaign/wrap.mk
