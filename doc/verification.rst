@@ -209,7 +209,10 @@ Tests
    * - ``tb_repair``, ``tb_bank_map_repair``
      - unit
      - allocation, fit and overflow, freeing on retirement, the CAM data path
-       with injection; the bank map's retest and retire decisions
+       with injection; the bank map's retest and retire decisions, with a
+       directed sequence in which two failing tests end together on both
+       engines, each gets a retest, and the first retest passes while the
+       second fails and retires its bank
    * - ``regs_inject``
      - unit
      - re-arming fault injection in the cycle of a fire, and a fire in the
@@ -823,7 +826,44 @@ rule at two channels, the power controller's handshake rules at three banks,
 the router's rule that no access reaches a bank that is neither on nor in
 service at four banks, the accumulate engine's write tagging and forwarding
 window, and the reference arbiter's grant rules and read bound without an
-assumption on the writers (``formal/README.rst``).
+assumption on the writers (``formal/README.rst``). The router proof also
+covers the draining rule at two channels and two spares: while a bank
+drains, only its owner channel's accumulate engine is selected for it, and
+that engine's reads and writes are all selected. It is unbounded (k-induction
+at k = 4), and its cover run reaches a draining bank read and written in one
+cycle and requests to it by the readout engine, a march engine and the other
+channel's engine.
+
+Seeds
+~~~~~
+
+The unit benches whose required cases once depended on random draws reach
+them by directed sequences, with random traffic around them. Each was run
+once at its CI seed and at seeds 1 to 10 under the simulator, and at its CI
+seed under Verilator. Before the change, ``tb_bank_map_gate_repair`` missed
+two failed tests waiting together at seeds 3 and 5, five other bank map
+benches missed an overrun report predicted in their last 22 cycles at one
+seed each, and ``err_log`` failed its check of ``fault_o`` after
+initialization at seeds 2 and 3. The bank map's other required cases are
+reached at least four times at every seed from 1 to 10, except those that a
+test directs by design (PG-4, a failing wake check and the urgent arming
+after it), which are reached once.
+
+.. list-table::
+   :header-rows: 1
+
+   * - tests
+     - seeds run
+     - simulator
+     - Verilator, CI seed
+   * - every ``tb_bank_map`` test (15)
+     - CI seed and 1 to 10
+     - 153 of 153 pass
+     - 15 of 15 pass
+   * - ``err_log``
+     - 1 to 10
+     - 10 of 10 pass
+     - pass
 
 Fault campaigns
 ---------------
@@ -1191,17 +1231,6 @@ of a reset branch, which is where m069 lies.
 Not verified
 ------------
 
-* The bank map bench reaches the repair cases it requires (a retest on each
-  engine, a passing and a failing retest, two failed tests waiting together)
-  by random draws, and fails when one is missed. The bin map stimulus added
-  for zoom histograms moved the draws, and ``tb_bank_map_gate_repair`` at its
-  former seed 3 no longer reached two failed tests waiting together, so its
-  seed is now 6. Of seeds 5 to 10 under the simulator, 5 misses that case
-  and the others reach every case; seed 6 also passes under Verilator.
-* The router's rule that a draining bank keeps both of its ports on its
-  accumulate engine is checked by the router checker in simulation and by
-  the accumulate pipeline's Murphi model, not by the router's formal proof,
-  whose harness was not extended to the draining flag.
 * ``zoom_stress`` runs 200,000 cycles of traffic, not the 1,000,000 of
   ``stress``, and does not compare the whole reference store at its end.
 * ``zoom_exchange`` changes the map and the length at every boundary while

@@ -167,14 +167,15 @@ everything that is missing, and `.ci/run` stops there before any step.
 | `eqy`, and `FLOW_HOME` with the ASAP7 libraries | mutant equivalence proofs |
 | the simulator, synthesis, router and equivalence tools (`tools/README.rst`) | test, elab, mutants, campaigns, versions |
 | `python3` 3.9 or later, `taskset`, `cmp`, `realpath`, `sed`, `grep` | every runner |
-| `verible-verilog-format`, `rumur` | versions |
+| `verible-verilog-format` | lint |
+| `rumur` | versions |
 | Debian packages make, gcc, g++, python3, coreutils, util-linux and rumur | installed by `.ci/run` where their commands are missing |
 
 The tools and their versions are listed in `tools/README.rst`.
 
 | target | what it does |
 |---|---|
-| `make lint` | Verilator `--lint-only -Wall` and slang on the full size and the layout size, with the bound checkers and the waivers of `lint/verilator.vlt`, which give their reasons |
+| `make lint` | Verilator `--lint-only -Wall` and slang on the full size and the layout size, with the bound checkers and the waivers of `lint/verilator.vlt`, which give their reasons; every file under `rtl/` formatted with the options of `lint/verible_format.flags`, failing and naming the file when the output differs, when the formatter fails or when it is missing |
 | `make test` | every test of `dv/tests.list` under the simulator, in parallel (`make test TESTS=a,b` runs a subset) |
 | `make test-verilator` | the same tests under Verilator, one build per testbench and size shared by its tests |
 | `make elab` | synthesis reads both sizes and must find no latch, combinational loop, undriven or multiply driven net, and no warning |
