@@ -8,6 +8,7 @@ rtl/sva/pcs_march_checker.sv
 rtl/sva/pcs_readout_checker.sv
 rtl/sva/pcs_ref_store_checker.sv
 rtl/sva/pcs_err_log_checker.sv
+rtl/sva/pcs_regs_checker.sv
 rtl/sva/pcs_repair_checker.sv
 rtl/sva/pcs_ref_segment_checker.sv
 rtl/sva/pcs_tte_checker.sv

@@ -20,4 +20,5 @@ rtl/pcs_regs.sv
 rtl/pcs_err_log.sv
 rtl/sva/pcs_fifo_checker.sv
 rtl/sva/pcs_err_log_checker.sv
+rtl/sva/pcs_regs_checker.sv
 dv/unit/regs/tb_regs_boot.sv
