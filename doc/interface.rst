@@ -2594,7 +2594,7 @@ status is cleared by reset of the block.
    * - 0xA08 + 0x20n
      - ``WRAP_STATUS[n]``
      - RO
-     - 0
+     - 0x4, then 0
      - [2:0] state (0 idle, 1 requesting, 2 granted, 3 releasing, 4 drain),
        [3] overdue, [4] last_failed, [5] last_kept (keep bit of the last
        release), [15:8] segment (next transparent segment), [19:16]
@@ -2630,7 +2630,9 @@ status is cleared by reset of the block.
        [31:16] deadline
 
 ``WRAP_STATUS.state`` is 4 from the fall of the request, or from reset,
-until the window has ended and the acknowledge is low.
+until the window has ended and the acknowledge is low, so every present
+wrapper reads 0x4 after reset and 0 once its window has passed with its
+acknowledge low.
 
 Outcomes that meet
 ~~~~~~~~~~~~~~~~~~
