@@ -172,7 +172,6 @@ module pcs_march
   logic                                  log_overflow_q;
   row_set_t                              fail_rows;
   logic                                  failed_q;
-  logic                                  reported_q;
   logic                                  err_valid_q;
   test_addr_t                            err_addr_q;
   mem_id_t                               err_mem;
@@ -830,21 +829,37 @@ module pcs_march
     end
   end
 
-  // one march_fail report per test, for the first failing compare
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      reported_q  <= 1'b0;
-      err_valid_q <= 1'b0;
-      err_addr_q  <= '0;
-    end else begin
-      err_valid_q <= compare_fail_q && !reported_q && !abort;
-      if (compare_fail_q && !reported_q) begin
-        err_addr_q <= compare_addr_q;
-      end
-      if (accept) begin
+  // march_fail reports: a bank reports its first failing compare once per test, a wrapper every
+  // word as it enters the fail log, so that the logger gets the whole log in log order
+  logic       report_now;
+  test_addr_t report_word;
+
+  if (WrapperPort) begin : g_report_log
+    assign report_now  = insert_new && (log_count_q != FailCountWidth'(MaxFails));
+    assign report_word = test_addr_t'(insert_addr_q);
+  end else begin : g_report_first
+    logic reported_q;
+
+    assign report_now  = compare_fail_q && !reported_q;
+    assign report_word = compare_addr_q;
+
+    always_ff @(posedge clk_i) begin
+      if (!rst_ni || accept) begin
         reported_q <= 1'b0;
       end else if (compare_fail_q) begin
         reported_q <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      err_valid_q <= 1'b0;
+      err_addr_q  <= '0;
+    end else begin
+      err_valid_q <= report_now && !abort;
+      if (report_now) begin
+        err_addr_q <= report_word;
       end
     end
   end

@@ -34,6 +34,7 @@ module pcs_march_checker
     input logic                                                rd_valid_i,
     input logic                                                err_valid_i,
     input mem_id_t                                             err_mem_i,
+    input ref_addr_t                                           err_addr_i,
     input element_t      [      MaxElements-1:0]               program_i,
     input logic          [ElementIndexWidth-1:0]               last_i,
     input logic                                                pausing_i,
@@ -130,8 +131,8 @@ module pcs_march_checker
       done_i |-> pass_i == (fail_count_i == '0 && !fail_overflow_i && fail_rows_i == '0));
 
   // error report
-  a_report_once :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) err_valid_i |-> busy_i && !reported_q);
+  a_report_busy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) err_valid_i |-> busy_i);
   a_report_on_fail :
   assert property (@(posedge clk_i) disable iff (!rst_ni) done_i && !pass_i |-> reported_q);
 
@@ -225,6 +226,8 @@ module pcs_march_checker
     assert property (@(posedge clk_i) disable iff (!rst_ni) (fail_rows_i >> rows_q) == '0);
     a_report_bank :
     assert property (@(posedge clk_i) disable iff (!rst_ni) err_valid_i |-> err_mem_i == mem_id_t'(bank_q));
+    a_report_once :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) err_valid_i |-> !reported_q);
 
     // wake check: a read-only pass of the logical words in increasing order, within its time
     a_wake_mode :
@@ -249,21 +252,31 @@ module pcs_march_checker
 
     /* verilator lint_off UNUSEDSIGNAL */
     logic unused_wrapper;
-    assign unused_wrapper = ^{wr_data_i, geometry_i, skip_pause_i, mem_i, abort_i};
+    assign unused_wrapper = ^{wr_data_i, geometry_i, skip_pause_i, mem_i, abort_i, err_addr_i};
     /* verilator lint_on UNUSEDSIGNAL */
   end else begin : g_wrapper
     // engine's read queue, as sized in the engine
     localparam int unsigned QueueDepth = 2 * MtbRoundTripMax + 2;
     localparam int unsigned CountWidth = $clog2(QueueDepth + 2);
+    localparam int unsigned FailIndexWidth = $clog2(MaxFails);
 
-    logic    [CountWidth-1:0] outstanding_q;
-    logic    [ AddrWidth-1:0] last_word_q;
-    logic    [ DataWidth-1:0] data_mask_q;
-    logic                     skip_pause_q;
-    mem_id_t                  mem_q;
-    logic                     consume;
+    logic    [    CountWidth-1:0] outstanding_q;
+    logic    [     AddrWidth-1:0] last_word_q;
+    logic    [     DataWidth-1:0] data_mask_q;
+    logic                         skip_pause_q;
+    mem_id_t                      mem_q;
+    logic                         consume;
+    logic    [FailCountWidth-1:0] reports_q;
 
     assign consume = rd_valid_i && outstanding_q != '0;
+
+    always_ff @(posedge clk_i) begin
+      if (!rst_ni || abort_i || accept) begin
+        reports_q <= '0;
+      end else if (err_valid_i) begin
+        reports_q <= reports_q + 1'b1;
+      end
+    end
 
     // reads issued and not yet returned, from the port alone; an abort leaves the ones in flight
     // to the controller
@@ -319,6 +332,14 @@ module pcs_march_checker
     a_report_wrapper :
     assert property (@(posedge clk_i) disable iff (!rst_ni) err_valid_i |-> err_mem_i == mem_q);
 
+    // one report per logged word, in log order, and every logged word reported by the done
+    a_report_log_order :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        err_valid_i |-> reports_q < fail_count_i &&
+        err_addr_i == ref_addr_t'(fail_word_i[reports_q[FailIndexWidth-1:0]]));
+    a_report_whole_log :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) done_i |-> reports_q == fail_count_i);
+
     // abort: idle at once, with no done and no report after it
     a_abort_idle :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -362,6 +383,7 @@ bind pcs_march pcs_march_checker #(
     .rd_valid_i(bank.rd_valid),
     .err_valid_i(err.valid),
     .err_mem_i(err.mem),
+    .err_addr_i(err.addr),
     .program_i(cfg.march_program),
     .last_i(cfg.march_last),
     .pausing_i(current_valid_q && current_q.pause),

@@ -615,7 +615,25 @@ module tb_march_wrap;
                ));
         end
       end
-      if (!c_model_pass && (reports.size() != 1 || int'(reports[0].addr) != c_model_first)) begin
+      if (reports.size() != c_model_words.size()) begin
+        fail($sformatf(
+             "%s: %0d reports, C model log of %0d words", name, reports.size(), c_model_words.size()
+             ));
+      end else begin
+        foreach (c_model_words[index]) begin
+          if (int'(reports[index].addr) != c_model_words[index]) begin
+            fail($sformatf(
+                 "%s: report %0d is word %0d, C model %0d",
+                 name,
+                 index,
+                 reports[index].addr,
+                 c_model_words[index]
+                 ));
+            break;
+          end
+        end
+      end
+      if (!c_model_pass && (reports.size() == 0 || int'(reports[0].addr) != c_model_first)) begin
         fail($sformatf("%s: the C model fails first at word %0d", name, c_model_first));
       end
       for (int unsigned addr = 0; addr < model.words(); addr++) begin
@@ -656,32 +674,49 @@ module tb_march_wrap;
       end
     end
 
-    // march_fail report for the first failing word, within the budget
-    if (model.pass) begin
-      if (reports.size() != 0) begin
-        fail($sformatf("%s: %0d reports from a passing test", name, reports.size()));
-      end
-    end else if (reports.size() != 1) begin
-      fail($sformatf("%s: %0d reports from a failing test", name, reports.size()));
+    // one march_fail report per logged word, in log order, each within the budget of its
+    // first failing read data
+    if (reports.size() != model.expected_count()) begin
+      fail($sformatf(
+           "%s: %0d reports, model log of %0d words", name, reports.size(), model.expected_count()
+           ));
     end else begin
-      longint unsigned latency;
-      latency = reports[0].cycle - response_cycles[model.first_fail_read];
-      if (reports[0].err_class != ErrMarchFail || reports[0].mem != WrapperMem ||
-          reports[0].syndrome != '0 || int'(reports[0].addr) != model.first_fail_addr) begin
-        fail($sformatf(
-             "%s: report class %0d mem %h addr %0d, model word %0d",
-             name,
-             reports[0].err_class,
-             reports[0].mem,
-             reports[0].addr,
-             model.first_fail_addr
-             ));
+      foreach (reports[index]) begin
+        longint unsigned latency;
+        latency = reports[index].cycle - response_cycles[model.fail_word_reads[index]];
+        if (reports[index].err_class != ErrMarchFail || reports[index].mem != WrapperMem ||
+            reports[index].syndrome != '0 || int'(reports[index].addr) != model.fail_words[index]) begin
+          fail($sformatf(
+               "%s: report %0d class %0d mem %h addr %0d, model word %0d",
+               name,
+               index,
+               reports[index].err_class,
+               reports[index].mem,
+               reports[index].addr,
+               model.fail_words[index]
+               ));
+          break;
+        end
+        if (latency > ReportLatencyMax || latency > ReportBudget) begin
+          fail($sformatf(
+               "%s: report %0d %0d cycles after its failing read data", name, index, latency));
+          break;
+        end
       end
-      if (latency > ReportLatencyMax || latency > ReportBudget) begin
-        fail($sformatf("%s: report %0d cycles after the failing read data", name, latency));
+      if (reports.size() > 0) begin
+        if (int'(reports[0].addr) != model.first_fail_addr) begin
+          fail($sformatf(
+               "%s: first report for word %0d, first failing read of word %0d",
+               name,
+               reports[0].addr,
+               model.first_fail_addr
+               ));
+        end
+        $display(
+            "  %s: %0d march_fail reports, the first for word %0d, %0d cycles after its read data",
+            name, reports.size(), reports[0].addr,
+            reports[0].cycle - response_cycles[model.first_fail_read]);
       end
-      $display("  %s: march_fail for word %0d, %0d cycles after the failing read data", name,
-               reports[0].addr, latency);
     end
 
     if (test.busy || test.pass != result.pass || int'(test.fail_count) != result.count) begin
@@ -798,6 +833,18 @@ module tb_march_wrap;
     run_test("1024 x 64 coupling idempotent, next row", model, faults, $urandom_range(0, ExtraMax),
              1'b1, total);
 
+    // a write to word 512 reaching word 544 of the next row, found at 544 first; both are reported
+    faults = '{
+        coupling(WrapCouplingIdempotent, 512, 5, 544, 5, 1'b1, 1'b1),
+        stuck_at(512, 1, 1'b0)
+    };
+    model = default_model(10, 64, 5, 1'b1);
+    run_test("1024 x 64 two failing words, the later address first", model, faults, $urandom_range(
+             0, ExtraMax), 1'b1, total);
+    if (model.fail_words.size() != 2 || model.fail_words[0] != 544 || model.fail_words[1] != 512) begin
+      fail("1024 x 64 two failing words: the model does not fail at 544 and then 512");
+    end
+
     // 256 x 32 with 16 words per row
     faults = '{stuck_at(0, 0, 1'b1), coupling(WrapCouplingIdempotent, 77, 30, 77, 31, 1'b0, 1'b1)};
     model  = default_model(8, 32, 4, 1'b1);
@@ -876,7 +923,7 @@ module tb_march_wrap;
     wrap_fault_t faults[$];
     wrap_march_model model;
     longint unsigned total;
-    int unsigned abort_after[21];
+    int unsigned abort_after[24];
     foreach (abort_after[index]) begin
       abort_after[index] = index;
     end

@@ -107,6 +107,7 @@ package tb_march_wrap_model_pkg;
     wrap_op_t               ops               [           $];
     wrap_word_t             read_value        [           $];
     int unsigned            fail_words        [           $];
+    int unsigned            fail_word_reads   [           $];
     bit                     fail_seen         [WrapMaxWords];
     int                     first_fail_read;
     int unsigned            first_fail_addr;
@@ -199,6 +200,7 @@ package tb_march_wrap_model_pkg;
       ops.delete();
       read_value.delete();
       fail_words.delete();
+      fail_word_reads.delete();
       foreach (fail_seen[addr]) begin
         fail_seen[addr] = 0;
       end
@@ -261,6 +263,7 @@ package tb_march_wrap_model_pkg;
             if (!fail_seen[ops[index].addr]) begin
               fail_seen[ops[index].addr] = 1;
               fail_words.push_back(ops[index].addr);
+              fail_word_reads.push_back(read_value.size() - 1);
             end
           end
         end

@@ -24,16 +24,18 @@ module tb_wrap_model
     output mtb_err_t  err_o,
 
     // knobs
-    input int       user_delay,       // cycles from the request to the user's acknowledge
-    input bit       user_never,       // the user never acknowledges
-    input bit       bad_descriptor,   // answer a wrong descriptor
-    input bit       drop_reads,       // answer no test read
-    input int       ack_early_after,  // drop the acknowledge after this many operations, 0 never
-    input int       ack_late_hold,    // hold the acknowledge this many cycles after a release
-    input bit       stray,            // one answer with nothing outstanding
-    input mtb_err_t err_pulse,        // error report
-    input int       stuck_word,       // a word whose stuck bit reads as one, -1 for none
+    input int       user_delay,        // cycles from the request to the user's acknowledge
+    input bit       user_never,        // the user never acknowledges
+    input bit       bad_descriptor,    // answer a wrong descriptor
+    input bit       drop_reads,        // answer no test read
+    input int       ack_early_after,   // drop the acknowledge after this many operations, 0 never
+    input int       ack_late_hold,     // hold the acknowledge this many cycles after a release
+    input bit       stray,             // one answer with nothing outstanding
+    input mtb_err_t err_pulse,         // error report
+    input int       stuck_word,        // a word whose stuck bit reads as one, -1 for none
     input int       stuck_bit,
+    input int       other_stuck_word,  // a second such word, -1 for none
+    input int       other_stuck_bit,
 
     // what the wrapper saw
     output int grants,
@@ -45,7 +47,7 @@ module tb_wrap_model
 );
   localparam int Words = 1 << WordsLog2;
 
-  mtb_data_t mem[Words];
+  mtb_data_t mem [Words];
   mtb_data_t copy[Words];
 
   function automatic mtb_data_t stored_mask();
@@ -188,7 +190,7 @@ module tb_wrap_model
       releases_kept <= 0;
     end else begin
       answer_valid <= 1'b0;
-      answer_data <= '0;
+      answer_data  <= '0;
       if (take) begin
         case (op_q)
           MtbDescriptor: begin
@@ -205,9 +207,12 @@ module tb_wrap_model
             reads <= reads + 1;
             if (!drop_reads) begin
               answer_valid <= 1'b1;
-              answer_data <= mem[addr_q[WordsLog2-1:0]] & stored_mask();
+              answer_data  <= mem[addr_q[WordsLog2-1:0]] & stored_mask();
               if (int'(addr_q) == stuck_word) begin
                 answer_data[stuck_bit] <= 1'b1;
+              end
+              if (int'(addr_q) == other_stuck_word) begin
+                answer_data[other_stuck_bit] <= 1'b1;
               end
             end
           end

@@ -77,7 +77,7 @@ module tb_wrap_test;
   mtb_data_t [NumWrappers-1:0] mtb_rdata;
   mtb_err_t  [NumWrappers-1:0] mtb_err;
 
-  wrap_cfg_t                   wrap_cfg       [NumWrappers];
+  wrap_cfg_t                   wrap_cfg      [NumWrappers];
   logic      [           15:0] grant_timeout;
 
   always_comb begin
@@ -86,7 +86,7 @@ module tb_wrap_test;
     cfg.scrub_enable = 1'b0;
     for (int index = 0; index < MaxElements; index++) begin
       cfg.march_program[index] = default_march_element(index);
-      cfg.tte_program[index] = default_tte_element(index);
+      cfg.tte_program[index]   = default_tte_element(index);
     end
     cfg.march_last = DefaultMarchLast;
     cfg.march_backgrounds = DefaultMarchBackgrounds;
@@ -139,6 +139,8 @@ module tb_wrap_test;
   mtb_err_t err_pulse       [NumWrappers];
   int       stuck_word      [NumWrappers];
   int       stuck_bit       [NumWrappers];
+  int       other_stuck_word[NumWrappers];
+  int       other_stuck_bit [NumWrappers];
   int       grants          [NumWrappers];
   int       descriptors     [NumWrappers];
   int       reads           [NumWrappers];
@@ -225,35 +227,37 @@ module tb_wrap_test;
         .Width    (Width[number]),
         .RowLog2  (RowLog2[number])
     ) u_model (
-        .clk            (clk),
-        .rst_n          (model_rst_n),
-        .valid_i        (valid),
-        .id_i           (id),
-        .op_i           (op),
-        .addr_i         (addr),
-        .wdata_i        (wdata),
-        .keep_i         (keep),
-        .own_i          (own),
-        .ack_o          (ack),
-        .rvalid_o       (rvalid),
-        .rdata_o        (rdata),
-        .err_o          (error),
-        .user_delay     (user_delay[number]),
-        .user_never     (user_never[number]),
-        .bad_descriptor (bad_descriptor[number]),
-        .drop_reads     (drop_reads[number]),
-        .ack_early_after(ack_early_after[number]),
-        .ack_late_hold  (ack_late_hold[number]),
-        .stray          (stray[number]),
-        .err_pulse      (err_pulse[number]),
-        .stuck_word     (stuck_word[number]),
-        .stuck_bit      (stuck_bit[number]),
-        .grants         (grants[number]),
-        .descriptors    (descriptors[number]),
-        .reads          (reads[number]),
-        .writes         (writes[number]),
-        .releases       (releases[number]),
-        .releases_kept  (releases_kept[number])
+        .clk             (clk),
+        .rst_n           (model_rst_n),
+        .valid_i         (valid),
+        .id_i            (id),
+        .op_i            (op),
+        .addr_i          (addr),
+        .wdata_i         (wdata),
+        .keep_i          (keep),
+        .own_i           (own),
+        .ack_o           (ack),
+        .rvalid_o        (rvalid),
+        .rdata_o         (rdata),
+        .err_o           (error),
+        .user_delay      (user_delay[number]),
+        .user_never      (user_never[number]),
+        .bad_descriptor  (bad_descriptor[number]),
+        .drop_reads      (drop_reads[number]),
+        .ack_early_after (ack_early_after[number]),
+        .ack_late_hold   (ack_late_hold[number]),
+        .stray           (stray[number]),
+        .err_pulse       (err_pulse[number]),
+        .stuck_word      (stuck_word[number]),
+        .stuck_bit       (stuck_bit[number]),
+        .other_stuck_word(other_stuck_word[number]),
+        .other_stuck_bit (other_stuck_bit[number]),
+        .grants          (grants[number]),
+        .descriptors     (descriptors[number]),
+        .reads           (reads[number]),
+        .writes          (writes[number]),
+        .releases        (releases[number]),
+        .releases_kept   (releases_kept[number])
     );
   end
 
@@ -286,18 +290,18 @@ module tb_wrap_test;
   endfunction
 
   // bus rules seen at the block's ports, after every reset edge as well
-  longint own_fall[NumWrappers];
-  longint own_rise[NumWrappers];
-  longint reset_end = 0;
-  int     own_rises[NumWrappers];
-  int     own_high_short[NumWrappers];
-  int     own_high_long[NumWrappers];
-  bit     first_pending[NumWrappers];
-  bit     released_since[NumWrappers];
-  int     ops_in_grant[NumWrappers];
+  longint                   own_fall          [NumWrappers];
+  longint                   own_rise          [NumWrappers];
+  longint                   reset_end = 0;
+  int                       own_rises         [NumWrappers];
+  int                       own_high_short    [NumWrappers];
+  int                       own_high_long     [NumWrappers];
+  bit                       first_pending     [NumWrappers];
+  bit                       released_since    [NumWrappers];
+  int                       ops_in_grant      [NumWrappers];
   logic   [NumWrappers-1:0] own_prev = '0;
-  int     own_width_min = 0;
-  int     own_width_max = 0;
+  int                       own_width_min = 0;
+  int                       own_width_max = 0;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -309,7 +313,8 @@ module tb_wrap_test;
       if (!mtb_valid && {mtb_id, mtb_op, mtb_addr, mtb_wdata, mtb_keep} != '0) begin
         fail("request fields not zero without an operation");
       end
-      if (mtb_valid && mtb_keep && mtb_op != MtbRelease) fail("keep with an operation other than a release");
+      if (mtb_valid && mtb_keep && mtb_op != MtbRelease)
+        fail("keep with an operation other than a release");
       if (wrap.busy != (mtb_own != '0)) fail("busy differs from the requests");
       if (wrap.owned && !mtb_own[wrap.owned_id[1:0]]) fail("owned wrapper not requested");
       if (mtb_valid) begin
@@ -328,7 +333,8 @@ module tb_wrap_test;
         if (mtb_own[number] && !own_prev[number]) begin
           // the drain window after a fall and after reset: 32 cycles
           if (now - own_fall[number] <= MtbDrainCycles || now - reset_end < MtbDrainCycles) begin
-            fail($sformatf("request to %0d %0d cycles after its fall", number, now - own_fall[number]));
+            fail($sformatf(
+                 "request to %0d %0d cycles after its fall", number, now - own_fall[number]));
           end
           own_rise[number] <= now;
           own_rises[number] <= own_rises[number] + 1;
@@ -354,9 +360,9 @@ module tb_wrap_test;
     check_t     syndrome;
   } report_t;
 
-  report_t reports[$];
-  report_t engine_log[$];
-  longint  report_cycles[$];
+  report_t reports            [$];
+  report_t engine_log         [$];
+  longint  report_cycles      [$];
   int      engine_reports = 0;
 
   always @(posedge clk) begin
@@ -370,7 +376,7 @@ module tb_wrap_test;
       if (march_err.valid || tte_err.valid) engine_reports++;
       if (march_err.valid) begin
         engine_log.push_back('{err_class: march_err.err_class, mem: march_err.mem,
-                               syndrome: check_t'(march_err.addr)});
+                             syndrome: check_t'(march_err.addr)});
       end
     end
   end
@@ -382,13 +388,13 @@ module tb_wrap_test;
                                         int count);
     for (int index = 0; index < count; index++) begin
       expected.push_back('{err_class: err_class, mem: MemIdWrapperBase + mem_id_t'(number),
-                           syndrome: syndrome});
+                         syndrome: syndrome});
     end
   endfunction
 
   function automatic void compare_reports();
     report_t missing[$];
-    report_t extra[$];
+    report_t extra  [$];
     extra = reports;
     foreach (expected[index]) begin
       int found[$];
@@ -401,12 +407,20 @@ module tb_wrap_test;
     end
     checks++;
     foreach (missing[index]) begin
-      fail($sformatf("report class %0d mem %h syndrome %0d missing", missing[index].err_class,
-                     missing[index].mem, missing[index].syndrome));
+      fail($sformatf(
+           "report class %0d mem %h syndrome %0d missing",
+           missing[index].err_class,
+           missing[index].mem,
+           missing[index].syndrome
+           ));
     end
     foreach (extra[index]) begin
-      fail($sformatf("report class %0d mem %h syndrome %0d not expected", extra[index].err_class,
-                     extra[index].mem, extra[index].syndrome));
+      fail($sformatf(
+           "report class %0d mem %h syndrome %0d not expected",
+           extra[index].err_class,
+           extra[index].mem,
+           extra[index].syndrome
+           ));
     end
     expected.delete();
     reports.delete();
@@ -468,6 +482,8 @@ module tb_wrap_test;
       err_pulse[number] = '0;
       stuck_word[number] = -1;
       stuck_bit[number] = 0;
+      other_stuck_word[number] = -1;
+      other_stuck_bit[number] = 0;
     end
   endfunction
 
@@ -535,34 +551,33 @@ module tb_wrap_test;
       granted = grants[number] - grants_start[number];
       if (number == 0 || number == 2 || use_tte) begin
         expect_true(granted >= 2, $sformatf("wrapper %0d granted %0d times", number, granted));
-        expect_equal(releases[number] - releases_start[number], granted,
-                     $sformatf("releases of %0d", number));
-        expect_equal(descriptors[number] - descriptors_start[number], granted,
-                     $sformatf("descriptor reads of %0d", number));
-        expect_equal(delta_field(wrap.done[number], done_start[number], 0), granted,
-                     $sformatf("tests done of %0d", number));
-        expect_equal(delta_field(wrap.fails[number], fails_start[number], 0), 0,
-                     $sformatf("failures of %0d", number));
-        expect_equal(delta_field(wrap.errors[number], errors_start[number], 1), 0,
-                     $sformatf("protocol errors of %0d", number));
+        expect_equal(releases[number] - releases_start[number], granted, $sformatf(
+                     "releases of %0d", number));
+        expect_equal(descriptors[number] - descriptors_start[number], granted, $sformatf(
+                     "descriptor reads of %0d", number));
+        expect_equal(delta_field(wrap.done[number], done_start[number], 0), granted, $sformatf(
+                     "tests done of %0d", number));
+        expect_equal(delta_field(wrap.fails[number], fails_start[number], 0), 0, $sformatf(
+                     "failures of %0d", number));
+        expect_equal(delta_field(wrap.errors[number], errors_start[number], 1), 0, $sformatf(
+                     "protocol errors of %0d", number));
       end
       if (number == 0 || number == 2) begin
-        expect_equal(releases_kept[number] - kept_start[number], 0,
-                     $sformatf("march releases of %0d with keep", number));
-        expect_equal(delta_field(wrap.done[number], done_start[number], 1), granted,
-                     $sformatf("march tests of %0d passed", number));
+        expect_equal(releases_kept[number] - kept_start[number], 0, $sformatf(
+                     "march releases of %0d with keep", number));
+        expect_equal(delta_field(wrap.done[number], done_start[number], 1), granted, $sformatf(
+                     "march tests of %0d passed", number));
         expect_equal(uncleared_words(number), 0, $sformatf("words of %0d not cleared", number));
-        expect_equal(status_of(number)[5], 0, $sformatf("last kept of %0d", number));
+        expect_equal(status_of(number) [5], 0, $sformatf("last kept of %0d", number));
       end else if (use_tte) begin
-        expect_equal(releases_kept[number] - kept_start[number], granted,
-                     $sformatf("transparent releases of %0d with keep", number));
+        expect_equal(releases_kept[number] - kept_start[number], granted, $sformatf(
+                     "transparent releases of %0d with keep", number));
         expect_equal(delta_field(wrap.done[number], done_start[number], 1),
-                     granted / (1 << (WordsLog2[number] - 6)),
-                     $sformatf("sweeps of %0d", number));
+                     granted / (1 << (WordsLog2[number] - 6)), $sformatf("sweeps of %0d", number));
         expect_equal(changed_words(number), 0, $sformatf("words of %0d changed", number));
-        expect_equal(status_of(number)[5], 1, $sformatf("last kept of %0d", number));
+        expect_equal(status_of(number) [5], 1, $sformatf("last kept of %0d", number));
       end
-      expect_equal(status_of(number)[2:0], 0, $sformatf("state of %0d", number));
+      expect_equal(status_of(number) [2:0], 0, $sformatf("state of %0d", number));
     end
     // values latched at the last request: march with pauses skipped and no deadline
     expect_equal(wrap.active[0], 32'h5, "latched configuration of wrapper 0");
@@ -589,7 +604,7 @@ module tb_wrap_test;
       expect_equal(reads[2] - reads_start[2] + writes[2] - writes_start[2], 0,
                    "test operations after a wrong descriptor");
       expect_equal(delta_field(wrap.done[2], done_start[2], 0), 0, "tests done");
-      expect_equal(status_of(2)[19:16], WrapErrDescriptor, "last error");
+      expect_equal(status_of(2) [19:16], WrapErrDescriptor, "last error");
     end
     compare_reports();
 
@@ -619,7 +634,8 @@ module tb_wrap_test;
     expect_equal(delta_field(wrap.errors[1], errors_start[1], 0), own_rises[1] - rises_start[1],
                  "grant timeouts with a late acknowledge");
     expect_true(grants[1] - grants_start[1] >= 3, "late acknowledges given");
-    expect_equal(descriptors[1] - descriptors_start[1], 0, "descriptor reads after a late acknowledge");
+    expect_equal(descriptors[1] - descriptors_start[1], 0,
+                 "descriptor reads after a late acknowledge");
     expect_equal(delta_field(wrap.errors[1], errors_start[1], 1), 0, "protocol errors");
     compare_reports();
     grant_timeout = 16'd0;
@@ -639,7 +655,7 @@ module tb_wrap_test;
       expect_equal(releases[0] - releases_start[0], granted, "releases after a timeout");
       expect_equal(releases_kept[0] - kept_start[0], 0, "releases with keep");
       expect_equal(delta_field(wrap.done[0], done_start[0], 0), 0, "tests done");
-      expect_equal(status_of(0)[19:16], WrapErrTimeout, "last error");
+      expect_equal(status_of(0) [19:16], WrapErrTimeout, "last error");
     end
     compare_reports();
 
@@ -694,7 +710,7 @@ module tb_wrap_test;
     ack_late_hold[2] = 0;
     expect_report(ErrWrapProtocol, 2, WrapErrAckLate, 1);
     expect_equal(delta_field(wrap.done[2], done_start[2], 0), 1, "tests done");
-    expect_equal(status_of(2)[19:16], WrapErrAckLate, "last error");
+    expect_equal(status_of(2) [19:16], WrapErrAckLate, "last error");
     compare_reports();
 
     // error reports of every wrapper reaching the block in one cycle
@@ -714,8 +730,8 @@ module tb_wrap_test;
       wait_cycles(20);
       for (int number = 0; number < NumWrappers; number++) begin
         expect_report(ErrWrapRead, number, '0, 1);
-        expect_equal(delta_field(wrap.fails[number], fails_start[number], 1), 1,
-                     $sformatf("read errors of %0d", number));
+        expect_equal(delta_field(wrap.fails[number], fails_start[number], 1), 1, $sformatf(
+                     "read errors of %0d", number));
       end
       expect_report(ErrWrapProtocol, 1, WrapErrOwnedAccess, 1);
       expect_report(ErrWrapProtocol, 3, WrapErrOwnedAccess, 1);
@@ -723,11 +739,13 @@ module tb_wrap_test;
       expect_equal(report_cycles.size(), 6, "reports");
       if (report_cycles.size() == 6) begin
         expect_equal(report_cycles[5] - report_cycles[0], 5, "cycles of the six reports");
-        expect_true((reports[0].err_class == ErrWrapProtocol ||
+        expect_true(
+            (reports[0].err_class == ErrWrapProtocol ||
                      reports[1].err_class == ErrWrapProtocol ||
                      reports[2].err_class == ErrWrapProtocol) &&
                     (reports[0].err_class == ErrWrapRead || reports[1].err_class == ErrWrapRead ||
-                     reports[2].err_class == ErrWrapRead), "both kinds within three reports");
+                     reports[2].err_class == ErrWrapRead),
+            "both kinds within three reports");
       end
     end
     compare_reports();
@@ -759,39 +777,49 @@ module tb_wrap_test;
       while (reports.size() == 0 && now - start < 3000) @(posedge clk);
       expect_true(reports.size() == 1, "overdue report");
       if (reports.size() == 1) begin
-        expect_true(now - start >= 1024 && now - start <= 2048 + 8,
-                    $sformatf("overdue after %0d cycles", now - start));
+        expect_true(now - start >= 1024 && now - start <= 2048 + 8, $sformatf(
+                    "overdue after %0d cycles", now - start));
       end
-      expect_equal(status_of(3)[3], 1, "overdue bit");
+      expect_equal(status_of(3) [3], 1, "overdue bit");
       wait_cycles(2200);
-      expect_equal(status_of(3)[3], 1, "overdue bit held");
+      expect_equal(status_of(3) [3], 1, "overdue bit held");
     end
     settle();
-    expect_equal(status_of(3)[3], 0, "overdue bit after the mode change");
+    expect_equal(status_of(3) [3], 0, "overdue bit after the mode change");
     user_never[3] = 1'b0;
     grant_timeout = 16'd0;
     expect_report(ErrWrapOverdue, 3, '0, 1);
     compare_reports();
 
-    // a stuck bit found by the march through the bus: one failing word, reported by the engine
+    // stuck bits in two words found by the march through the bus: the engine reports both words
+    // of its fail log, in the order of the ascending read element that finds them, and the last
+    // one reported is the last failing word
     phase_start("march failure");
     engine_log.delete();
     stuck_word[2] = 37;
     stuck_bit[2] = 5;
+    other_stuck_word[2] = 12;
+    other_stuck_bit[2] = 3;
     set_mode(2, WrapMarch, 0);
     while (releases[2] - releases_start[2] < 1 && now < CycleLimit) @(posedge clk);
     settle();
     stuck_word[2] = -1;
+    other_stuck_word[2] = -1;
     expect_equal(delta_field(wrap.done[2], done_start[2], 0), 1, "tests done");
     expect_equal(delta_field(wrap.done[2], done_start[2], 1), 0, "tests passed");
     expect_equal(delta_field(wrap.fails[2], fails_start[2], 0), 1, "tests failed");
-    expect_equal(status_of(2)[4], 1, "last failed");
+    expect_equal(status_of(2) [4], 1, "last failed");
     expect_equal(wrap.last_fail[2], {1'b1, 19'd0, 12'd37}, "last failing word");
-    expect_equal(engine_log.size(), 1, "march fail reports");
-    if (engine_log.size() == 1) begin
-      expect_true(engine_log[0].err_class == ErrMarchFail &&
-                  engine_log[0].mem == MemIdWrapperBase + 2 && engine_log[0].syndrome == 37,
-                  "march fail report of word 37 of wrapper 2");
+    expect_equal(engine_log.size(), 2, "march fail reports");
+    if (engine_log.size() == 2) begin
+      expect_true(
+          engine_log[0].err_class == ErrMarchFail &&
+                  engine_log[0].mem == MemIdWrapperBase + 2 && engine_log[0].syndrome == 12,
+          "first march fail report of word 12 of wrapper 2");
+      expect_true(
+          engine_log[1].err_class == ErrMarchFail &&
+                  engine_log[1].mem == MemIdWrapperBase + 2 && engine_log[1].syndrome == 37,
+          "second march fail report of word 37 of wrapper 2");
     end
     compare_reports();
 
@@ -800,7 +828,7 @@ module tb_wrap_test;
       phase_start("segment abort");
       begin
         logic [7:0] segment_before;
-        segment_before = status_of(1)[15:8];
+        segment_before = status_of(1) [15:8];
         ack_early_after[1] = 40;
         set_mode(1, WrapTransparent, 0);
         while (grants[1] - grants_start[1] < 2 && now < CycleLimit) @(posedge clk);
@@ -808,18 +836,18 @@ module tb_wrap_test;
         ack_early_after[1] = 0;
         wait_cycles(2);
         expect_report(ErrWrapProtocol, 1, WrapErrAckEarly, grants[1] - grants_start[1]);
-        expect_equal(status_of(1)[15:8], segment_before, "segment after aborted segments");
+        expect_equal(status_of(1) [15:8], segment_before, "segment after aborted segments");
         expect_equal(delta_field(wrap.done[1], done_start[1], 0), 0, "segments done");
-        expect_equal(status_of(1)[5], 0, "last kept after an abort");
+        expect_equal(status_of(1) [5], 0, "last kept after an abort");
         while (releases_kept[1] - kept_start[1] < 1 && now < CycleLimit) @(posedge clk);
-        expect_equal(status_of(1)[15:8], 1, "segment after the first kept segment");
+        expect_equal(status_of(1) [15:8], 1, "segment after the first kept segment");
         set_mode(1, WrapOff, 0);
         while (wrap.busy) @(posedge clk);
         // the mode in force is off now, so the segment number returns to 0
-        expect_equal(delta_field(wrap.done[1], done_start[1], 0),
-                     releases_kept[1] - kept_start[1], "segments done after the abort");
-        expect_equal(status_of(1)[15:8], 0, "segment after the mode change");
-        expect_equal(status_of(1)[5], 1, "last kept");
+        expect_equal(delta_field(wrap.done[1], done_start[1], 0), releases_kept[1] - kept_start[1],
+                     "segments done after the abort");
+        expect_equal(status_of(1) [15:8], 0, "segment after the mode change");
+        expect_equal(status_of(1) [5], 1, "last kept");
         settle();
       end
       compare_reports();
@@ -834,7 +862,7 @@ module tb_wrap_test;
     wait_cycles(2);
     rst_n = 1'b1;
     wait_cycles(3);
-    expect_equal(status_of(0)[2:0], 4, "drain state after reset");
+    expect_equal(status_of(0) [2:0], 4, "drain state after reset");
     wait_cycles(100);
     expect_equal(wrap.errors[0], 0, "errors after reset");
     compare_reports();
