@@ -594,8 +594,13 @@ module pcs_wrap_test_bus
     end
   end
 
-  // changes of the mode in force
+  // changes of the mode in force; one that meets a request or grant of the wrapper resets its
+  // segment number when that grant ends, so that the grant runs on the segment it was started on
   logic [NumWrappers-1:0] mode_change;
+  logic [NumWrappers-1:0] in_grant;
+  logic [NumWrappers-1:0] grant_end;
+  logic [NumWrappers-1:0] restart_pending_q;
+  logic [NumWrappers-1:0] segment_restart;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -610,6 +615,18 @@ module pcs_wrap_test_bus
   always_comb begin
     for (int unsigned number = 0; number < NumWrappers; number++) begin
       mode_change[number] = mode_q[number] != cfg_wrap_i[number].mode;
+      in_grant[number] = state_q != SchIdle && current_q == IdWidth'(number);
+      grant_end[number] = request_fall && current_q == IdWidth'(number);
+      segment_restart[number] = (mode_change[number] || restart_pending_q[number]) &&
+          (!in_grant[number] || grant_end[number]);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      restart_pending_q <= '0;
+    end else begin
+      restart_pending_q <= (mode_change | restart_pending_q) & ~segment_restart;
     end
   end
 
@@ -621,7 +638,7 @@ module pcs_wrap_test_bus
       segment_q <= '0;
     end else begin
       for (int unsigned number = 0; number < NumWrappers; number++) begin
-        if (mode_change[number]) begin
+        if (segment_restart[number]) begin
           segment_q[number] <= '0;
         end else if (complete && tte_mode && current_q == IdWidth'(number)) begin
           segment_q[number] <= segment_last ? '0 : segment_q[number] + 1'b1;

@@ -3,27 +3,29 @@ module pcs_wrap_test_checker
 #(
     parameter int unsigned NumWrappers = 4
 ) (
-    input logic                        clk_i,
-    input logic                        rst_ni,
-    input logic                        mtb_valid_o,
-    input mtb_id_t                     mtb_id_o,
-    input mtb_op_e                     mtb_op_o,
-    input mtb_addr_t                   mtb_addr_o,
-    input mtb_data_t                   mtb_wdata_o,
-    input logic                        mtb_keep_o,
-    input logic      [NumWrappers-1:0] mtb_own_o,
-    input logic      [NumWrappers-1:0] ack_q,
-    input logic                        tte_rd_gnt_o,
-    input logic                        tte_wr_gnt_o,
-    input logic                        tracker_push,
-    input logic                        tracker_pop,
-    input logic                        tracker_flush,
-    input logic                        tracker_empty,
-    input logic                        tracker_full,
-    input mtb_addr_t                   head_addr,
-    input logic                        head_descriptor,
-    input logic                        march_rsp_o,
-    input logic                        tte_rsp_o
+    input logic                           clk_i,
+    input logic                           rst_ni,
+    input logic                           mtb_valid_o,
+    input mtb_id_t                        mtb_id_o,
+    input mtb_op_e                        mtb_op_o,
+    input mtb_addr_t                      mtb_addr_o,
+    input mtb_data_t                      mtb_wdata_o,
+    input logic                           mtb_keep_o,
+    input logic      [   NumWrappers-1:0] mtb_own_o,
+    input logic      [   NumWrappers-1:0] ack_q,
+    input logic                           tte_rd_gnt_o,
+    input logic                           tte_wr_gnt_o,
+    input logic                           tracker_push,
+    input logic                           tracker_pop,
+    input logic                           tracker_flush,
+    input logic                           tracker_empty,
+    input logic                           tracker_full,
+    input mtb_addr_t                      head_addr,
+    input logic                           head_descriptor,
+    input logic                           march_rsp_o,
+    input logic                           tte_rsp_o,
+    input logic      [SegmentIdWidth-1:0] segment_o,
+    input logic                           tte_start_o
 );
 
   localparam int unsigned DrainHold = MtbDrainCycles + 1;
@@ -101,6 +103,27 @@ module pcs_wrap_test_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       since_reset_q != SinceWidth'(DrainHold) |-> mtb_own_o == '0);
 
+  // the transparent engine starts on the segment shown when the request rose, whatever the mode
+  // does in between
+  logic [   NumWrappers-1:0] own_prev_q;
+  logic [SegmentIdWidth-1:0] request_segment_q;
+
+  always @(posedge clk_i) begin
+    if (!rst_ni) begin
+      own_prev_q <= '0;
+      request_segment_q <= '0;
+    end else begin
+      own_prev_q <= mtb_own_o;
+      if ((mtb_own_o & ~own_prev_q) != '0) begin
+        request_segment_q <= segment_o;
+      end
+    end
+  end
+
+  a_segment_of_request :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      tte_start_o |-> segment_o == request_segment_q);
+
   // response tracker: no overflow, no pop of an empty tracker
   a_tracker_push :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -164,5 +187,7 @@ bind pcs_wrap_test_bus pcs_wrap_test_checker #(
     .head_addr      (head_addr),
     .head_descriptor(head_descriptor),
     .march_rsp_o    (march_rsp_o),
-    .tte_rsp_o      (tte_rsp_o)
+    .tte_rsp_o      (tte_rsp_o),
+    .segment_o      (segment_o),
+    .tte_start_o    (tte_start_o)
 );

@@ -353,6 +353,18 @@ module tb_wrap_test;
     end
   end
 
+  // lowest and highest word of the test reads and writes to each wrapper since the phase start
+  int op_low [NumWrappers];
+  int op_high[NumWrappers];
+
+  always @(posedge clk) begin
+    if (rst_n && mtb_valid && int'(mtb_id) < NumWrappers &&
+        (mtb_op == MtbRead || mtb_op == MtbWrite)) begin
+      if (int'(mtb_addr) < op_low[mtb_id]) op_low[mtb_id] <= int'(mtb_addr);
+      if (int'(mtb_addr) > op_high[mtb_id]) op_high[mtb_id] <= int'(mtb_addr);
+    end
+  end
+
   // reports of the controller, with the engines' reports counted apart
   typedef struct packed {
     err_class_e err_class;
@@ -453,6 +465,8 @@ module tb_wrap_test;
       rises_start[number] = own_rises[number];
       reads_start[number] = reads[number];
       writes_start[number] = writes[number];
+      op_low[number] = 1 << MtbAddrWidth;
+      op_high[number] = -1;
     end
     reports.delete();
     report_cycles.delete();
@@ -510,6 +524,36 @@ module tb_wrap_test;
   function automatic logic [31:0] status_of(int number);
     return wrap.status[number];
   endfunction
+
+  // transparent mode on wrapper 1 (two segments) until the grant of the given segment is owned,
+  // then a new mode in force in that cycle
+  task automatic transparent_mode_change(int segment, wrap_mode_e new_mode);
+    int segments;
+    int first_word;
+    segments   = 1 << (WordsLog2[1] - 6);
+    first_word = 64 * segment;
+    fill_random(1);
+    phase_start($sformatf("mode change in the grant of segment %0d", segment));
+    set_mode(1, WrapTransparent, 0);
+    while (status_of(1) [15:8] != 8'(segment) && now < CycleLimit) @(posedge clk);
+    while (status_of(1) [2:0] != 3'd2 && now < CycleLimit) @(posedge clk);
+    phase_start($sformatf("mode change in the grant of segment %0d", segment));
+    expect_equal(status_of(1) [15:8], segment, "segment of the owned grant");
+    set_mode(1, new_mode, 0);
+    while (wrap.busy && now < CycleLimit) @(posedge clk);
+    expect_equal(delta_field(wrap.done[1], done_start[1], 0), 1, "segments done by the grant");
+    expect_equal(delta_field(wrap.done[1], done_start[1], 1), (segment == segments - 1) ? 1 : 0,
+                 "sweeps done by the grant");
+    expect_equal(releases_kept[1] - kept_start[1], 1, "the grant's release kept the contents");
+    expect_equal(op_low[1], first_word, "lowest word tested by the grant");
+    expect_equal(op_high[1], first_word + 63, "highest word tested by the grant");
+    expect_equal(wrap.active[1][1:0], WrapTransparent, "mode latched for the grant");
+    expect_equal(status_of(1) [15:8], 0, "segment after the grant");
+    expect_equal(changed_words(1), 0, "words of 1 changed");
+    settle();
+    expect_equal(status_of(1) [15:8], 0, "segment after the mode change");
+    compare_reports();
+  endtask
 
   bit reached;
 
@@ -851,6 +895,13 @@ module tb_wrap_test;
         settle();
       end
       compare_reports();
+    end
+
+    // a mode change committed while a transparent grant is owned: the grant completes on its own
+    // segment, and the segment number returns to 0 for the next grant
+    if (use_tte) begin
+      transparent_mode_change(1, WrapOff);
+      transparent_mode_change(0, WrapMarch);
     end
 
     // block reset with reads in flight: the answers fall in the drain window after the reset
