@@ -2498,7 +2498,7 @@ at reset, whenever its mode in force changes and whenever a test (march) or
 sweep (transparent) of n completes, and it runs while the mode in force is
 not off, whether or not the wrapper grants. When no completion has happened
 for D units of the deadline in force, at least ``1024 * D - 1024`` and at
-most ``1024 * D`` cycles after the restart, the wrapper is overdue: an
+most ``1024 * D`` cycles after the restart, the wrapper is overdue: a
 ``wrap_overdue`` report (class 15, memory ``0x30 + n``, address and syndrome
 0) is logged once, ``WRAP_STATUS.overdue`` is set, and alarm bit 10 is set
 within 16 cycles. The overdue bit clears at the next restart, and a wrapper
