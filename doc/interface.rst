@@ -2478,8 +2478,10 @@ stalled for the whole segment, so no reader sees a test state and no write
 meets the test.
 
 The next segment number is in ``WRAP_STATUS.segment``. It advances when a
-segment completes, pass or fail, and returns to 0 after the last one, when
-the mode in force of the wrapper changes and at reset. A segment ended by a
+segment completes, pass or fail, and returns to 0 after the last one, at
+reset and when the mode in force of the wrapper changes. A change that meets
+a grant of the wrapper leaves the number of that grant's segment in place
+until the grant ends, and the number is 0 after it. A segment ended by a
 protocol error or a withdrawal is taken again.
 
 A wrapper has no repair and is never retired. The default march program takes
@@ -2668,7 +2670,7 @@ Outcomes that meet
    * - commit of ``WRAP_*`` while a wrapper is requested or under test
      - the grant runs with the values latched at its request; the new values
        apply from the next request; a change of the mode in force restarts
-       the deadline and the segment number
+       the deadline at once and the segment number at the end of the grant
    * - ``lost_clear_i`` and a cause of ``lost_o`` in one cycle
      - ``lost_o`` stays set
    * - ``mtb_err_i`` report in the drain window or outside any grant
