@@ -1,8 +1,19 @@
 // the synthesized netlist under the parameters of the RTL top, for the top-level testbench
 module pcs_mbist #(
-    parameter  int unsigned NumChannels   = 4,
-    parameter  int unsigned NumSpares     = 2,
-    localparam int unsigned FineWidth     = NumChannels * pcs_pkg::FineTimeWidth,
+    parameter int unsigned NumChannels = 4,
+    parameter int unsigned NumSpares = 2,
+    parameter int unsigned NumWrappers = 4,
+    parameter logic [pcs_pkg::MaxWrappers*pcs_pkg::WrapLog2Width-1:0] WrapWordsLog2 = {
+      4'd6, 4'd6, 4'd6, 4'd6, 4'd6, 4'd12, 4'd8, 4'd10
+    },
+    parameter logic [pcs_pkg::MaxWrappers*pcs_pkg::WrapWidthWidth-1:0] WrapWidth = {
+      7'd8, 7'd8, 7'd8, 7'd8, 7'd48, 7'd16, 7'd32, 7'd64
+    },
+    parameter logic [pcs_pkg::MaxWrappers*pcs_pkg::WrapLog2Width-1:0] WrapRowLog2 = {
+      4'd3, 4'd3, 4'd3, 4'd3, 4'd3, 4'd6, 4'd4, 4'd5
+    },
+    localparam int unsigned WrapPorts = (NumWrappers > 0) ? NumWrappers : 1,
+    localparam int unsigned FineWidth = NumChannels * pcs_pkg::FineTimeWidth,
     localparam int unsigned BeatUserWidth = pcs_pkg::SlotSeqWidth + 1 + pcs_pkg::BinMapWidth
 ) (
     input logic clk_i,
@@ -49,17 +60,47 @@ module pcs_mbist #(
     // bank power handshakes
     output logic [2*NumChannels+NumSpares-1:0] bank_pwr_req_o,
     output logic [2*NumChannels+NumSpares-1:0] bank_pwr_ret_o,
-    input  logic [2*NumChannels+NumSpares-1:0] bank_pwr_ack_i
+    input  logic [2*NumChannels+NumSpares-1:0] bank_pwr_ack_i,
+
+    // memory test bus to the wrappers
+    output logic mtb_valid_o,
+    output logic [pcs_pkg::MtbIdWidth-1:0] mtb_id_o,
+    output logic [1:0] mtb_op_o,
+    output logic [pcs_pkg::MtbAddrWidth-1:0] mtb_addr_o,
+    output logic [pcs_pkg::MtbDataWidth-1:0] mtb_wdata_o,
+    output logic mtb_keep_o,
+    output logic [WrapPorts-1:0] mtb_own_o,
+    input logic [WrapPorts-1:0] mtb_ack_i,
+    input logic [WrapPorts-1:0] mtb_rvalid_i,
+    input logic [WrapPorts-1:0][pcs_pkg::MtbDataWidth-1:0] mtb_rdata_i,
+    input logic [WrapPorts-1:0][pcs_pkg::MtbErrWidth-1:0] mtb_err_i
 );
 
-  // the netlist is built for the layout size alone
+  // the netlist is built for the layout size alone, with the default wrappers
   localparam int unsigned NetlistChannels = 4;
   localparam int unsigned NetlistSpares = 2;
+  localparam int unsigned NetlistWrappers = 4;
+  localparam logic [pcs_pkg::MaxWrappers*pcs_pkg::WrapLog2Width-1:0] NetlistWordsLog2 = {
+    4'd6, 4'd6, 4'd6, 4'd6, 4'd6, 4'd12, 4'd8, 4'd10
+  };
+  localparam logic [pcs_pkg::MaxWrappers*pcs_pkg::WrapWidthWidth-1:0] NetlistWidth = {
+    7'd8, 7'd8, 7'd8, 7'd8, 7'd48, 7'd16, 7'd32, 7'd64
+  };
+  localparam logic [pcs_pkg::MaxWrappers*pcs_pkg::WrapLog2Width-1:0] NetlistRowLog2 = {
+    4'd3, 4'd3, 4'd3, 4'd3, 4'd3, 4'd6, 4'd4, 4'd5
+  };
 
   initial begin
     if (NumChannels != NetlistChannels || NumSpares != NetlistSpares) begin
       $fatal(1, "the netlist has %0d channels and %0d spares, the testbench asks for %0d and %0d",
              NetlistChannels, NetlistSpares, NumChannels, NumSpares);
+    end
+    if (NumWrappers != NetlistWrappers || WrapWordsLog2 != NetlistWordsLog2 ||
+        WrapWidth != NetlistWidth || WrapRowLog2 != NetlistRowLog2) begin
+      $fatal(
+          1,
+          "the netlist has the default %0d wrappers, the testbench asks for %0d or another geometry",
+          NetlistWrappers, NumWrappers);
     end
   end
 
@@ -96,7 +137,18 @@ module pcs_mbist #(
       .boot_done_o   (boot_done_o),
       .bank_pwr_req_o(bank_pwr_req_o),
       .bank_pwr_ret_o(bank_pwr_ret_o),
-      .bank_pwr_ack_i(bank_pwr_ack_i)
+      .bank_pwr_ack_i(bank_pwr_ack_i),
+      .mtb_valid_o   (mtb_valid_o),
+      .mtb_id_o      (mtb_id_o),
+      .mtb_op_o      (mtb_op_o),
+      .mtb_addr_o    (mtb_addr_o),
+      .mtb_wdata_o   (mtb_wdata_o),
+      .mtb_keep_o    (mtb_keep_o),
+      .mtb_own_o     (mtb_own_o),
+      .mtb_ack_i     (mtb_ack_i),
+      .mtb_rvalid_i  (mtb_rvalid_i),
+      .mtb_rdata_i   (mtb_rdata_i),
+      .mtb_err_i     (mtb_err_i)
   );
 
 endmodule

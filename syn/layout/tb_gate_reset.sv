@@ -4,6 +4,7 @@ module tb_gate_reset;
   localparam int NumChannels = 4;
   localparam int NumSpares = 2;
   localparam int NumBanks = 2 * NumChannels + NumSpares;
+  localparam int NumWrappers = 4;
   localparam int ResetCycles = 2;
   localparam int WatchCycles = 5000;
   localparam int ApbWaitMax = 64;
@@ -40,6 +41,8 @@ module tb_gate_reset;
   logic boot_done;
   logic [NumBanks-1:0] bank_pwr_req;
   logic [NumBanks-1:0] bank_pwr_ret;
+  logic mtb_valid;
+  logic [NumWrappers-1:0] mtb_own;
 
   int cycle;
   int errors;
@@ -81,7 +84,18 @@ module tb_gate_reset;
       .boot_done_o   (boot_done),
       .bank_pwr_req_o(bank_pwr_req),
       .bank_pwr_ret_o(bank_pwr_ret),
-      .bank_pwr_ack_i('0)
+      .bank_pwr_ack_i('0),
+      .mtb_valid_o   (mtb_valid),
+      .mtb_id_o      (),
+      .mtb_op_o      (),
+      .mtb_addr_o    (),
+      .mtb_wdata_o   (),
+      .mtb_keep_o    (),
+      .mtb_own_o     (mtb_own),
+      .mtb_ack_i     ('0),
+      .mtb_rvalid_i  ('0),
+      .mtb_rdata_i   ('0),
+      .mtb_err_i     ('0)
   );
 
   // fuse macro: every word an unused record, acknowledged in the cycle after the request
@@ -109,6 +123,13 @@ module tb_gate_reset;
           $error(
               "cycle %0d: unknown control output: fault_o %b irq_o %b tvalid %b pready %b pslverr %b fuse_req_o %b boot_done_o %b",
               cycle, fault, irq, m_axis_tvalid, pready, pslverr, fuse_req, boot_done);
+        end
+      end
+      if ($isunknown({mtb_valid, mtb_own})) begin
+        errors++;
+        if (errors <= 10) begin
+          $error("cycle %0d: unknown test bus output: mtb_valid_o %b mtb_own_o %b", cycle,
+                 mtb_valid, mtb_own);
         end
       end
       if ($isunknown({bank_pwr_req, bank_pwr_ret})) begin
