@@ -71,6 +71,13 @@ task automatic pg4_arming_look(input int banks[2], output bit armed, output bit 
   end
 endtask
 
+function automatic string pg4_arming_source(bit exchanged);
+  if (exchanged) begin
+    return "spare in service";
+  end
+  return "armed bank";
+endfunction
+
 task automatic test_pwr_pg4_ue();
   rot_status_t rot;
   pwr_arming_t last;
@@ -236,7 +243,7 @@ task automatic test_pwr_pg4_off();
       clear_at = armed_at;
     end else if (armed_at < deadline) begin
       tb_error($sformatf("arming seen by %0d (%s %0d), the pace runs until %0d", armed_at,
-                         exchanged ? "spare in service" : "armed bank", armed_bank, expiry));
+                         pg4_arming_source(exchanged), armed_bank, expiry));
     end
   end
   deadline = expiry + 400;
@@ -247,8 +254,7 @@ task automatic test_pwr_pg4_off();
     end
   end
   $display("pwr_pg4_off: armed %0d (%s %0d) after %0d and by %0d, the pace expired at %0d", armed,
-           exchanged ? "spare in service" : "armed bank", armed_bank, clear_at - PwrReadSlack,
-           armed_at, expiry);
+           pg4_arming_source(exchanged), armed_bank, clear_at - PwrReadSlack, armed_at, expiry);
   if (!armed || armed_at - PwrReadSlack > deadline) begin
     tb_error($sformatf("no arming by %0d, the pace expired at %0d", deadline, expiry));
   end
