@@ -1244,6 +1244,27 @@ Not verified
   read on both sides of it, so a gating that follows the end of a test by
   fewer than four cycles is not seen there. The bank map's unit bench
   ``tb_bank_map_gate`` checks that rule cycle by cycle.
+* An idle armed bank can be exchanged in its first armed cycle, so
+  ``ROT_STATUS`` can show an arming for one cycle only, and register reads can
+  miss it. The power monitor then finds the arming from the exchange, places
+  it only within the sweep that saw the roles change (up to about 500 cycles
+  at four channels), and judges no pace interval that ends at it.
+  ``pwr_pg4_ue`` and ``pwr_pg4_off`` therefore start only from an arming that
+  ``ROT_STATUS`` showed, and ``pwr_pg4_off`` finds the arming it waits for in
+  ``ROT_STATUS`` or from a woken spare seen in service, which places it within
+  one round of three register reads. Both tests failed under Verilator for
+  this reason before: its random stream led to an arming of an idle bank,
+  exchanged in the cycle it was armed, where the simulator's led to a busy
+  one, and the test's polling missed the one-cycle arming. The design's
+  armings fell on the same cycles in both, 24,000 cycles apart as the pace
+  sets.
+* A spare's choice is seen only in ``BANK_POWER.chosen`` and ``ROT_STATUS``,
+  and a chosen spare can be exchanged in the cycle in which its wake check
+  ends. ``pwr_live_toggle`` therefore takes the choice from the last
+  ``BANK_POWER`` read before the spare left testing, up to about 25 cycles
+  before the check ended. A choice made in those cycles is not seen, and a
+  spare that then enters service is accepted only if the pace from the last
+  arming seen had expired.
 * The fault campaigns run only under the simulator, not under Verilator, and
   the full transparent-test campaign took 100 minutes on four processes, so
   CI runs a fixed subset of each.
