@@ -27,6 +27,7 @@ typedef struct {
 #define WRAP_GRANT_TIMEOUT_RESET 1024u
 #define WRAP_OVERDUE_UNIT 1024ll
 #define WRAP_MERGE_WINDOW 8
+#define WRAP_COMMIT_RACE 16
 
 enum { PHASE_IDLE, PHASE_REQUEST, PHASE_OWNED, PHASE_RELEASED };
 
@@ -84,6 +85,7 @@ typedef struct {
   int read_count;
   int first_segment_seen;
   int quiet;
+  int segment_uncertain;
   unsigned latched;
   long long deadline_restart;
   int overdue;
@@ -586,6 +588,7 @@ static void judge_reset(long long cycle) {
     wrap->deadline_restart = cycle;
     wrap->overdue = 0;
     wrap->latched = 0;
+    wrap->segment_uncertain = 0;
     wrap->last_report[0] = -1000;
     wrap->last_report[1] = -1000;
   }
@@ -669,7 +672,7 @@ static unsigned hook_expected(unsigned addr, long long cycle, unsigned *value) {
   }
   switch (reg) {
     case WRAP_STATUS_REG: {
-      unsigned mask = (1u << 4) | (1u << 5) | (0xFFu << 8) | (0xFu << 16);
+      unsigned mask = (1u << 4) | (1u << 5) | (wrap->segment_uncertain ? 0u : 0xFFu << 8) | (0xFu << 16);
       *value = ((unsigned)wrap->value[WRAP_LAST_FAILED] << 4) | ((unsigned)wrap->value[WRAP_LAST_KEPT] << 5) |
                ((unsigned)wrap->value[WRAP_NEXT_SEGMENT] << 8) | ((unsigned)wrap->value[WRAP_LAST_REASON] << 16);
       return mask;
@@ -687,7 +690,7 @@ static unsigned hook_expected(unsigned addr, long long cycle, unsigned *value) {
     case WRAP_DONE_REG:
       *value = (unsigned)(wrap->value[WRAP_TESTS] + wrap->value[WRAP_SEGMENTS]) & 0xFFFFu;
       *value |= ((unsigned)(wrap->value[WRAP_SWEEPS] + wrap->value[WRAP_PASSED]) & 0xFFFFu) << 16;
-      return 0xFFFFFFFFu;
+      return wrap->segment_uncertain ? 0xFFFFu : 0xFFFFFFFFu;
     case WRAP_FAILS_REG:
       *value = (unsigned)wrap->value[WRAP_FAILED] & 0xFFFFu;
       *value |= ((unsigned)(wrap->value[WRAP_READ_ERRORS] > 0xFFFF ? 0xFFFF : wrap->value[WRAP_READ_ERRORS])) << 16;
@@ -1042,6 +1045,11 @@ static void grant_verdict(wrap_t *wrap, int wrapper, long long cycle) {
     }
     wrap->value[WRAP_LAST_FAILED] = !wrap->pass;
     wrap->value[WRAP_LAST_KEPT] = wrap->keep;
+    /* the block applies a commit a few cycles after the boundary that the model sees, so a segment
+       that ends just after the model's mode change may have ended before the block's */
+    if (cycle - wrap->mode_changed <= WRAP_COMMIT_RACE && wrap->mode_changed > wrap->own_rise) {
+      wrap->segment_uncertain = 1;
+    }
     wrap->value[WRAP_NEXT_SEGMENT] = (wrap->value[WRAP_NEXT_SEGMENT] + 1) % segments_of(wrap);
     if (wrap->value[WRAP_NEXT_SEGMENT] == 0) {
       wrap->value[WRAP_SWEEPS]++;

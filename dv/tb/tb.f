@@ -12,6 +12,9 @@ dv/tb/tb_fuse.sv
 dv/tb/tb_safety.sv
 dv/tb/tb_power.sv
 dv/tb/tb_monitor.sv
+dv/tb/tb_wrap_stage.sv
+dv/tb/tb_wrap_user.sv
+dv/tb/tb_wrap_bus.sv
 dv/tb/tb_top.sv
 dv/model/pcs_secded.c
 dv/model/pcs_model.c

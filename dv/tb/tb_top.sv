@@ -1,6 +1,7 @@
 module tb_top #(
     parameter int NumChannels = 4,
-    parameter int NumSpares   = 2
+    parameter int NumSpares   = 2,
+    parameter int NumWrappers = 4
 );
   import tb_pkg::*;
 
@@ -48,6 +49,18 @@ module tb_top #(
   logic [NumBanks-1:0] bank_pwr_ret;
   logic [NumBanks-1:0] bank_pwr_ack;
 
+  logic mtb_valid;
+  logic [2:0] mtb_id;
+  logic [1:0] mtb_op;
+  logic [11:0] mtb_addr;
+  logic [64:0] mtb_wdata;
+  logic mtb_keep;
+  logic [NumWrappers-1:0] mtb_own;
+  logic [NumWrappers-1:0] mtb_ack;
+  logic [NumWrappers-1:0] mtb_rvalid;
+  logic [NumWrappers-1:0][64:0] mtb_rdata;
+  logic [NumWrappers-1:0][1:0] mtb_err;
+
   string test_name;
   string run_name;
   longint watchdog_limit;
@@ -93,7 +106,8 @@ module tb_top #(
 
   pcs_mbist #(
       .NumChannels(NumChannels),
-      .NumSpares  (NumSpares)
+      .NumSpares  (NumSpares),
+      .NumWrappers(NumWrappers)
   ) dut (
       .clk_i         (clk),
       .rst_ni        (rst_n),
@@ -128,17 +142,35 @@ module tb_top #(
       .bank_pwr_req_o(bank_pwr_req),
       .bank_pwr_ret_o(bank_pwr_ret),
       .bank_pwr_ack_i(bank_pwr_ack),
-      .mtb_valid_o   (),
-      .mtb_id_o      (),
-      .mtb_op_o      (),
-      .mtb_addr_o    (),
-      .mtb_wdata_o   (),
-      .mtb_keep_o    (),
-      .mtb_own_o     (),
-      .mtb_ack_i     ('0),
-      .mtb_rvalid_i  ('0),
-      .mtb_rdata_i   ('0),
-      .mtb_err_i     ('0)
+      .mtb_valid_o   (mtb_valid),
+      .mtb_id_o      (mtb_id),
+      .mtb_op_o      (mtb_op),
+      .mtb_addr_o    (mtb_addr),
+      .mtb_wdata_o   (mtb_wdata),
+      .mtb_keep_o    (mtb_keep),
+      .mtb_own_o     (mtb_own),
+      .mtb_ack_i     (mtb_ack),
+      .mtb_rvalid_i  (mtb_rvalid),
+      .mtb_rdata_i   (mtb_rdata),
+      .mtb_err_i     (mtb_err)
+  );
+
+  tb_wrap_bus #(
+      .NumWrappers(NumWrappers)
+  ) wrap_bus (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .mtb_valid (mtb_valid),
+      .mtb_id    (mtb_id),
+      .mtb_op    (mtb_op),
+      .mtb_addr  (mtb_addr),
+      .mtb_wdata (mtb_wdata),
+      .mtb_keep  (mtb_keep),
+      .mtb_own   (mtb_own),
+      .mtb_ack   (mtb_ack),
+      .mtb_rvalid(mtb_rvalid),
+      .mtb_rdata (mtb_rdata),
+      .mtb_err   (mtb_err)
   );
 
   tb_fuse #(
@@ -281,6 +313,7 @@ module tb_top #(
   `include "../tests/test_boot_alarm.svh"
   `include "../tests/power_tests.svh"
   `include "../tests/test_zoom_common.svh"
+  `include "../tests/test_wrap_common.svh"
 
   // cycle watchdog
   always @(posedge clk) begin
@@ -308,6 +341,9 @@ module tb_top #(
     end
     pcs_model_configure(NumChannels, NumSpares, 0);
     pcs_model_track_boot(1);
+    pcs_wrap_configure(NumWrappers);
+    wrap_bus.tracking = 1'b1;
+    pcs_wrap_track(1);
     if ($value$plusargs("model_verbose=%d", model_verbose)) begin
       pcs_model_set_verbose(model_verbose);
     end
@@ -328,6 +364,8 @@ module tb_top #(
     }) && !power_test_known(
             test_name
         ) && !zoom_test_known(
+            test_name
+        ) && !wrap_test_known(
             test_name
         )) begin
       tb_error($sformatf("unknown test %s", test_name));
@@ -380,6 +418,7 @@ module tb_top #(
       if (test_name == "boot_alarm") test_boot_alarm();
       if (power_test_known(test_name)) run_power_test(test_name);
       if (zoom_test_known(test_name)) run_zoom_test(test_name);
+      if (wrap_test_known(test_name)) run_wrap_test(test_name);
     join
     end_test();
   end
