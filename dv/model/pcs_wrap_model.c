@@ -86,6 +86,7 @@ typedef struct {
   int first_segment_seen;
   int quiet;
   int segment_uncertain;
+  int segment_restart;
   unsigned latched;
   long long deadline_restart;
   int overdue;
@@ -589,6 +590,7 @@ static void judge_reset(long long cycle) {
     wrap->overdue = 0;
     wrap->latched = 0;
     wrap->segment_uncertain = 0;
+    wrap->segment_restart = 0;
     wrap->last_report[0] = -1000;
     wrap->last_report[1] = -1000;
   }
@@ -728,7 +730,15 @@ static void hook_commit(long long cycle, const unsigned *march, unsigned march_c
       }
       if ((wrap->active_mode & 3u) != mode) {
         wrap->value[WRAP_LAST_GRANT_END] = cycle;
-        wrap->value[WRAP_NEXT_SEGMENT] = 0;
+        /* a grant under way runs with its latched values, and the segment number restarts after it */
+        if (wrap->phase == PHASE_IDLE && !wrap->own) {
+          wrap->value[WRAP_NEXT_SEGMENT] = 0;
+        } else {
+          wrap->segment_restart = 1;
+        }
+        if (cycle - wrap->own_rise <= WRAP_COMMIT_RACE) {
+          wrap->segment_uncertain = 1;
+        }
         wrap->deadline_restart = cycle;
         wrap->overdue = 0;
       }
@@ -1141,6 +1151,10 @@ static void own_fall(wrap_t *wrap, int wrapper, long long cycle) {
   }
   if (wrap->phase == PHASE_OWNED || wrap->phase == PHASE_RELEASED) {
     grant_verdict(wrap, wrapper, cycle);
+  }
+  if (wrap->segment_restart) {
+    wrap->value[WRAP_NEXT_SEGMENT] = 0;
+    wrap->segment_restart = 0;
   }
   wrap->phase = PHASE_IDLE;
   wrap->own_fall = cycle;

@@ -35,6 +35,8 @@ task automatic test_wrap_protocol();
   int unsigned status;
   wrap_begin();
   wrap_short_march(0, 1);
+  // the third protocol error reaches the threshold of class 14
+  wr(hdr("PCS_ERR_THRESH_BASE") + 4 * hdr("PCS_CLASS_WRAP_PROTOCOL"), 3);
 
   // reason 1: the descriptor answer never arrives
   wrap_clear_alarms();
@@ -57,6 +59,23 @@ task automatic test_wrap_protocol();
   wrap_expect_error(1, pcs_wrap_pkg_reason("STRAY"), "wrapper 1 stray answer", count_before);
   wrap_check_logger("stray answer");
 
+  rd(hdr("PCS_IRQ_STATUS_OFFSET"), status);
+  if (status[hdr(
+          "PCS_IRQ_THRESHOLD"
+      )] || pcs_wrap_class(
+          hdr("PCS_CLASS_WRAP_PROTOCOL"), 1
+      ) >= 3) begin
+    tb_error($sformatf(
+             "threshold interrupt %0b after %0d protocol errors, threshold 3",
+             status[hdr(
+                 "PCS_IRQ_THRESHOLD"
+             )],
+             pcs_wrap_class(
+                 hdr("PCS_CLASS_WRAP_PROTOCOL"), 1
+             )
+             ));
+  end
+
   // reason 3: a descriptor that differs from the block's parameters
   wrap_clear_alarms();
   count_before = pcs_wrap_value(0, WrapProtocolMin);
@@ -64,6 +83,16 @@ task automatic test_wrap_protocol();
   wrap_mode(0, WrapModeMarch);
   wrap_commit();
   wrap_expect_error(0, pcs_wrap_pkg_reason("DESCRIPTOR"), "wrapper 0 descriptor", count_before);
+  wait_cycles(8);
+  rd(hdr("PCS_IRQ_STATUS_OFFSET"), status);
+  if (!status[hdr("PCS_IRQ_THRESHOLD")]) begin
+    tb_error($sformatf(
+             "no threshold interrupt after %0d protocol errors, threshold 3",
+             pcs_wrap_class(
+                 hdr("PCS_CLASS_WRAP_PROTOCOL"), 0
+             )
+             ));
+  end
   wrap_all_off();
   wrap_wait_idle();
   wrap_check_logger("descriptor");
