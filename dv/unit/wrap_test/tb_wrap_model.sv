@@ -28,6 +28,7 @@ module tb_wrap_model
     input bit       user_never,        // the user never acknowledges
     input bit       bad_descriptor,    // answer a wrong descriptor
     input bit       drop_reads,        // answer no test read
+    input int       descriptor_delay,  // cycles added to the answer of a descriptor read
     input int       ack_early_after,   // drop the acknowledge after this many operations, 0 never
     input int       ack_late_hold,     // hold the acknowledge this many cycles after a release
     input bit       stray,             // one answer with nothing outstanding
@@ -175,11 +176,15 @@ module tb_wrap_model
   // array is also written by the testbench's fill, so this is no always_ff
   logic      answer_valid;
   mtb_data_t answer_data;
+  int        descriptor_wait;
+  mtb_data_t descriptor_data;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       answer_valid <= 1'b0;
       answer_data <= '0;
+      descriptor_wait <= 0;
+      descriptor_data <= '0;
       rvalid_o <= 1'b0;
       rdata_o <= '0;
       err_o <= '0;
@@ -194,14 +199,21 @@ module tb_wrap_model
       if (take) begin
         case (op_q)
           MtbDescriptor: begin
-            descriptors <= descriptors + 1;
-            answer_valid <= 1'b1;
-            answer_data <= wrap_descriptor(
-                WrapLog2Width'(WordsLog2),
-                WrapWidthWidth'(bad_descriptor ? Width + 1 : Width),
-                WrapLog2Width'(RowLog2),
-                mtb_id_t'(Number)
+            mtb_data_t descriptor;
+            descriptor = wrap_descriptor(
+              WrapLog2Width'(WordsLog2),
+              WrapWidthWidth'(bad_descriptor ? Width + 1 : Width),
+              WrapLog2Width'(RowLog2),
+              mtb_id_t'(Number)
             );
+            descriptors <= descriptors + 1;
+            if (descriptor_delay == 0) begin
+              answer_valid <= 1'b1;
+              answer_data  <= descriptor;
+            end else begin
+              descriptor_wait <= descriptor_delay;
+              descriptor_data <= descriptor;
+            end
           end
           MtbRead: begin
             reads <= reads + 1;
@@ -225,6 +237,14 @@ module tb_wrap_model
             if (keep_q) releases_kept <= releases_kept + 1;
           end
         endcase
+      end
+      // a delayed descriptor answer; the block issues nothing else while it waits for it
+      if (descriptor_wait != 0) begin
+        descriptor_wait <= descriptor_wait - 1;
+        if (descriptor_wait == 1) begin
+          answer_valid <= 1'b1;
+          answer_data  <= descriptor_data;
+        end
       end
       rvalid_o <= answer_valid || stray;
       rdata_o  <= answer_valid ? answer_data : '0;

@@ -133,6 +133,7 @@ module tb_wrap_test;
   bit       user_never      [NumWrappers];
   bit       bad_descriptor  [NumWrappers];
   bit       drop_reads      [NumWrappers];
+  int       descriptor_delay[NumWrappers];
   int       ack_early_after [NumWrappers];
   int       ack_late_hold   [NumWrappers];
   bit       stray           [NumWrappers];
@@ -244,6 +245,7 @@ module tb_wrap_test;
         .user_never      (user_never[number]),
         .bad_descriptor  (bad_descriptor[number]),
         .drop_reads      (drop_reads[number]),
+        .descriptor_delay(descriptor_delay[number]),
         .ack_early_after (ack_early_after[number]),
         .ack_late_hold   (ack_late_hold[number]),
         .stray           (stray[number]),
@@ -362,6 +364,43 @@ module tb_wrap_test;
         (mtb_op == MtbRead || mtb_op == MtbWrite)) begin
       if (int'(mtb_addr) < op_low[mtb_id]) op_low[mtb_id] <= int'(mtb_addr);
       if (int'(mtb_addr) > op_high[mtb_id]) op_high[mtb_id] <= int'(mtb_addr);
+    end
+  end
+
+  // cycles from a descriptor read to its answer, and from a release to the acknowledge seen low,
+  // at the block's ports
+  longint descriptor_issue [NumWrappers];
+  bit     descriptor_open  [NumWrappers];
+  int     descriptor_cycles[NumWrappers];
+  longint release_issue    [NumWrappers];
+  bit     release_open     [NumWrappers];
+  int     ack_fall_cycles  [NumWrappers];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int number = 0; number < NumWrappers; number++) begin
+        descriptor_open[number] <= 1'b0;
+        release_open[number] <= 1'b0;
+      end
+    end else begin
+      for (int number = 0; number < NumWrappers; number++) begin
+        if (descriptor_open[number] && mtb_rvalid[number]) begin
+          descriptor_cycles[number] <= int'(now - descriptor_issue[number]);
+          descriptor_open[number]   <= 1'b0;
+        end
+        if (release_open[number] && !mtb_ack[number]) begin
+          ack_fall_cycles[number] <= int'(now - release_issue[number]);
+          release_open[number] <= 1'b0;
+        end
+      end
+      if (mtb_valid && int'(mtb_id) < NumWrappers && mtb_op == MtbDescriptor) begin
+        descriptor_issue[mtb_id] <= now;
+        descriptor_open[mtb_id]  <= 1'b1;
+      end
+      if (mtb_valid && int'(mtb_id) < NumWrappers && mtb_op == MtbRelease) begin
+        release_issue[mtb_id] <= now;
+        release_open[mtb_id]  <= 1'b1;
+      end
     end
   end
 
@@ -490,6 +529,7 @@ module tb_wrap_test;
       user_never[number] = 1'b0;
       bad_descriptor[number] = 1'b0;
       drop_reads[number] = 1'b0;
+      descriptor_delay[number] = 0;
       ack_early_after[number] = 0;
       ack_late_hold[number] = 0;
       stray[number] = 1'b0;
@@ -552,6 +592,62 @@ module tb_wrap_test;
     expect_equal(changed_words(1), 0, "words of 1 changed");
     settle();
     expect_equal(status_of(1) [15:8], 0, "segment after the mode change");
+    compare_reports();
+  endtask
+
+  // one march grant of a wrapper whose descriptor answer comes the given number of cycles after
+  // its issue; an answer in cycle t+32 of a read issued in cycle t is in time, and one in t+33
+  // is a response timeout
+  task automatic descriptor_answer_at(int number, int cycles);
+    phase_start($sformatf("descriptor answer after %0d cycles", cycles));
+    descriptor_delay[number]  = cycles - (StagesRequest[number] + 3 + StagesAnswer[number]);
+    descriptor_cycles[number] = -1;
+    set_mode(number, WrapMarch, 0);
+    while (releases[number] - releases_start[number] < 1 && now < CycleLimit) @(posedge clk);
+    set_mode(number, WrapOff, 0);
+    settle();
+    descriptor_delay[number] = 0;
+    expect_equal(descriptor_cycles[number], cycles,
+                 "cycles from the descriptor read to its answer");
+    expect_equal(releases[number] - releases_start[number], 1, "releases");
+    expect_equal(releases_kept[number] - kept_start[number], 0, "releases with keep");
+    if (cycles <= MtbResponseLimit) begin
+      expect_equal(delta_field(wrap.done[number], done_start[number], 0), 1, "tests done");
+      expect_equal(delta_field(wrap.done[number], done_start[number], 1), 1, "tests passed");
+      expect_equal(delta_field(wrap.errors[number], errors_start[number], 1), 0, "protocol errors");
+    end else begin
+      expect_report(ErrWrapProtocol, number, WrapErrTimeout, 1);
+      expect_equal(delta_field(wrap.done[number], done_start[number], 0), 0, "tests done");
+      expect_equal(delta_field(wrap.errors[number], errors_start[number], 1), 1, "protocol errors");
+      expect_equal(status_of(number) [19:16], WrapErrTimeout, "last error");
+    end
+    compare_reports();
+  endtask
+
+  // one march grant of a wrapper whose acknowledge falls at its ports the given number of cycles
+  // after the release; the limit is 32 cycles, and 32 itself is left out, because the
+  // specification counts to the fall seen, which may be read at the ports or one register later
+  task automatic ack_fall_at(int number, int cycles);
+    phase_start($sformatf("acknowledge falling %0d cycles after the release", cycles));
+    ack_late_hold[number]   = cycles - (StagesRequest[number] + 3 + StagesAck[number]);
+    ack_fall_cycles[number] = -1;
+    set_mode(number, WrapMarch, 0);
+    while (releases[number] - releases_start[number] < 1 && now < CycleLimit) @(posedge clk);
+    set_mode(number, WrapOff, 0);
+    settle();
+    ack_late_hold[number] = 0;
+    expect_equal(ack_fall_cycles[number], cycles,
+                 "cycles from the release to the acknowledge fall");
+    expect_equal(releases[number] - releases_start[number], 1, "releases");
+    expect_equal(delta_field(wrap.done[number], done_start[number], 0), 1, "tests done");
+    expect_equal(delta_field(wrap.done[number], done_start[number], 1), 1, "tests passed");
+    if (cycles < MtbAckFallLimit) begin
+      expect_equal(delta_field(wrap.errors[number], errors_start[number], 1), 0, "protocol errors");
+    end else begin
+      expect_report(ErrWrapProtocol, number, WrapErrAckLate, 1);
+      expect_equal(delta_field(wrap.errors[number], errors_start[number], 1), 1, "protocol errors");
+      expect_equal(status_of(number) [19:16], WrapErrAckLate, "last error");
+    end
     compare_reports();
   endtask
 
@@ -756,6 +852,12 @@ module tb_wrap_test;
     expect_equal(delta_field(wrap.done[2], done_start[2], 0), 1, "tests done");
     expect_equal(status_of(2) [19:16], WrapErrAckLate, "last error");
     compare_reports();
+
+    // answers and acknowledge falls on either side of their limits
+    descriptor_answer_at(0, MtbResponseLimit);
+    descriptor_answer_at(0, MtbResponseLimit + 1);
+    ack_fall_at(2, MtbAckFallLimit - 1);
+    ack_fall_at(2, MtbAckFallLimit + 1);
 
     // error reports of every wrapper reaching the block in one cycle
     phase_start("errors at once");
