@@ -7,6 +7,14 @@ once for each chunk of faults. The run fails on a harness failure, a crash, a
 missing result, or, in march mode, a verdict or fail log that differs from the
 C wrapper model. A detection rate below the target is printed as a missed
 target and does not fail it.
+
+A march fault is detected when the march reports a failing word. A
+transparent fault is detected only by the engine's own reports in one sweep
+of every segment, a signature mismatch or a copy read that fails its check
+bit. A flag of the check bit at the user's read after the sweep is reported
+beside the figures and not counted. The sweep holds the pause elements of the
+program unless --skip-pause 1 is given. Row faults run beside the six classes
+and stay out of the detection figures.
 """
 
 import argparse
@@ -75,7 +83,7 @@ def run_chunk(chunk, args, faults, file_list):
     faults_path.write_text("".join(" ".join(faults[index]) + "\n" for index in part))
     command = shlex.split(args.sim) + [
         str(build_dir), TOP, str(file_list), str(args.seed), f"+mode={args.mode}",
-        f"+faults={faults_path}", f"+count={len(part)}", f"+hold={args.hold}"
+        f"+faults={faults_path}", f"+count={len(part)}", f"+hold={args.hold}", f"+skip_pause={args.skip_pause}"
     ]
     log_path = build_dir / "sim.log"
     start = time.monotonic()
@@ -107,10 +115,13 @@ def main():
                         help="row faults to run as well, default all with the whole population, else none")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--hold", type=int, default=0, help="cycles from the fill to the sweep (transparent)")
+    parser.add_argument("--skip-pause", type=int, choices=[0, 1], default=0,
+                        help="transparent sweep with the pause elements skipped (1) or held (0)")
+    parser.add_argument("--name", default="", help="campaign name in the report")
     parser.add_argument("--timeout", type=int, default=7200)
     args = parser.parse_args()
     require_taskset()
-    campaign = f"campaign-{args.mode}-wrap"
+    campaign = args.name or f"campaign-{args.mode}-wrap"
 
     faults_path = Path(args.faults).resolve()
     faults = read_faults(faults_path)
@@ -139,7 +150,8 @@ def main():
             chunks.append((number, part))
 
     print(f"{campaign}: {len(selected)} faults in {len(chunks)} processes, {args.jobs} at once"
-          + (f", data held {args.hold} cycles before the sweep" if args.mode == "tte" else ""), flush=True)
+          + (f", data held {args.hold} cycles before the sweep, pause elements "
+             + ("skipped" if args.skip_pause else "held") if args.mode == "tte" else ""), flush=True)
     start = time.monotonic()
     harness = []
     results = {}

@@ -78,7 +78,8 @@ module tb_wrap_campaign;
     4'd3, 4'd3, 4'd3, 4'd3, 4'd3, 4'd3, 4'd3, 4'(RowLog2)
   };
 
-  // bus stages per signal group, unequal
+  // bus stages per signal group, unequal and each within the four an integrator may add, so
+  // every fault is found, or missed, through the bus as a wrapper in the SoC sees it
   localparam int StagesRequest = 2;
   localparam int StagesOwn = 1;
   localparam int StagesAck = 3;
@@ -88,6 +89,7 @@ module tb_wrap_campaign;
 
   localparam longint unsigned MarchLimit = 400_000;
   localparam longint unsigned SweepLimit = 200_000;
+  localparam longint unsigned PauseSweepLimit = 1_000_000;
   localparam longint unsigned IdleLimit = 2_000;
   localparam int unsigned ReportWait = 64;
   localparam int unsigned OffDelay = 200;
@@ -119,6 +121,9 @@ module tb_wrap_campaign;
   // configuration without the register block: the default programs and the wrapper's mode
   wrap_mode_e mode = WrapOff;
   logic skip_pause = 1'b0;
+
+  // the march always runs with its pauses, the transparent sweep as +skip_pause says
+  bit sweep_skip_pause = 1'b1;
 
   pcs_cfg_if cfg_bus ();
   pcs_wrap_if wrap_bus ();
@@ -445,7 +450,7 @@ module tb_wrap_campaign;
     base = wrap_bus.done[0][15:0];
     timed_out = 1'b0;
     mode = transparent ? WrapTransparent : WrapMarch;
-    skip_pause = transparent;
+    skip_pause = transparent && sweep_skip_pause;
     while (16'(wrap_bus.done[0][15:0] - base) != 16'(count)) begin
       if (16'(wrap_bus.done[0][15:0] - base) == 16'(count - 1) &&
           wrap_bus.status[0][2:0] == StateOwned) begin
@@ -462,7 +467,8 @@ module tb_wrap_campaign;
     mode = WrapOff;
   endtask
 
-  // the C model takes the single faults, not the row faults
+  // the C model takes the single faults, not the row faults, which run beside the population
+  // and stay out of its figures
   bit modelled;
 
   function automatic bit model_add_fault();
@@ -542,8 +548,7 @@ module tb_wrap_campaign;
         agree ? "agree" : "differ", failures == start_failures ? "ok" : "failed", log_text);
   endtask
 
-  // transparent: one sweep of the 16 segments with pauses skipped, then a functional read of every
-  // word
+  // transparent: one sweep of the 16 segments, then a functional read of every word
 
   // cycles between the fill and the sweep, the time the user's data has been held
   int unsigned hold;
@@ -571,6 +576,8 @@ module tb_wrap_campaign;
     bit detected;
 
     fill_wrapper(fault_index);
+    // the user's data is held past the longest retention time first, so that a cell whose user
+    // value decays has decayed before its copy read, as in a buffer the user keeps for a slot
     repeat (hold) @(posedge clk);
     if (!model_add_fault()) return;
 
@@ -582,13 +589,15 @@ module tb_wrap_campaign;
     fails_before = wrap_bus.fails[0][15:0];
     start = cycle;
     counting = 1'b1;
-    run_grants(Segments, SweepLimit, timed_out);
+    run_grants(Segments, sweep_skip_pause ? SweepLimit : PauseSweepLimit, timed_out);
     sweep_cycles = cycle - start;
-    if (timed_out) harness_failure($sformatf("no sweep within %0d cycles", SweepLimit));
+    if (timed_out) harness_failure($sformatf("no sweep within %0d cycles", sweep_cycles));
     repeat (ReportWait) @(posedge clk);
     wait_idle();
     counting = 1'b0;
     segments_failed = wrap_bus.fails[0][15:0] - fails_before;
+    // only the engine's own reports detect: a signature mismatch or a copy read that fails its
+    // check bit; a flag at the user's later read is counted apart and never as a detection
     detected = signature_reports != 0 || copy_reports != 0;
     if ((segments_failed != 0) != detected) begin
       harness_failure($sformatf(
@@ -611,7 +620,9 @@ module tb_wrap_campaign;
     model_mismatch = 0;
     foreach (grant_cycles[segment]) begin
       if (!modelled) break;
-      void'(pcs_wrap_segment_run(0, segment, 1, longint'(grant_cycles[segment])));
+      void'(pcs_wrap_segment_run(
+          0, segment, int'(sweep_skip_pause), longint'(grant_cycles[segment])
+      ));
       model_copy += int'(pcs_wrap_outcome(0, OutCopyFails));
       model_mismatch += int'(pcs_wrap_outcome(0, OutMismatch));
     end
@@ -708,6 +719,9 @@ module tb_wrap_campaign;
     if (!$value$plusargs("count=%d", count)) count = 1;
     if (!$value$plusargs("step=%d", step) || step == 0) step = 1;
     if (!$value$plusargs("hold=%d", hold)) hold = 0;
+    if (transparent && !$value$plusargs("skip_pause=%d", sweep_skip_pause)) begin
+      $fatal(1, "FAIL: no +skip_pause=0 or +skip_pause=1 for the transparent mode");
+    end
     file = $fopen(path, "r");
     if (file == 0) $fatal(1, "FAIL: cannot open %s", path);
 
