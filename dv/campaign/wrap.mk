@@ -27,7 +27,8 @@ campaign-tte-wrap-nopause: $(WRAP_FAULTS)
 	  --name campaign-tte-wrap-nopause
 
 # every 67th single fault, 24 in all, and every 19th, 60 in all, each cycling through the six
-# classes, and two row faults, in two processes; the detection rates come from the full campaigns
+# classes, and two row faults, in two processes; the transparent subset holds the pauses, which
+# take about a minute of simulator time, and the detection rates come from the full campaigns
 campaign-march-wrap-ci: $(WRAP_FAULTS)
 	$(WRAP_CAMPAIGN) --mode march --build $(WRAP_CAMPAIGN_DIR)/march-ci --step 67 --count 24 --rows 2 --chunks 2
 
