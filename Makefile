@@ -48,6 +48,7 @@ help:
 	@echo "  campaign-march  the 2,000-fault campaign of the default march program (campaign-march-ci: 40 faults)"
 	@echo "  campaign-tte    the 2,000-fault campaign of the transparent test (campaign-tte-ci: a fixed subset)"
 	@echo "  campaign-march-wrap, campaign-tte-wrap  both campaigns on a 1,024 x 64 wrapper (-ci: fixed subsets)"
+	@echo "  campaign-tte-wrap-nopause  the transparent wrapper campaign with the pause elements skipped"
 	@echo "  rotation-period the rotation period on the real engines at two slot lengths, two spares and one, and with gated spares"
 	@echo "  synth           synthesis and timing of the full size at 425 MHz"
 	@echo "  pnr             synthesis, place and route, equivalence and report at four channels"
