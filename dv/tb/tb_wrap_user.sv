@@ -50,6 +50,7 @@ module tb_wrap_user #(
   logic [Width-1:0] last_directed_data;
   bit last_directed_error;
   longint last_directed_cycle;
+  longint last_directed_issue;
   logic [64:0] directed_results[$];
 
   // state of the user side
@@ -366,6 +367,7 @@ module tb_wrap_user #(
           read_issued_valid = copy_valid[access.addr];
           read_issued_owned = owned === 1'b1;
           read_issued_directed = 1'b1;
+          last_directed_issue = cycle + 1;
           if (last_reset_end >= 0 && first_read_after_reset < last_reset_end) begin
             first_read_after_reset = cycle + 1;
           end

@@ -283,12 +283,25 @@ task automatic test_wrap_drain();
   wait_cycles(3000);
   wrap_read_word(2, 5);
   apply_reset(3);
-  // an access in the first cycle after the reset ends
+  // accesses in the first cycle after the reset ends: a user read of a wrapper that is not under
+  // test, and a register read
+  wrap_read_word(0, 3);
+  rd(hdr("PCS_WRAP_INFO_OFFSET"), count);
+  if (get_field(count, "PCS_WRAP_INFO_WRAPPERS") != WrapBuffers) begin
+    tb_error($sformatf("WRAP_INFO 0x%08x in the first cycle after the block reset", count));
+  end
   wrap_read_word(2, 7);
   wrap_write_word(2, 9, 64'h5a5a);
   wrap_read_word(2, 9);
   wait_init();
   wrap_wait_directed(2);
+  if (wrap_bus.user0.last_directed_issue != release_cycle + 1) begin
+    tb_error($sformatf(
+             "wrapper 0: read issued in cycle %0d after the block reset, first cycle out of reset %0d",
+             wrap_bus.user0.last_directed_issue,
+             release_cycle
+             ));
+  end
   begin
     logic [63:0] data;
     bit error;
