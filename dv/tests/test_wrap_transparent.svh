@@ -15,6 +15,29 @@ task automatic wrap_fill_all(input int unsigned wrappers = 4'b1111);
   end
 endtask
 
+// every word of the buffers read back against the user's copies, with the traffic stopped
+task automatic wrap_read_all(input int unsigned wrappers);
+  longint checked_before[WrapBuffers];
+  for (int wrapper = 0; wrapper < WrapBuffers; wrapper++) begin
+    checked_before[wrapper] = wrap_user_stat(wrapper, UserChecked);
+    if (wrappers[wrapper]) begin
+      wrap_traffic(wrapper, 0, 0);
+      for (int addr = 0; addr < WrapWordsOf[wrapper]; addr++) begin
+        wrap_read_word(wrapper, addr);
+      end
+    end
+  end
+  for (int wrapper = 0; wrapper < WrapBuffers; wrapper++) begin
+    if (wrappers[wrapper]) begin
+      wrap_wait_directed(wrapper, 2 * WrapWordsOf[wrapper] + 1000);
+      $display("read back of buffer %0d: %0d of %0d words checked against the copy", wrapper,
+               wrap_user_stat(wrapper, UserChecked) - checked_before[wrapper],
+               WrapWordsOf[wrapper]);
+      wrap_traffic(wrapper, 30, 30);
+    end
+  end
+endtask
+
 // segments run until each wrapper has done the given number, checked against the model
 task automatic wrap_run_segments(input int segments[WrapBuffers], input longint limit,
                                  input int unsigned transparent = 4'b1111);
@@ -79,6 +102,7 @@ task automatic test_wrap_transparent();
   wrap_run_segments(segments, 200_000);
   wrap_all_off();
   wrap_wait_idle();
+  wrap_read_all(4'b1111);
   for (int wrapper = 0; wrapper < WrapBuffers; wrapper++) begin
     if (wrap_user_stat(wrapper, UserChecked) < 100) begin
       tb_error(
@@ -107,6 +131,7 @@ task automatic test_wrap_user_early();
   wrap_run_segments(segments, 200_000);
   wrap_all_off();
   wrap_wait_idle();
+  wrap_read_all(4'b1010);
   wait_cycles(2000);
   for (int wrapper = 1; wrapper < WrapBuffers; wrapper += 2) begin
     if (wrap_user_stat(wrapper, UserEarlyWrites) < 20) begin
@@ -150,6 +175,7 @@ task automatic test_wrap_stages();
   wrap_run_segments(segments, 500_000, 4'b0101);
   wrap_all_off();
   wrap_wait_idle();
+  wrap_read_all(4'b0101);
   if (pcs_wrap_value(
           0, WrapGrantTimeouts
       ) + pcs_wrap_value(
