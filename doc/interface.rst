@@ -2422,8 +2422,9 @@ the first it detects; every ``mtb_err_i`` report is logged.
        sent
    * - 5
      - acknowledge late
-     - ``mtb_ack_i[n]`` not seen low by 32 cycles after the release was
-       sent; ``mtb_own_o[n]`` then falls anyway
+     - ``mtb_ack_i[n]`` still high at the pin in cycle t+32 for a release
+       on ``mtb_valid_o`` in cycle t (a fall at the pin by cycle t+31 is in
+       time); ``mtb_own_o[n]`` then falls anyway
    * - 6
      - access while owned
      - a pulse on ``mtb_err_i[n][0]``
