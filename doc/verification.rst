@@ -1120,12 +1120,16 @@ clean.
 Mutants
 -------
 
-``dv/mutants/table.tsv`` holds 71 one-line faults drawn by
+``dv/mutants/table.tsv`` holds 96 one-line faults drawn by
 ``dv/mutants/draw.py`` across the units, half in control logic: 30 of the
-first draw, 18 for row repair and boot and 18 for power gating, drawn from
-the lines changed by that work (``--since``) with a seed of their own per
-draw, two from the scrubber, and three rows that had left the table and are
-back (see below). They are deliberate test bugs, applied to a copy of
+first draw, 18 for row repair and boot, 18 for power gating, 10 for zoom
+histograms and 16 for the wrapper test, each later draw taken from the lines
+changed by that work (``--since``) with a seed of its own, two from the
+scrubber, and three rows that had left the table and are back (see below).
+One row of the zoom draw did not build and left the table. The 16 rows of
+the wrapper test draw were taken from the memory wrapper, the wrapper test
+controller, both engines, the register block and the logger; the rows whose
+line lies in a wrapper instance run the engine's wrapper bench. They are deliberate test bugs, applied to a copy of
 ``rtl/`` by ``dv/mutants/run.py``. Each row names the test that must catch
 it, or the equivalence proof that shows that no test can. A mutant must pass
 the simulator's compile check before its run counts, and in CI the
@@ -1139,10 +1143,10 @@ whole table and prints the count of each outcome.
      - rows
      - measured by
    * - killed by its test
-     - 67
+     - 88
      - ``make mutants``
    * - proved equivalent
-     - 4 (m006, m020, m055, m069)
+     - 8 (m006, m020, m055, m069, m077, m083, m088, m089)
      - ``make mutants``
    * - waived
      - none
@@ -1199,6 +1203,24 @@ reaches. A control is a row that a test kills, so its difference is real.
        with the injection arm, which the register block resets
      - router and register block
      - m065
+   * - m083
+     - the wrapper controller ties its transparent engine's restore done high
+     - the wrapper instance of the engine counts its own restore writes and
+       reads ``restore_done`` only in the store instance
+     - ``pcs_wrap_test``, 4 wrappers
+     - m082
+   * - m088
+     - the store instance of the transparent engine drives ``keep_o`` high
+     - the top leaves the store instance's ``keep_o`` open
+     - the store engine as the top connects it (eqy)
+     - m024
+   * - m089
+     - the wake check's program puts the wake element in elements 1 to 15
+       and zero in element 0
+     - a wake check runs element 0 alone, and a zero element decodes as one
+       read of background 0, as the wake element does
+     - ``pcs_march``, bank instance
+     - m046
 
 Changes to the table
 ~~~~~~~~~~~~~~~~~~~~
