@@ -255,6 +255,10 @@ module tb_wrap_bus #(
   // grant (a failing march compare), a copy read that fails its check bit, and the last answer
   int widths[4] = '{64, 32, 16, 48};
   int read_queue[NumWrappers][$];
+  // the word as last written when the read was issued, so that a write to the same word behind the
+  // read does not change what its answer is judged against; unknown when not written in the grant
+  logic [64:0] read_expect[NumWrappers][$];
+  bit read_known[NumWrappers][$];
   logic [64:0] written[NumWrappers][int];
   longint first_mismatch[NumWrappers];
   longint first_check_fail[NumWrappers];
@@ -289,6 +293,8 @@ module tb_wrap_bus #(
     if (rst_n !== 1'b1) begin
       for (int index = 0; index < NumWrappers; index++) begin
         read_queue[index].delete();
+        read_expect[index].delete();
+        read_known[index].delete();
       end
     end else begin
       for (int index = 0; index < NumWrappers; index++) begin
@@ -316,10 +322,14 @@ module tb_wrap_bus #(
           last_answer[index] = cycle;
           if (read_queue[index].size() > 0) begin
             int addr;
+            logic [64:0] expect_word;
+            bit known;
             addr = read_queue[index].pop_front();
+            expect_word = read_expect[index].pop_front();
+            known = read_known[index].pop_front();
             if (addr >= 0 && index < 4) begin
-              if (written[index].exists(addr)) begin
-                if (mtb_rdata[index] !== written[index][addr] && first_mismatch[index] < 0) begin
+              if (known) begin
+                if (mtb_rdata[index] !== expect_word && first_mismatch[index] < 0) begin
                   first_mismatch[index] = cycle;
                 end
               end else if (check_bit_fails(
@@ -335,9 +345,19 @@ module tb_wrap_bus #(
         int index;
         index = int'(mtb_id);
         case (mtb_op)
-          2'd0: read_queue[index].push_back(int'(mtb_addr));
+          2'd0: begin
+            bit known;
+            known = written[index].exists(int'(mtb_addr));
+            read_queue[index].push_back(int'(mtb_addr));
+            read_known[index].push_back(known);
+            read_expect[index].push_back(known ? written[index][int'(mtb_addr)] : '0);
+          end
           2'd1: written[index][int'(mtb_addr)] = mtb_wdata & ((65'd1 << (widths[index] + 1)) - 1);
-          2'd2: read_queue[index].push_back(-1);
+          2'd2: begin
+            read_queue[index].push_back(-1);
+            read_known[index].push_back(1'b0);
+            read_expect[index].push_back('0);
+          end
           default: release_keep[index].push_back(mtb_keep === 1'b1);
         endcase
       end
