@@ -1,15 +1,20 @@
-// random words in every memory while the block is held in reset
+// random words in every memory of the block while it is held in reset: the banks, the
+// reference store and the wrapper transparent engine's segment buffer; the wrappers' arrays
+// belong to the peak detector model and keep their contents
 task automatic fill_memories(input longint seed);
   int filled;
   for (int mem = 0; mem < 64; mem++) begin
+    if (mem >= int'(pcs_pkg::MemIdWrapperBase) && mem < int'(pcs_pkg::MemIdWrapperBase) + 8) begin
+      continue;
+    end
     if (pcs_sram_fault_pkg::sram_exists(mem)) begin
       pcs_sram_fault_pkg::sram_fill_random(mem, seed + mem);
       filled++;
     end
   end
   $display("random_init: %0d memories filled with random words", filled);
-  if (filled != NumBanks + 1) begin
-    tb_error($sformatf("%0d memory cells found, expected %0d", filled, NumBanks + 1));
+  if (filled != NumBanks + 2) begin
+    tb_error($sformatf("%0d memory cells found, expected %0d", filled, NumBanks + 2));
   end
 endtask
 
