@@ -738,6 +738,19 @@ Each point is counted by the test named and printed in its log.
      - ``zoom_map`` (896)
    * - corrupted reference word under fine beats, logged once per read
      - ``zoom_ref_errors`` (18 ``ref_ce`` and 18 ``ref_ue`` at seed 90)
+   * - march on every wrapper geometry
+     - ``wrap_march`` (operations of each of the four wrappers)
+   * - transparent sweep of every wrapper geometry
+     - ``wrap_transparent`` (sweeps of each of the four wrappers)
+   * - every wrapper protocol error
+     - ``wrap_protocol`` (each of the six reasons with its alarm)
+   * - withdrawal racing a late acknowledge
+     - ``wrap_drain`` (21 withdrawals at four stages each way)
+   * - wrapper reset in each handshake state
+     - ``wrap_reset`` (idle, requesting and granted, each with a read in the
+       first cycle after it)
+   * - wrapper that never grants until overdue
+     - ``wrap_overdue`` (24 grant timeouts)
 
 Coverage and formal proofs
 --------------------------

@@ -97,6 +97,12 @@ COVER_COUNTS = [
     ("events at every window edge", "zoom_map", r"^zoom_map cover: accepted events at W - 1, W, the last tick and one past it:.*, least (\d+)$"),
     ("fine beats with two reference reads", "zoom_map", r"^zoom_map cover: fine beats with two reference reads: \d+, least (\d+)$"),
     ("corrupted reference word under fine beats", "zoom_ref_errors", r"^zoom_ref_errors: .* read by (\d+) beats"),
+    ("march on every wrapper geometry", "wrap_march", r"^wrap_march: wrapper \d+ \(\d+ x \d+, \d+ per row\), pauses skipped: model (\d+) operations"),
+    ("transparent sweep of every wrapper geometry", "wrap_transparent", r"^wrap_transparent: wrapper \d+: .*model tests \d+ segments \d+ sweeps (\d+)"),
+    ("every wrapper protocol error", "wrap_protocol", r"^alarm latency, wrapper \d+ (answer timeout|stray answer|descriptor|acknowledge early|acknowledge late|access while owned):"),
+    ("withdrawal racing a late acknowledge", "wrap_drain", r"^wrap_drain: \d+ grants, (\d+) withdrawals"),
+    ("wrapper reset in each handshake state", "wrap_reset", r"^wrap_reset: wrapper \d+ reset when (idle|requesting|granted)"),
+    ("wrapper that never grants until overdue", "wrap_overdue", r"^wrap_overdue: deadline restarted at \d+, fault_o at \d+, (\d+) grant timeouts"),
 ]
 
 
