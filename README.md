@@ -10,8 +10,9 @@ point as invalid, and every error reaches a logger, a dual-rail fault output
 and an interrupt. The design is SystemVerilog for one clock of 425 MHz.
 This is version 1.0, which the version field of the `BUILD` register reads
 as 0x10, with row repair from fuses, soft repair at boot, power gating of
-idle spares with a retention handshake, and coarse-fine zoom histograms with
-variable bin widths added after the release.
+idle spares with a retention handshake, coarse-fine zoom histograms with
+variable bin widths, and the test of the peak detector's buffers through a
+generic memory wrapper added after the release.
 
 ```
  evt_*_i ──► pcs_accum x16 ──┐                     ┌──► 34 banks
@@ -31,6 +32,7 @@ variable bin widths added after the release.
    fuse_*, boot_test_i ──► pcs_boot ──► row table, roles, boot_done_o
    bank_pwr_ack_i ──► pcs_power ◄─want─ pcs_bank_map ──► bank_pwr_req_o, bank_pwr_ret_o
    CH_BIN_MAP ──► pcs_bank_map ──map──► pcs_accum (two map stages), job ──► pcs_readout ──► tuser
+   pcs_wrap_test (pcs_march, pcs_tte) ──mtb_*──► pcs_mem_wrapper x4 (peak detector's buffers, in the SoC)
 ```
 
 ## Features
@@ -68,6 +70,16 @@ variable bin widths added after the release.
   `m_axis_tuser`, and a fine bin's reference bin is the coarse reference
   bin that contains its start, read from the coarse reference layout with
   one or two reference reads per fine word.
+- Memory wrapper test: a generic wrapper, `pcs_mem_wrapper` (64 to 4,096
+  words of 8 to 64 bits), delivered with the block for the peak detector's
+  buffers, with a check bit of data and address parity on every word, a
+  read error flag, a three-party ownership handshake with the user and a
+  contents-lost status; a memory test bus (`mtb_*`) to up to eight
+  wrappers, with an in-band descriptor read and release, a drain window,
+  grant timeouts, deadlines and six protocol errors; the wrapper test
+  controller `pcs_wrap_test` runs the march program or one 64-word
+  transparent segment per grant on one wrapper at a time with its own
+  instances of the march and transparent test engines.
 - Slot boundaries per channel, drain tracking, overrun with dropped slots,
   histogram lengths of 1,024, 2,048 and 4,096 bins committed per channel at
   its own boundary through shadow registers.
@@ -259,8 +271,7 @@ names the make target that printed it.
 | fast-row order inside a transparent-test segment | the element format defines fast row over 1,024 words; the segment order (0, 32, 1, 33, ...) is the engine's reading |
 | aliasing reference addresses in other segments are not checked by the transparent test | only addresses that differ in one to three bits are guaranteed to decode uncorrectable |
 | router ownership changes other than testing are enforced one cycle after the role table changes | the testing guard uses the live table, and the checker flags any request to a bank the engine does not own |
-| Verilator's gate optimization is off for the top-level testbench | it cut the build from over 30 minutes to about 6, and Verilator warns that it may cause ordering problems; in the last run of `.ci/run` every test of the list passed under the simulator, and every test but `pwr_pg4_off` and `pwr_live_toggle` under Verilator in the coverage step, where the top-level tests run without assertions |
+| Verilator's gate optimization is off for the top-level testbench | it cut the build from over 30 minutes to about 6, and Verilator warns that it may cause ordering problems; `pwr_pg4_off` and `pwr_live_toggle`, which once failed under Verilator only, were traced to the tests' own register sampling, which missed an arming and a choice that lasted one cycle, not to ordering, and both now pass under both simulators (see the verification document) |
 | CI on two cores is 10 minutes inside its 90-minute aim | 80 minutes measured with the checks taking every job once coverage ends, of which the coverage step took 65; the zoom tests added about 200 s of Verilator runs, and a larger test list will use up the margin first in the coverage step |
 | mutant m069 is proved by eqy, not by the flow's equivalence checker | the checker gave no answer on it in eight attempts, on the whole top at one channel (1,800 s) and on the top at one, two and four channels with up to 14 units kept as black boxes (up to 1,688 s), though it proves the same pattern on a small design in under a second; eqy proves it on the router and register block as the top connects them, at one channel and two spares |
-| `pwr_pg4_off` and `pwr_live_toggle` fail under Verilator in the coverage step | both pass under the simulator with every assertion; under Verilator `pwr_pg4_off` sees the arming 402 cycles after the pace expired, past its own deadline, and `pwr_live_toggle` sees a woken spare back in service before it sees it gated again or chosen; the likely cause, not yet checked, is the longer sweep of the power monitor since it reads a bank's role on both sides of its `BANK_POWER` read; listed in `dv/known_issues.list` |
 | a bank in testing with a power error waits for the next test start to be retired | while rotation is off no test starts, so such a bank stays in testing until rotation is on again; the specification states it |
