@@ -665,6 +665,115 @@ detector works out from each received packet's map.
      - the map register's strobes and window rule, its boundary timing, the
        in-force view's latency, and that a map write commits nothing
 
+The wrapper tests place the peak detector's four buffers (1,024 x 64, 256 x
+32, 4,096 x 16 and 64 x 48, numbers 0 to 3) in memory wrappers behind
+pipeline stages set per signal group by ``+mtb_stages`` or
+``+mtb_request_stages``, ``+mtb_own_stages``, ``+mtb_ack_stages``,
+``+mtb_rdata_stages`` and ``+mtb_err_stages``. Each buffer's user model reads
+and writes it every slot, keeps its own copy, and fails the test on any read
+that differs from the copy while contents-lost is clear and the read error
+flag is low. A bus judge in the C model follows the pins: the wrapper served
+next, grants, timeouts, drain windows, every protocol error with its report,
+and every march operation against the model's run of the program. Wrapper 3
+holds its 3,136 bits in flops, so the memory model's faults reach wrappers 0
+to 2 only.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - level
+     - what it checks
+   * - ``tb_mem_wrapper``
+     - unit
+     - the memory wrapper on a 256 x 32 array on the memory model and a
+       64 x 48 array in flops, checked every cycle against a model in the
+       bench: grants, descriptor, test reads and writes, release with and
+       without keep, withdrawal, an acknowledge dropped in mid-test, a reset in
+       each handshake state with a user read in the next cycle, read check
+       failures, accesses while owned, then 40,000 random cycles
+   * - ``tb_wrap_test``
+     - unit
+     - the wrapper test controller against behavioural wrappers behind
+       unequal pipeline stages: grants, wrong descriptors, grant timeouts and
+       withdrawals, late acknowledges in the drain window, answers on either
+       side of the response limit and acknowledge falls on either side of the
+       release limit, stray answers, reports of several wrappers in one
+       cycle, a march failure through the bus, a mode change that meets a
+       grant, the overdue alarm and a block reset
+   * - ``tb_march_wrap``
+     - unit
+     - the march engine's wrapper instance on the four wrapper geometries,
+       both addressing orders, random programs, fixed round trips of 0 to 16
+       extra cycles, stuck-at and coupling faults, an overflowing fail log,
+       abort at every cycle around a failing read, against a model in the
+       bench and the C wrapper model (operations, reports in log order and
+       their latency, the array after the test)
+   * - ``tb_tte_wrapper``
+     - unit
+     - the transparent engine's wrapper instance on two geometries with round
+       trips of 0 to 16 extra cycles, stuck-at, transition, cross-segment
+       coupling and decoder faults, aborts in every pass, against a
+       behavioural run of the program in the bench (verdict, keep, reports,
+       every bus operation, the array after the restore)
+   * - ``regs_wrap``, ``regs_wrap_none``, ``regs_wrap_eight``
+     - unit
+     - the wrapper registers, their commit, absent wrappers and the wrapper
+       alarms at the register block with four, no and eight wrappers
+   * - ``wrap_march``
+     - top
+     - march mode on the four wrappers with a short program in both orders,
+       pauses skipped, and the default program with its pauses on the
+       smallest, every bus operation against the model; every word reads zero
+       without a read error afterwards, and contents-lost is set
+   * - ``wrap_transparent``
+     - top
+     - transparent sweeps of every wrapper with the user's reads checked
+       against its copy, user writes between request and acknowledge,
+       unequal stages, and every word read back at the end
+   * - ``wrap_faults``
+     - top
+     - stuck-at, coupling and decoder faults found by the march, logged word
+       by word, with ``fault_o`` within 16 cycles of the first failing answer;
+       a transition fault against the user's value in a transparent segment,
+       which leaves contents-lost set (WR-3)
+   * - ``wrap_check_bit``
+     - top
+     - a cross-segment coupling fault, a one-bit decoder fault and a retention
+       fault found by the check bit at a functional read and at a copy read,
+       counted and raising the alarm (WR-1)
+   * - ``wrap_protocol``
+     - top
+     - each of the six protocol errors with its reason, counter, class and
+       alarm, deadlines, and a mode change under test
+   * - ``wrap_drain``
+     - top
+     - withdrawals racing late acknowledges with four stages each way, and a
+       block reset with reads in flight, with a wrapper and a register read
+       in the first cycle after it (WR-4)
+   * - ``wrap_reset``
+     - top
+     - a reset of one wrapper in each handshake state and an acknowledge
+       dropped in mid-segment, each followed by a user read in the first cycle
+       after it (WR-2)
+   * - ``wrap_user_early``
+     - top
+     - user writes between the request and the acknowledge, checked by the
+       user's copy (WR-5)
+   * - ``wrap_stages``
+     - top
+     - unequal stage counts per signal group (0, 4, 1, 3 and 2) with both
+       modes (WR-6)
+   * - ``wrap_overdue``
+     - top
+     - a wrapper that never grants until the overdue alarm, with its grant
+       timeouts counted
+   * - ``wrap_stress``
+     - top
+     - the stress traffic at four channels for 350,000 cycles with rotation,
+       scrubbing, the reference sweep and all four wrappers under test: no
+       event or accept cycle lost, every user read equal to its copy
+
 Cover points
 ------------
 
