@@ -948,7 +948,12 @@ rule at two channels, the power controller's handshake rules at three banks,
 the router's rule that no access reaches a bank that is neither on nor in
 service at four banks, the accumulate engine's write tagging and forwarding
 window, and the reference arbiter's grant rules and read bound without an
-assumption on the writers (``formal/README.rst``). The router proof also
+assumption on the writers (``formal/README.rst``). The memory wrapper's proof
+shows at 64 x 8 that the wrapper performs no test operation unless owned and
+no functional access while owned, and the wrapper test controller's proof at
+three wrappers that it requests one wrapper at a time, sends operations only
+to the requested wrapper and requests none within a drain window; both are
+unbounded and each has a cover run. The router proof also
 covers the draining rule at two channels and two spares: while a bank
 drains, only its owner channel's accumulate engine is selected for it, and
 that engine's reads and writes are all selected. It is unbounded (k-induction
@@ -1238,6 +1243,66 @@ whose copy read had been corrected, and through two-cell decoder faults its
 writes reached words of unlocked segments, which readers then saw in their
 test state. The engine now leaves out every word whose copy did not read
 clean.
+
+Wrapper campaigns
+~~~~~~~~~~~~~~~~~
+
+``dv/campaign/wrap`` runs both campaigns on one 1,024 x 64 wrapper with 32
+words per row, through the wrapper test controller and the memory test bus,
+on a harness that drives the controller's configuration without the
+register block. The stages are unequal (request 2, ownership 1,
+acknowledge 3, answer 2, error 1), and the user acknowledges 3 cycles after
+the request. ``dv/campaign/wrap/draw.py`` draws 2,000 single faults from
+seed 20261222 over the six classes of the requirements in turn, with
+inter-word partners in the neighbouring word of the 64-word tile or the word
+32 above or below, so that couplings cross segments. 64 row faults run beside
+the population and are reported apart from it.
+
+A march fault counts as detected by a ``march_fail`` report of the wrapper
+(the march keeps its pauses), and the reports are compared with the C
+model's fail list. A transparent fault counts as detected by a signature
+mismatch or a copy read that fails its check bit during one sweep of the 16
+segments. The user's data is held 43,000 cycles, longer than any retention
+time, before the sweep, and after the sweep every word is read through the
+user port. Check bit failures at those reads are printed apart and not
+counted.
+
+.. list-table::
+   :header-rows: 1
+
+   * - campaign
+     - detected
+     - target
+     - make target
+   * - march, default program with its pauses
+     - 2,000 of 2,000 (100%), 64 of 64 row faults, reports equal to the model
+     - 99%
+     - ``make campaign-march-wrap``
+   * - transparent, default program with its pause
+     - 1,936 of 2,000 (96.80%), 64 of 64 row faults
+     - 95%
+     - ``make campaign-tte-wrap``
+   * - transparent, pauses skipped
+     - 1,775 of 2,000 (88.75%)
+     - none, the mode of a busy user
+     - ``make campaign-tte-wrap-nopause``
+
+The 64 transparent misses with the pause are two retention faults, five
+intra-word couplings, nine two-cell decoder faults and 48 inter-word
+couplings. The retention misses sit on data bit 0 and on the check bit,
+which the inverse of background 0, the state held through the pause, leaves
+at the user's values. The intra-word misses couple data bits 0 and 1 or 1
+and 2, which no inverse drives to the triggering combination for those
+contents. In the nine decoder misses the faulty address reaches two cells
+whose partner lies in an earlier segment, and the combined read happened to
+pass its parity. Sixteen inter-word faults change a victim in a segment
+already swept, which the check bit flags at the user's next read and the
+next sweep's copy read finds, and 32 never change the user's data. With the
+pauses skipped, 163 further retention faults are missed, those whose cell
+holds the value that does not decay, as the specification states.
+``campaign-march-wrap-ci`` (24 faults and 2 row faults) and
+``campaign-tte-wrap-ci`` (60 faults and 2 row faults, with the pause) run in
+CI.
 
 Mutants
 -------
