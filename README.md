@@ -120,7 +120,8 @@ generic memory wrapper added after the release.
 - `doc/design_review.rst`: review findings and the tests that cover them.
 - `doc/verification.rst`: the testbench, the tests, the fault campaigns and
   what they measure.
-- `model/README.rst`: the Murphi models of the bank handover and the
+- `model/README.rst`: the Murphi models of the bank handover, the wrapper's
+  three-party handshake and the
   accumulate pipeline.
 - `dv/models/README.rst`: the behavioral memory model and its faults.
 - `sw/pcs_regs.h`: the register map for software.
@@ -254,9 +255,17 @@ names the make target that printed it.
 | layout at four channels and two spares | every net routed, no router DRC violation, no negative slack at WC and BC | 0 router DRC violations, 0 unrouted nets, setup +562.7 and +1,276.0 ps, hold +43.6 and +9.3 ps at WC and BC on parasitics extracted from the routed layout; 195,345 cells and 234 macros at 31.6% of the core | met | `make pnr` |
 | equivalence of the routed netlist with the RTL | proved | proved (same run) | met | `make pnr` |
 | synthesized layout-size netlist | passes `smoke`, control outputs known after reset from X | both pass on the netlist of the same run | met | `make gate-smoke`, `make gate-reset` |
-| mutants | 30 drawn, a survivor killed by a new test or proved equivalent, at most two waived; later draws add rows | 80 rows: 75 killed by their tests, 5 proved equivalent (m006, m020, m055 and m077 by the equivalence checker, m069 by eqy), none waived, none listed as a known issue | met | `make mutants` |
-| formal proofs (bank roles, two-engine exclusivity and exchange, forwarding window and drain of both bank ports with the map stages, the map stages against the bin map definition at full width, arbiter bound without assumptions, power handshake rules, no access to a bank that is neither on nor in service) | proved | six unbounded proofs pass, each with its cover run | met | `make formal` |
+| mutants | 30 drawn, a survivor killed by a new test or proved equivalent, at most two waived; later draws add rows | 96 rows: 88 killed by their tests, 8 proved equivalent (m006, m020, m055, m077, m083 and m089 by the equivalence checker, m069 and m088 by eqy), none waived, none listed as a known issue | met | `make mutants` |
+| formal proofs (bank roles, two-engine exclusivity and exchange, forwarding window and drain of both bank ports with the map stages, the map stages against the bin map definition at full width, arbiter bound without assumptions, power handshake rules, no access to a bank that is neither on nor in service, a draining bank's ports on its owner's accumulate engine, no wrapper test operation unless owned and no functional access while owned, one wrapper requested at a time and none in its drain window) | proved | eight unbounded proofs pass, each with its cover run | met | `make formal` |
 | Murphi models of the bank handover and the accumulate pipeline with its map stages | no error; the naive exchange rule and the write-only drain rule fail | no error in 49,450 and 5,981,217 states; both old rules give their counterexamples | met | `make model` |
+| Murphi model of the wrapper's three-party handshake with withdrawal, a late acknowledge, unequal stages, the drain window and a reset of either side | no error; the rule without the drain window and without the wait for a low request after reset fail | no error in 918,120 states with liveness; both old rules give their counterexamples | met | `make model` |
+| one march of the default program on a wrapper, engine start to done, with the final clear | | 1,024 x 64: 72,713 cycles with the pauses skipped, 157,729 with them; 256 x 32: 18,192 and 103,185; 4,096 x 16: 290,841 and 375,828; 64 x 48: 4,554 and 89,564 | | `make test TESTS=tb_march_wrap` |
+| one transparent segment of the default program on a wrapper, start to done | | 2,700 cycles with the pause skipped, 45,200 with it, on each of the four geometries; a 16-cycle round trip adds 32 | | `make test TESTS=tb_tte_wrapper` |
+| longest ownership of one grant at the top level, short march program with the pauses skipped | | 13,345 cycles (1,024 x 64), 3,386 (256 x 32), 53,309 (4,096 x 16), 882 (64 x 48); with the default program a grant lasts one test of the row above plus the descriptor and release | | `make test TESTS=wrap_march` |
+| alarm latency of wrapper errors at `fault_o` | 16 cycles | march failure 7 cycles from the first failing answer at the pins, signature 6, copy read check 4, read check 5, protocol errors 4 to 5 | met | `make test TESTS=wrap_faults,wrap_check_bit,wrap_protocol` |
+| events lost or miscounted, 4 channels at the stress traffic with rotation, scrubbing, the reference sweep and all four wrappers under test | none | none over 350,000 cycles, and every user read of the four buffers equal to the user's copy | met | `make test TESTS=wrap_stress` |
+| detection of the default march program on a 1,024 x 64 wrapper through the bus, 2,000 single faults | 99% | 100% (2,000 of 2,000), 64 of 64 row faults, reports equal to the C model | met | `make campaign-march-wrap` |
+| detection of the transparent test on a 1,024 x 64 wrapper through the bus, 2,000 single faults | 95% | 96.80% (1,936 of 2,000) with the program's pause, every miss printed; 88.75% with the pauses skipped (`make campaign-tte-wrap-nopause`) | met | `make campaign-tte-wrap` |
 | line and branch coverage of the RTL, every test of the list | 90% each | 99.5% lines, 99.3% branches, every cover point of the test plan hit | met | `make coverage` |
 
 ## Known issues
