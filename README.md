@@ -250,11 +250,13 @@ names the make target that printed it.
 | events lost or miscounted with spares gated at a pace of 8,192 cycles, 16 channels, stress traffic | none | 0 in 352 packets over 400,000 cycles, 31 gatings | met | `make test TESTS=pwr_stress` |
 | readout throughput, 1,024-word packet with `tready` high | one beat per cycle | 1,024 cycles | met | `make test TESTS=readout` |
 | transparent test, one segment with the default program | | 45,297 cycles locked, 42,500 of them the pause (a sweep of 256 segments takes about 11.6 million cycles) |  | `make test TESTS=tb_tte` |
-| full-size synthesis at the slow corner | 425 MHz, at least 100 ps setup slack with ideal clocks | 345,721 cells (60,349 registers), 834 macros, +245.0 ps setup with ideal clocks, +124 ps by the layout estimate, -0.6 ps hold at the fast corner before hold repair | met | `make synth` |
-| layout-size synthesis at the slow corner | 425 MHz | 145,299 cells (30,826 registers), 234 macros, 74,714 um2 with the macros, +20 ps by the estimate | met by the estimate | `make pnr` |
-| layout at four channels and two spares | every net routed, no router DRC violation, no negative slack at WC and BC | 0 router DRC violations, 0 unrouted nets, setup +562.7 and +1,276.0 ps, hold +43.6 and +9.3 ps at WC and BC on parasitics extracted from the routed layout; 195,345 cells and 234 macros at 31.6% of the core | met | `make pnr` |
-| equivalence of the routed netlist with the RTL | proved | proved (same run) | met | `make pnr` |
-| synthesized layout-size netlist | passes `smoke`, control outputs known after reset from X | both pass on the netlist of the same run | met | `make gate-smoke`, `make gate-reset` |
+| full-size synthesis at the slow corner, with the wrapper test controller and the bus logic of four wrappers | 425 MHz, at least 100 ps setup slack with ideal clocks | 371,084 cells (65,672 registers), 836 macros, +138.3 ps setup with ideal clocks, +167 ps by the layout estimate, +2.1 ps hold at the fast corner before hold repair, measured on the RTL of the wrapper feature before its last controller fixes; the first run, on the first connection of the controller, gave +73.3 ps on a path from the controller's current wrapper through its transparent engine's grant | met | `make synth` |
+| layout-size synthesis at the slow corner | 425 MHz | +31 ps by the estimate, 236 macros (the wrapper transparent engine's segment buffer adds two), on the first connection of the wrapper test controller | met by the estimate | `make pnr` |
+| layout at four channels, two spares and four wrappers' bus logic | every net routed, no router DRC violation, no negative slack at WC and BC | 0 router DRC violations, 0 unrouted nets, setup +593.4 and +1,293.9 ps, hold +40.5 and +11.5 ps at WC and BC on parasitics extracted from the routed layout; 249,793 cells and 236 macros at 32.7% of the core, on the first connection of the wrapper test controller | met | `make pnr` |
+| equivalence of the routed netlist with the RTL | proved | no answer in two attempts (1,458 s and 2,318 s), with no difference found, 2,189 registers without a partner and 76 undecided points, among them the wrapper march engine's read queue; the netlist before the wrapper feature was proved | not met | `make pnr` |
+| synthesized layout-size netlist | passes `smoke`, control outputs known after reset from X (the bus request and ownership outputs among them) | both pass on the netlist of the same run | met | `make gate-smoke`, `make gate-reset` |
+| one 1,024 x 64 memory wrapper, synthesis at the slow corner | 425 MHz | 1,380 cells (231 registers), 32 macros, 7,534.8 um2, +476 ps setup with ideal clocks, +128 ps by the layout estimate on the read check path to `rd_error_o`, +2.1 ps hold at the fast corner | met | `make synth` |
+| the same wrapper laid out from its own config and SDC | every net routed, no router DRC violation, no negative slack at WC and BC, routed netlist equal to the RTL | 0 router DRC violations, 0 unrouted nets, setup +273.7 and +1,019.2 ps, hold +69.3 and +25.4 ps at WC and BC, 7,709 cells at 31.8% of the core, equivalence proved | met | `make pnr` |
 | mutants | 30 drawn, a survivor killed by a new test or proved equivalent, at most two waived; later draws add rows | 96 rows: 88 killed by their tests, 8 proved equivalent (m006, m020, m055, m077, m083 and m089 by the equivalence checker, m069 and m088 by eqy), none waived, none listed as a known issue | met | `make mutants` |
 | formal proofs (bank roles, two-engine exclusivity and exchange, forwarding window and drain of both bank ports with the map stages, the map stages against the bin map definition at full width, arbiter bound without assumptions, power handshake rules, no access to a bank that is neither on nor in service, a draining bank's ports on its owner's accumulate engine, no wrapper test operation unless owned and no functional access while owned, one wrapper requested at a time and none in its drain window) | proved | eight unbounded proofs pass, each with its cover run | met | `make formal` |
 | Murphi models of the bank handover and the accumulate pipeline with its map stages | no error; the naive exchange rule and the write-only drain rule fail | no error in 49,450 and 5,981,217 states; both old rules give their counterexamples | met | `make model` |
@@ -275,7 +277,14 @@ names the make target that printed it.
 | the 40-slot rotation target with one spare left | measured 67.06 slots at 200 us slots (33.87 at 400 us). With one spare, tests run one at a time, and 33 tests of 157,716 cycles take 61.2 slots of 200 us before any exchange waits, so only a shorter program could meet the target, and shorter retention pauses would miss retention faults |
 | ten transparent-test campaign misses | eight intra-word coupling faults between neighbouring check bits and a retention fault in check bit 49, left masked because the even-weight patterns keep bit 54 equal to bit 53 in background 1 and leave one check bit uninverted in each inverse, and a retention fault in segment 0 that leaks the content's own value after the copy read; the 95% target is met (99.5%) |
 | reads through a two-cell decoder fault | a decoder fault that reads two cells at once returns their AND or OR, which the code does not always flag, whether one of the cells holds a transparent test state or live data, so such a read can return wrong data as clean or corrected; the specification states this limit, and the last `make campaign-tte` saw it in 38 of its 333 decoder faults. A read that reaches one cell through a one-bit address difference decodes uncorrectable, also in a test state (`secded`, `tte_read_through`, and the transparent campaign, which fails on any unflagged read of test data) |
-| hold before hold repair at full size | -0.6 ps at the fast corner with ideal clocks, on a bank macro's write enable; synthesis does not repair hold, and the layout at four channels repairs it and meets it (+43.6 and +9.3 ps at WC and BC); the full size is not laid out |
+| equivalence of the routed block with the RTL gave no answer | the checker stopped undecided (exit 2) in two attempts on the layout with the wrapper test controller, after 1,458 s and 2,318 s, with 2,189 registers without a partner; a longer budget or synthesis that keeps those registers was not tried; the wrapper alone is proved |
+| layout figures of the block are of the first connection of the wrapper test controller | the later fixes of the controller (fail log reports, segment number through a mode change) and of the march engine's read queue were synthesized at full size but not laid out again |
+| the rotation period was not measured again with wrapper tests running | the wrapper test controller has its own engines and shares no bank, port or budget with the rotation, but `make rotation-period` runs on the bank map bench without it, and no top-level run of 40 slots with wrappers was made |
+| transparent wrapper test pattern gaps | with the program's pause, retention faults on data bit 0 and the check bit and intra-word couplings of data bits 0 and 1 or 1 and 2 are missed (7 of 2,000 in `make campaign-tte-wrap`), because the inverse of background k leaves data bit k uninverted and the pause runs in background 0; choosing the uninverted bit by background and address order would reach them and was not built; faults whose victim lies in a segment already swept wait for the next sweep or the user's read check |
+| the wrapper campaigns run only under the simulator, with one set of stages | a memory filled by backdoor writes and unequal stages of 2, 1, 3, 2 and 1; other stage counts are run by the top-level tests |
+| wrapper 3 of the testbench (64 x 48) is held in flops | the memory model's faults reach wrappers 0 to 2 only, because arrays of 4,096 bits or less stay in flops |
+| the C model's transparent verdict of a wrapper uses plain backgrounds | it differs from the engine's odd-weight patterns on a few faults, so the top-level tests judge the transparent engine by its reports, keep bit and a read-back of every word, and the campaign by the engine's reports |
+| hold before hold repair at full size | +2.1 ps at the fast corner with ideal clocks, so close to zero that it rests on the layout's hold repair, which the layout at four channels does (+40.5 and +11.5 ps at WC and BC); the full size is not laid out |
 | the campaigns run only under the simulator | they are not built under Verilator, so they add no coverage |
 | fast-row order inside a transparent-test segment | the element format defines fast row over 1,024 words; the segment order (0, 32, 1, 33, ...) is the engine's reading |
 | aliasing reference addresses in other segments are not checked by the transparent test | only addresses that differ in one to three bits are guaranteed to decode uncorrectable |
