@@ -912,10 +912,8 @@ four jobs, and the unit builds at most half the jobs at once. A build has a
 limit of 3,600 s and an instrumented run 1,800 s (``COVERAGE_TIMEOUT``).
 
 The last run, of ``.ci/run`` from a fresh clone on six cores, included every
-test of the list and measured the RTL as below, with every cover point of the
-test plan hit. Two tests failed in it under Verilator and are known issues
-(``pwr_pg4_off`` and ``pwr_live_toggle``), and only passing runs are merged,
-so these figures leave out those two runs.
+test of the list, the wrapper tests among them, and measured the RTL as
+below, with every cover point of the test plan hit.
 
 .. list-table::
    :header-rows: 1
@@ -925,22 +923,23 @@ so these figures leave out those two runs.
      - total
      - share
    * - line
-     - 762
-     - 766
-     - 99.5%
+     - 921
+     - 934
+     - 98.6%
    * - branch
-     - 1,051
-     - 1,058
-     - 99.3%
+     - 1,255
+     - 1,268
+     - 99.0%
 
-Every line and branch of the map stages, the readout's reference plan and
-the bin map registers is covered. The eleven points left lie one each in the transparent test engine, the
-register block and its read view (two each), the power controller, the march
-engine, the error logger, the role assignment at boot and the bank map's
-power unit (two). The coverage step took 25 minutes (1,493 s) beside the other
-CI steps on six cores, with 5,973 CPU-seconds, of which 2,640 were C++
-compiles. Confined to two cores, it took 65 minutes (3,924 s) with 6,080
-CPU-seconds.
+Every line and branch of the memory wrapper and of the wrapper test
+controller's response tracker and status is covered. The 26 points left lie
+in the transparent test engine (five lines and two branches), the march
+engine (four lines and two branches), the controller's scheduler and bus
+master (two lines and two branches), the register block and its read view (two each),
+the bank map's power unit (two branches), and one branch each in the role
+assignment at boot, the error logger and the power controller. The coverage
+step took 23 minutes (1,405 s) beside the other CI steps on six cores, with
+5,398 CPU-seconds, of which 2,663 were C++ compiles.
 
 ``make formal`` proves with SymbiYosys, without a depth bound, the bank map's
 role invariants, the exclusivity of the two march engines and the exchange
