@@ -6,6 +6,7 @@ expose -input w:role_bus.* w:power_bus.* w:stat_bus* w:cam_bus.* w:cfg_bus.bound
 expose -input w:rowmap_bus.* w:rowmap_bus.entry %d w:*bank_bus*.rd_en w:*bank_bus*.rd_bank w:*bank_bus*.rd_addr w:*bank_bus*.wr_*
 expose -input w:log_bus.alarm_status w:log_bus.irq_status w:log_bus.fifo_* w:log_bus.fifo_pop %d w:log_bus.head_* w:log_bus.count
 expose -input w:apb_ref_bus.rd_gnt w:apb_ref_bus.rsp_* w:apb_ref_bus.wr_gnt w:apb_ref_bus.wr_drop w:*.u_cell.rd_data_o
+expose -input w:wrap_bus.*
 expose w:*_bus* w:inject_bus.bank_* %d w:*.u_cell.*_i %u
 prep -top pcs_inject_equiv
 memory_map
@@ -17,6 +18,7 @@ expose -input w:role_bus.* w:power_bus.* w:stat_bus* w:cam_bus.* w:cfg_bus.bound
 expose -input w:rowmap_bus.* w:rowmap_bus.entry %d w:*bank_bus*.rd_en w:*bank_bus*.rd_bank w:*bank_bus*.rd_addr w:*bank_bus*.wr_*
 expose -input w:log_bus.alarm_status w:log_bus.irq_status w:log_bus.fifo_* w:log_bus.fifo_pop %d w:log_bus.head_* w:log_bus.count
 expose -input w:apb_ref_bus.rd_gnt w:apb_ref_bus.rsp_* w:apb_ref_bus.wr_gnt w:apb_ref_bus.wr_drop w:*.u_cell.rd_data_o
+expose -input w:wrap_bus.*
 expose w:*_bus* w:inject_bus.bank_* %d w:*.u_cell.*_i %u
 prep -top pcs_inject_equiv
 memory_map

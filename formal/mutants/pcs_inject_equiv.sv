@@ -52,6 +52,7 @@ module pcs_inject_equiv
   pcs_inject_if inject_bus ();
   pcs_log_if log_bus ();
   pcs_ref_if apb_ref_bus ();
+  pcs_wrap_if wrap_bus ();
 
   pcs_bank_router #(
       .NumChannels(NumChannels),
@@ -105,7 +106,8 @@ module pcs_inject_equiv
       .rowmap         (rowmap_bus),
       .stat           (stat_bus),
       .power          (power_bus),
-      .ref_port       (apb_ref_bus)
+      .ref_port       (apb_ref_bus),
+      .wrap           (wrap_bus)
   );
 
 endmodule
