@@ -147,23 +147,20 @@ without the hold and 24.3 CPU-seconds in 24.4 s with it).
 
 The runs below were of `.ci/run` from a fresh clone of main, with an empty
 HOME, timed by `time` around the script, side by side on one 8-core machine:
-one confined to cores 0 and 1 (`taskset -c 0,1`), started without rumur, the
-other to the six other cores (`taskset -c 2-7`). The six-core run was of the
-tree before the last commits, which list two tests as known issues and change
-documents. It passed every step except coverage, which failed on exactly
-those two tests under Verilator (`pwr_pg4_off` and `pwr_live_toggle`, see
-Known issues): 124 tests, 99.5% of lines and 99.3% of branches with every
-cover point hit, the 80 mutant rows, the 12 formal runs and both campaign
-subsets. The two-core run was of an earlier tree that still ran
-`tb_bank_map_gate_repair` at a seed that misses one of its own repair cases.
-It ran every step to its end and failed on that test, on its mutant rows,
-which need it as a passing baseline, and on the same two Verilator runs; its
-coverage step took 65 minutes (3,924 s). No 8-core run was made of the final
-tree.
+one confined to the cores 2 to 7 (`taskset -c 2-7`), started without rumur,
+which it installed, the other to cores 0 and 1 (`taskset -c 0,1`), started
+90 s later. Both were of the tree with the wrapper tests, before the
+equivalence harness of m069 was given the register block's new wrapper
+status port. The six-core run passed every step but that proof, which could
+not read its sources (`make mutants IDS=m069` then proved it in 583 s, and
+its control came out different): 142 tests, 98.6% of lines and 99.0% of
+branches with every cover point hit, 88 mutant rows killed and 7 proved, the
+16 formal runs and the four campaign subsets. Later commits change that
+harness and documents only.
 
 | machine | wall time | CPU time, user and system |
 |---|---|---|
-| six cores | 28 minutes (1,669 s) | 160 CPU-minutes |
+| six cores | 25 minutes (1,526 s) | 145 CPU-minutes |
 | two cores (`taskset -c 0,1`) | 80 minutes (4,818 s) | 158 CPU-minutes |
 
 `.ci/run` takes the tools below from PATH and the flow scripts from
