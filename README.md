@@ -155,13 +155,15 @@ status port. The six-core run passed every step but that proof, which could
 not read its sources (`make mutants IDS=m069` then proved it in 583 s, and
 its control came out different): 142 tests, 98.6% of lines and 99.0% of
 branches with every cover point hit, 88 mutant rows killed and 7 proved, the
-16 formal runs and the four campaign subsets. Later commits change that
-harness and documents only.
+16 formal runs and the four campaign subsets. The two-core run gave the same
+results, its coverage step taking 58 minutes (3,485 s). The m069 proof and its
+control took 4.6 CPU-minutes on their own, which the two-core figure below
+leaves out. Later commits change that harness and documents only.
 
 | machine | wall time | CPU time, user and system |
 |---|---|---|
 | six cores | 25 minutes (1,526 s) | 145 CPU-minutes |
-| two cores (`taskset -c 0,1`) | 80 minutes (4,818 s) | 158 CPU-minutes |
+| two cores (`taskset -c 0,1`) | 69 minutes (4,167 s) | 131 CPU-minutes |
 
 `.ci/run` takes the tools below from PATH and the flow scripts from
 `FLOW_HOME`, which must name the OpenROAD flow scripts' `flow` folder, whose
@@ -287,6 +289,6 @@ names the make target that printed it.
 | aliasing reference addresses in other segments are not checked by the transparent test | only addresses that differ in one to three bits are guaranteed to decode uncorrectable |
 | router ownership changes other than testing are enforced one cycle after the role table changes | the testing guard uses the live table, and the checker flags any request to a bank the engine does not own |
 | Verilator's gate optimization is off for the top-level testbench | it cut the build from over 30 minutes to about 6, and Verilator warns that it may cause ordering problems; `pwr_pg4_off` and `pwr_live_toggle`, which once failed under Verilator only, were traced to the tests' own register sampling, which missed an arming and a choice that lasted one cycle, not to ordering, and both now pass under both simulators (see the verification document) |
-| CI on two cores is 10 minutes inside its 90-minute aim | 80 minutes measured with the checks taking every job once coverage ends, of which the coverage step took 65; the zoom tests added about 200 s of Verilator runs, and a larger test list will use up the margin first in the coverage step |
+| CI on two cores is 21 minutes inside its 90-minute aim | 69 minutes measured (without the m069 proof, which failed to read its sources in that run and takes about 5 more CPU-minutes), of which the coverage step took 58; the coverage step is the longest path, and a larger test list uses up the margin there first |
 | mutant m069 is proved by eqy, not by the flow's equivalence checker | the checker gave no answer on it in eight attempts, on the whole top at one channel (1,800 s) and on the top at one, two and four channels with up to 14 units kept as black boxes (up to 1,688 s), though it proves the same pattern on a small design in under a second; eqy proves it on the router and register block as the top connects them, at one channel and two spares |
 | a bank in testing with a power error waits for the next test start to be retired | while rotation is off no test starts, so such a bank stays in testing until rotation is on again; the specification states it |
