@@ -133,6 +133,18 @@ budget_wall_s: $PNR_EQ_BUDGET_S
 report_json: 'report.json'
 log_file: 'eq.log'
 EOF
+  # a reset and the power-up of unset registers, where the target names them
+  if [ -n "${PNR_EQ_RESET:-}" ]; then
+    local reset_map=()
+    for bit in $PNR_EQ_RESET; do
+      reset_map+=("${bit%%=*}: ${bit#*=}")
+    done
+    echo "reset: {$(IFS=,; echo "${reset_map[*]}" | sed 's/,/, /g')}" >>"$dir/job.yaml"
+    echo "reset_cycles: ${PNR_EQ_RESET_CYCLES:?a reset needs its cycles}" >>"$dir/job.yaml"
+  fi
+  if [ -n "${PNR_EQ_UNSET_REGISTERS:-}" ]; then
+    echo "unset_registers: $PNR_EQ_UNSET_REGISTERS" >>"$dir/job.yaml"
+  fi
   local start status=0
   start=$(date +%s)
   (cd "$dir" && eqcheck --config job.yaml) >"$dir/run.log" 2>&1 || status=$?
@@ -147,7 +159,18 @@ EOF
     echo "equivalence $verdict"
     echo "run_time_s $(($(date +%s) - start))"
   } >"$dir/verdict.txt"
+
+  # what a pass stands on, as the checker lists it, the keys that weaken it among them
+  if [ "$status" -eq 0 ]; then
+    python3 -c 'import json, sys; print("\n".join(json.load(open(sys.argv[1]))["assumes"]))' \
+      "$dir/report.json" >"$dir/assumes.txt" || { echo "pnr eq: no assumptions in $dir/report.json"; exit 1; }
+  fi
+  grep -E 'Verdict:' "$dir/run.log" | tail -1 || true
   echo "pnr eq: routed netlist against the RTL: $verdict (exit $status), see $dir/run.log"
+  if [ -s "$dir/assumes.txt" ]; then
+    echo "pnr eq: the pass stands on:"
+    sed 's/^/  /' "$dir/assumes.txt"
+  fi
   [ "$status" -eq 0 ]
 }
 
