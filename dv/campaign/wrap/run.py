@@ -4,9 +4,10 @@
 The simulator command is called as
     COMMAND BUILD_DIR TOP FILE_LIST SEED [PLUSARGS...]
 once for each chunk of faults. The run fails on a harness failure, a crash, a
-missing result, or, in march mode, a verdict or fail log that differs from the
-C wrapper model. A detection rate below the target is printed as a missed
-target and does not fail it.
+missing result, bus stages other than those asked for, or, in march mode, a
+verdict or fail log that differs from the C wrapper model. A detection rate
+below the target is printed as a missed target and fails the run only with
+--require-target.
 
 A march fault is detected when the march reports a failing word. A
 transparent fault is detected only by the engine's own reports in one sweep
@@ -37,6 +38,11 @@ CLASSES = ["stuck_at", "transition", "address_decoder", "intra_word", "inter_wor
 # row faults are run beside the population and kept out of its figures
 ROW_CLASS = "row"
 TARGETS = {"march": 99.0, "tte": 95.0}
+# bus stages of the request, ownership, acknowledge, answer and error groups, as the bench's
+# parameters are named, and the bench's own counts
+STAGE_PARAMETERS = ["StagesRequest", "StagesOwn", "StagesAck", "StagesAnswer", "StagesError"]
+DEFAULT_STAGES = "2,1,3,2,1"
+MAX_STAGES = 4
 
 RESULTS = {
     "march": re.compile(
@@ -51,13 +57,24 @@ RESULTS = {
         r"changed (?P<changed>\d+) cycles (?P<cycles>\d+) harness (?P<harness>ok|failed) cell (?P<cell>\d)$"),
 }
 FAULT = re.compile(r"^FAULT (\d+) (.*)$")
+STAGES = re.compile(r"^STAGES request (\d+) own (\d+) ack (\d+) answer (\d+) error (\d+)$")
 FAIL_PATTERN = re.compile(
     r"\bFAIL\b|\bError\b|\bERROR\b|%Error|\bFatal\b|\bFATAL\b|%Fatal|[Aa]ssertion failed|assertion\s+\S*\s*failed"
 )
 
 
-def resolve_file_list(destination):
-    lines = []
+def stage_counts(text):
+    fields = text.split(",")
+    if len(fields) != len(STAGE_PARAMETERS) or not all(re.fullmatch(r"[0-9]", field) for field in fields):
+        raise argparse.ArgumentTypeError(f"{text!r}: five counts of 0 to {MAX_STAGES}, as R,O,A,N,E")
+    counts = tuple(int(field) for field in fields)
+    if max(counts) > MAX_STAGES:
+        raise argparse.ArgumentTypeError(f"{text!r}: a count above {MAX_STAGES}")
+    return counts
+
+
+def resolve_file_list(destination, stages):
+    lines = [f"-G{name}={count}" for name, count in zip(STAGE_PARAMETERS, stages)]
     for line in Path(ROOT, FILE_LIST).read_text().splitlines():
         text = line.split("//", 1)[0].strip()
         if text:
@@ -117,6 +134,11 @@ def main():
     parser.add_argument("--hold", type=int, default=0, help="cycles from the fill to the sweep (transparent)")
     parser.add_argument("--skip-pause", type=int, choices=[0, 1], default=0,
                         help="transparent sweep with the pause elements skipped (1) or held (0)")
+    parser.add_argument("--stages", type=stage_counts, default=stage_counts(DEFAULT_STAGES),
+                        help=f"bus stages of the request, ownership, acknowledge, answer and error "
+                             f"groups, default {DEFAULT_STAGES}")
+    parser.add_argument("--require-target", action="store_true",
+                        help="fail the run when the detection rate misses the target")
     parser.add_argument("--name", default="", help="campaign name in the report")
     parser.add_argument("--timeout", type=int, default=7200)
     args = parser.parse_args()
@@ -138,7 +160,8 @@ def main():
     build = Path(args.build)
     build.mkdir(parents=True, exist_ok=True)
     file_list = (build / "files.f").resolve()
-    resolve_file_list(file_list)
+    resolve_file_list(file_list, args.stages)
+    stages_text = ",".join(str(count) for count in args.stages)
 
     # contiguous chunks of the selection, one process each
     chunk_count = min(args.chunks or 4 * args.jobs, len(selected))
@@ -149,7 +172,8 @@ def main():
         if part:
             chunks.append((number, part))
 
-    print(f"{campaign}: {len(selected)} faults in {len(chunks)} processes, {args.jobs} at once"
+    print(f"{campaign}: {len(selected)} faults in {len(chunks)} processes, {args.jobs} at once, "
+          f"bus stages {stages_text}"
           + (f", data held {args.hold} cycles before the sweep, pause elements "
              + ("skipped" if args.skip_pause else "held") if args.mode == "tte" else ""), flush=True)
     start = time.monotonic()
@@ -165,6 +189,11 @@ def main():
             cpu_seconds += seconds
             text = log_path.read_text(errors="replace")
             done = 0
+            built = [tuple(int(count) for count in match.groups())
+                     for match in map(STAGES.match, text.splitlines()) if match]
+            if built != [args.stages]:
+                harness.append(f"chunk {number}: bus stages built {built or 'not reported'}, "
+                               f"asked for {stages_text}, see {log_path}")
             for line in text.splitlines():
                 match = pattern.match(line)
                 fault_line = FAULT.match(line)
@@ -269,7 +298,8 @@ def main():
         print(f"faults where the C model's segment run, on plain backgrounds and a full inverse, gives "
               f"another verdict (not judged): {len(model_notes)}")
     target = TARGETS[args.mode]
-    if rate < target:
+    missed = rate < target
+    if missed:
         print(f"MISSED TARGET: detection {rate:.2f}% below {target:.0f}%")
     else:
         print(f"target of {target:.0f}% met")
@@ -281,6 +311,9 @@ def main():
     if harness or disagreements:
         print(f"{campaign}: FAILED with {len(harness)} harness failures and {len(disagreements)} "
               f"disagreements with the model")
+        return 1
+    if missed and args.require_target:
+        print(f"{campaign}: FAILED, target missed")
         return 1
     print(f"{campaign}: harness passed")
     return 0

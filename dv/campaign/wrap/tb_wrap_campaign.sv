@@ -1,4 +1,12 @@
-module tb_wrap_campaign;
+module tb_wrap_campaign #(
+    // bus stages per signal group, by default unequal and each within the four an integrator
+    // may add, so every fault is found, or missed, through the bus as a wrapper in the SoC sees it
+    parameter int StagesRequest = 2,
+    parameter int StagesOwn = 1,
+    parameter int StagesAck = 3,
+    parameter int StagesAnswer = 2,
+    parameter int StagesError = 1
+);
   import pcs_pkg::*;
   import pcs_sram_fault_pkg::*;
 
@@ -78,13 +86,7 @@ module tb_wrap_campaign;
     4'd3, 4'd3, 4'd3, 4'd3, 4'd3, 4'd3, 4'd3, 4'(RowLog2)
   };
 
-  // bus stages per signal group, unequal and each within the four an integrator may add, so
-  // every fault is found, or missed, through the bus as a wrapper in the SoC sees it
-  localparam int StagesRequest = 2;
-  localparam int StagesOwn = 1;
-  localparam int StagesAck = 3;
-  localparam int StagesAnswer = 2;
-  localparam int StagesError = 1;
+  localparam int MaxStages = 4;
   localparam int UserAckDelay = 3;
 
   localparam longint unsigned MarchLimit = 400_000;
@@ -709,7 +711,9 @@ module tb_wrap_campaign;
     int unsigned fields[6];
     longint unsigned retention;
     int code;
+    int stage_counts[5];
 
+    stage_counts = '{StagesRequest, StagesOwn, StagesAck, StagesAnswer, StagesError};
     if (!$value$plusargs("faults=%s", path)) $fatal(1, "FAIL: no +faults= list");
     if (!$value$plusargs("mode=%s", mode_name)) $fatal(1, "FAIL: no +mode=march or +mode=tte");
     if (mode_name == "march") transparent = 1'b0;
@@ -724,6 +728,16 @@ module tb_wrap_campaign;
     end
     file = $fopen(path, "r");
     if (file == 0) $fatal(1, "FAIL: cannot open %s", path);
+
+    // stage counts as built, for the runner to check against those it asked for
+    foreach (stage_counts[group]) begin
+      if (stage_counts[group] < 0 || stage_counts[group] > MaxStages) begin
+        $fatal(1, "FAIL: %0d bus stages on a signal group, outside 0 to %0d", stage_counts[group],
+               MaxStages);
+      end
+    end
+    $display("STAGES request %0d own %0d ack %0d answer %0d error %0d", StagesRequest, StagesOwn,
+             StagesAck, StagesAnswer, StagesError);
 
     pcs_wrap_configure(1);
     pcs_wrap_geometry(0, WordsLog2, DataBits, RowLog2);
