@@ -65,10 +65,12 @@ def main():
     figures_path = build / "flow" / "reports" / base / "6_figures.txt"
     route_path = build / "flow" / "logs" / base / "5_2_route.json"
     verdict_path = build / "eq" / "verdict.txt"
+    assumes_path = build / "eq" / "assumes.txt"
 
     # rows of figure, value, criterion and whether it is met (None where there is no criterion)
     rows = []
     errors = []
+    assumptions = []
 
     def synthesis():
         synth = read_figures(synth_path)
@@ -106,6 +108,11 @@ def main():
             raise ReportError(f"{verdict_path}: no equivalence verdict")
         rows.append(("equivalence, routed netlist to RTL", verdict["equivalence"], "proved",
                      verdict["equivalence"] == "proved"))
+        # a pass says only as much as what it stands on, so that list goes with it
+        if verdict["equivalence"] == "proved":
+            if not assumes_path.is_file():
+                raise ReportError(f"missing report {assumes_path}")
+            assumptions.extend(line for line in assumes_path.read_text().splitlines() if line.strip())
 
     # every section is read, so that a missing report does not hide the others
     for section in (synthesis, layout, route, equivalence):
@@ -123,6 +130,8 @@ def main():
     for name, value, criterion, met in rows:
         result = "" if met is None else ("met" if met else "MISSED")
         print(f"{name:{width}}  {value:>12}  {criterion:>9}  {result}")
+    for assumption in assumptions:
+        print(f"equivalence stands on: {assumption}")
     for error in errors:
         print(f"report: {error}")
     missed = [row[0] for row in rows if row[3] is False]
