@@ -1249,9 +1249,10 @@ Wrapper campaigns
 ``dv/campaign/wrap`` runs both campaigns on one 1,024 x 64 wrapper with 32
 words per row, through the wrapper test controller and the memory test bus,
 on a harness that drives the controller's configuration without the
-register block. The stages are unequal (request 2, ownership 1,
-acknowledge 3, answer 2, error 1), and the user acknowledges 3 cycles after
-the request. ``dv/campaign/wrap/draw.py`` draws 2,000 single faults from
+register block. The bus stages of each signal group are parameters of the
+bench, by default unequal (request 2, ownership 1, acknowledge 3, answer 2,
+error 1), and the user acknowledges 3 cycles after the request.
+``dv/campaign/wrap/draw.py`` draws 2,000 single faults from
 seed 20261222 over the six classes of the requirements in turn, with
 inter-word partners in the neighbouring word of the 64-word tile or the word
 32 above or below, so that couplings cross segments. 64 row faults run beside
@@ -1266,6 +1267,14 @@ time, before the sweep, and after the sweep every word is read through the
 user port. Check bit failures at those reads are printed apart and not
 counted.
 
+``run.py --stages R,O,A,N,E`` sets the stage counts of the request,
+ownership, acknowledge, answer and error groups as parameter overrides. It
+refuses a count outside 0 to 4, and a run fails if the counts that the bench
+reports differ from those asked for. ``make campaign-march-wrap-stages`` and
+``make campaign-tte-wrap-stages`` run the full campaign with no stages and
+with four on every group, each into its own build folder, and fail if either
+set misses its target or fails its harness. They are not part of CI.
+
 .. list-table::
    :header-rows: 1
 
@@ -1277,6 +1286,11 @@ counted.
      - 2,000 of 2,000 (100%), 64 of 64 row faults, reports equal to the model
      - 99%
      - ``make campaign-march-wrap``
+   * - march, no stages and four on every group
+     - 2,000 of 2,000 (100%) and 64 of 64 row faults at each set, reports
+       equal to the model
+     - 99%
+     - ``make campaign-march-wrap-stages``
    * - transparent, default program with its pause
      - 1,936 of 2,000 (96.80%), 64 of 64 row faults
      - 95%
@@ -1299,7 +1313,12 @@ already swept, which the check bit flags at the user's next read and the
 next sweep's copy read finds, and 32 never change the user's data. With the
 pauses skipped, 163 further retention faults are missed, those whose cell
 holds the value that does not decay, as the specification states.
-``campaign-march-wrap-ci`` (24 faults and 2 row faults) and
+
+The march reports the same failing words for every fault with no stages,
+with the default counts and with four on every group. A test takes 157,798
+cycles with no stages, 157,810 with the default counts and 157,822 with four
+on every group, and each set of 2,064 faults took under two minutes on two
+processes. ``campaign-march-wrap-ci`` (24 faults and 2 row faults) and
 ``campaign-tte-wrap-ci`` (60 faults and 2 row faults, with the pause) run in
 CI.
 
