@@ -23,8 +23,7 @@ PNR_ENV = PNR_TOP=$(PNR_TOP) PNR_PARAMS="$(PNR_PARAMS)" \
   PNR_SLOW_LIBS="$(call pnr_corner_libs,SS)" \
   PNR_LEFS="$(PNR_PLATFORM)/lef/asap7_tech_1x_201209.lef $(PNR_PLATFORM)/lef/asap7sc7p5t_28_R_1x_220121a.lef $(PNR_PLATFORM)/lef/fakeregfile_64x64.lef" \
   PNR_DONT_USE="*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*" PNR_BLACKBOX=fakeregfile_64x64 PNR_EQ_BUDGET_S=3000 \
-  PNR_ROUTE_ARGS="$(PNR_ROUTE_ARGS)" PNR_EQ_RESET="$(PNR_EQ_RESET)" PNR_EQ_RESET_CYCLES=$(PNR_EQ_RESET_CYCLES) \
-  PNR_EQ_UNSET_REGISTERS=$(PNR_EQ_UNSET_REGISTERS)
+  PNR_ROUTE_ARGS="$(PNR_ROUTE_ARGS)" PNR_EQ_RESET="$(PNR_EQ_RESET)" PNR_EQ_RESET_CYCLES=$(PNR_EQ_RESET_CYCLES)
 
 # the router's own options: wires may leave the tracks to reach the macros' pins, and a route that does not
 # close spends the time left on new starts
@@ -36,16 +35,13 @@ PNR_PARAMS = NumChannels=4 NumSpares=2
 PNR_SDC = syn/layout/constraints.sdc
 PNR_CONFIG = syn/layout/config.mk
 
-# The block's check starts from its two-cycle reset, and a register that no reset sets may hold a value picked
-# after the reset is seen, which weakens the claim. The march engine's wrapper read queue and return registers
-# have no reset and are written before they are read, and the check found no relation for them without it.
-# The wrapper's check keeps the stronger claim from any power-up.
+# The block's check starts from the two-cycle reset of the interface specification, which weakens the claim.
+# Without the reset it gave no answer at the registers behind the march engine's wrapper read queue, which
+# has no reset. The wrapper's check keeps the claim from any power-up.
 PNR_EQ_RESET =
 PNR_EQ_RESET_CYCLES =
-PNR_EQ_UNSET_REGISTERS =
 pnr-eq: PNR_EQ_RESET = rst_ni=0
 pnr-eq: PNR_EQ_RESET_CYCLES = 2
-pnr-eq: PNR_EQ_UNSET_REGISTERS = chosen_after_reset
 
 # one memory wrapper at its default geometry, with its own configuration and constraints
 PNR_WRAPPER_BUILD = $(BUILD)/pnr-wrapper

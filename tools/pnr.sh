@@ -133,7 +133,7 @@ budget_wall_s: $PNR_EQ_BUDGET_S
 report_json: 'report.json'
 log_file: 'eq.log'
 EOF
-  # a reset and the power-up of unset registers, where the target names them
+  # the reset, where the target names one
   if [ -n "${PNR_EQ_RESET:-}" ]; then
     local reset_map=()
     for bit in $PNR_EQ_RESET; do
@@ -141,9 +141,6 @@ EOF
     done
     echo "reset: {$(IFS=,; echo "${reset_map[*]}" | sed 's/,/, /g')}" >>"$dir/job.yaml"
     echo "reset_cycles: ${PNR_EQ_RESET_CYCLES:?a reset needs its cycles}" >>"$dir/job.yaml"
-  fi
-  if [ -n "${PNR_EQ_UNSET_REGISTERS:-}" ]; then
-    echo "unset_registers: $PNR_EQ_UNSET_REGISTERS" >>"$dir/job.yaml"
   fi
   local start status=0
   start=$(date +%s)
