@@ -816,7 +816,8 @@ could not be routed clean, because many of its pins lie level with its own
 rails 24 nm from their ends.
 
 The layout is made at four channels and two spares, so 10 banks and a
-4,096-word reference store on 234 macros, from one configuration and one
+4,096-word reference store on 234 macros, with two more for the wrapper
+transparent engine's segment buffer, from one configuration and one
 SDC (``syn/layout``) through the stock OpenROAD flow. It is timed at 2.353 ns
 at the slow (WC) and the fast (BC) corner, on the parasitics extracted from
 the routed layout. Every port has a maximum delay of a fifth of the period
@@ -828,7 +829,7 @@ an M4 track. The macro placer places every macro, flipped or not, with its
 pins on the tracks, so no step of the layout's own moves them.
 
 The last layout met every criterion: every net routed, no router
-violation, and setup and hold slack of +331 and +42 ps at WC and +1,161 and
-+13 ps at BC on the extracted parasitics, with the routed netlist proved
-equal to the RTL. The figures are in the tools README, section Layout
-results.
+violation, and setup and hold slack of +372 and +28 ps at WC and +1,202 and
++9 ps at BC on the extracted parasitics, with the routed netlist proved
+equal to the RTL from the two-cycle reset. The figures are in the tools
+README, section Layout results.
