@@ -30,10 +30,13 @@ done
 case "$test" in
   smoke)
     # the testbench of the top-level tests without its memory probe, which binds to the RTL's memory cell
+    # the peak detector's memory wrappers are a deliverable of their own, outside the netlist
     top=tb_top
     plusargs=(+test=smoke +watchdog=100000)
     {
       printf '%s\n' "${design[@]}"
+      echo "$root/rtl/common/pcs_ram_1r1w.sv"
+      echo "$root/rtl/pcs_mem_wrapper.sv"
       echo "-y $root/dv/tb"
       sed -e 's://.*$::' -e '/^[[:space:]]*$/d' -e '/^-f /d' -e '/^-y /d' -e '/tb_sram_probe\.sv$/d' \
         -e "s:^:$root/:" dv/tb/tb.f
