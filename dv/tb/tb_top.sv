@@ -314,6 +314,7 @@ module tb_top #(
   `include "../tests/power_tests.svh"
   `include "../tests/test_zoom_common.svh"
   `include "../tests/test_wrap_common.svh"
+  `include "../tests/test_rotation_wrap.svh"
 
   // cycle watchdog
   always @(posedge clk) begin
@@ -360,7 +361,7 @@ module tb_top #(
         "fuse_all_zero", "fuse_timeout", "boot_apb", "boot_status", "boot_soft_row",
         "boot_two_rows", "boot_three_rows", "boot_bad_spare", "boot_retire_many", "boot_reset",
         "boot_rotation", "boot_time", "boot_cam_order", "boot_strap_edge", "fuse_timeout_boot",
-        "boot_alarm"
+        "boot_alarm", "rotation_wrap"
     }) && !power_test_known(
             test_name
         ) && !zoom_test_known(
@@ -416,6 +417,7 @@ module tb_top #(
       if (test_name == "boot_strap_edge") test_boot_strap_edge();
       if (test_name == "fuse_timeout_boot") test_fuse_timeout_boot();
       if (test_name == "boot_alarm") test_boot_alarm();
+      if (test_name == "rotation_wrap") test_rotation_wrap();
       if (power_test_known(test_name)) run_power_test(test_name);
       if (zoom_test_known(test_name)) run_zoom_test(test_name);
       if (wrap_test_known(test_name)) run_wrap_test(test_name);
