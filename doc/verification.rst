@@ -231,6 +231,28 @@ Tests
      - top
      - every bank through testing, suspect first, a failing spare retired,
        the last spare failing, no-spare alarm, histograms still exact
+   * - ``rotation_wrap``, ``make rotation-period-wrap``
+     - top, 16 channels
+     - the rotation period with the wrapper tests running, outside CI, at
+       85,000 and 170,000-cycle slots (seed 1), every bank tested twice:
+       reset settings (rotation alone, the default program, spares not
+       gated), events on every channel in about 8% of cycles (bursts of one
+       to three on one time, a quarter of them near a drifting target) at
+       4,096 bins, 90% ready on the stream, and all four wrappers under test
+       with the programs' pauses kept, 0 and 2 transparent and 1 and 3 march
+       until every bank has passed a test, then the other way round, the
+       user reading and writing in 20% of cycles each. Passes are timed from
+       ``ROT_STATUS.tests_done``, read every 64 cycles, and
+       ``BANK_STATE.test_seq``. The run fails on a bank without its second
+       test within 80 slots and 1,000,000 cycles, a ``WRAP_DONE`` count
+       standing still for 1,000,000 cycles, a lost event or a period over 40
+       slots. Measured 34.86 slots at 200 us and 18.76 at 400 us. The
+       control (``make rotation-period-wrap-control``, every wrapper off,
+       ``+wrappers_off``) gives the same figures to within 47 cycles, so the
+       wrapper tests do not move the period. The rotation bench's 34.81 and
+       18.74 slots differ by the phase of the first slots after boot, which
+       start about 4,100 cycles later here, after the buffer fill. Started
+       without the fill, the control gave exactly the bench's figures
    * - ``backpressure``
      - top
      - long stalls, overruns and dropped slots, tests during stalls
@@ -1515,6 +1537,14 @@ Not verified
   known issues. No top-level test measures it.
 * The spare that takes an exchange is now the one tested first, which closes
   the case of a spare left ready and untested with a short program;
+* ``rotation_wrap`` measures the period at the top level with two spares
+  only, one seed per slot length, without faults, gating, resets, the
+  reference store's transparent test or the scrubber, and with no stages on
+  the wrapper bus and a user that always grants. Its pass times are known to
+  within one read of ``ROT_STATUS`` and any register sweep of the role
+  sampler queued ahead of it (a few hundred cycles). Wrappers 0 and 2 cover
+  10 or 11 of their 16 and 64 segments in transparent mode before the swap,
+  so neither completes a transparent sweep.
   ``tb_bank_map_gate`` uses both spares alternately with such a program. The
   case is not rerun at the top level at seed 37 of ``rotation``.
 * The power tests judge the pace and the spare choice from register reads,

@@ -263,11 +263,12 @@ task automatic test_rotation_wrap();
   end
   period_watch_start();
 
-  // every word of the transparent buffers written, then the modes with the programs' pauses kept,
-  // in force from channel 0's first boundary
+  // every word of the transparent buffers written, also in the control run so that its slots start
+  // in the same cycle, then the modes with the programs' pauses kept, in force from channel 0's
+  // first boundary
+  wrap_fill_all(4'b0101);
   mode = '{WrapModeOff, WrapModeOff, WrapModeOff, WrapModeOff};
   if (wrappers_on) begin
-    wrap_fill_all(4'b0101);
     mode = '{WrapModeTransparent, WrapModeMarch, WrapModeTransparent, WrapModeMarch};
     for (int wrapper = 0; wrapper < WrapBuffers; wrapper++) begin
       wrap_mode(wrapper, mode[wrapper], 1'b0);

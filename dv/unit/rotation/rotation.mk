@@ -50,10 +50,12 @@ rotation-run-rotation_gated_%:
 	@$(call rotation_run,rotation_gated_$*,$*,$(ROTATION_GATED_TIMEOUT),+gate_spares +pace=$(ROTATION_PACE))
 
 # the same period at the top level, 16 channels with event traffic and the four wrappers under
-# test, at both slot lengths (make -j2 runs both at once), outside CI
+# test, at both slot lengths (make -j2 runs both at once), outside CI; the control runs the same
+# test with every wrapper off
 ROTATION_WRAP_SLOTS ?= 85000 170000
 ROTATION_WRAP_TIMEOUT ?= 5400
 ROTATION_WRAP_RUNS := $(addprefix rotation_wrap_,$(ROTATION_WRAP_SLOTS))
+ROTATION_WRAP_CONTROL_RUNS := $(addprefix rotation_nowrap_,$(ROTATION_WRAP_SLOTS))
 
 # the file list with its nested lists inlined and its paths made absolute, as the test runner
 # does it
@@ -61,31 +63,40 @@ rotation_wrap_files = python3 -c 'import sys; sys.path.insert(0, "dv"); import r
   run_tests.resolve_file_list(sys.argv[1], sys.argv[2], sys.argv[3])' \
   dv/tb/tb16.f $(CURDIR) $(1)
 
-# one run: name, slot cycles; the summary below judges its log, exit status and time
+# one run: name, slot cycles, further plusargs; the summary below judges its log, exit status
+# and time
 rotation_wrap_run = mkdir -p $(ROTATION_BUILD)/$(1); \
   rm -f $(ROTATION_BUILD)/$(1).log $(ROTATION_BUILD)/$(1).status $(ROTATION_BUILD)/$(1).seconds; \
   $(call rotation_wrap_files,$(ROTATION_BUILD)/$(1)/files.f); \
   status=0; start=$$(date +%s); \
   timeout $(ROTATION_WRAP_TIMEOUT) $(SIM_CMD) $(CURDIR)/$(ROTATION_BUILD)/$(1) tb_top \
-    $(CURDIR)/$(ROTATION_BUILD)/$(1)/files.f 1 +test=rotation_wrap +name=$(1) +slot_cycles=$(2) \
+    $(CURDIR)/$(ROTATION_BUILD)/$(1)/files.f 1 +test=rotation_wrap +name=$(1) +slot_cycles=$(2) $(3) \
     >$(ROTATION_BUILD)/$(1).log 2>&1 || status=$$?; \
   echo $$status >$(ROTATION_BUILD)/$(1).status; \
   echo $$(( $$(date +%s) - start )) >$(ROTATION_BUILD)/$(1).seconds
 
-.PHONY: rotation-period-wrap
+rotation_wrap_summary = status=0; \
+  for name in $(1); do \
+    log=$(ROTATION_BUILD)/$$name.log; \
+    echo "$$name: $$(cat $(ROTATION_BUILD)/$$name.seconds 2>/dev/null) s"; \
+    grep -h -e '^rotation period ' -e '^rotation_wrap: \(slot\|longest\|progress\|events\|[0-9]*: every\)' $$log || true; \
+    grep -q '^rotation period ' $$log || { echo "$$name: no rotation period line"; status=1; }; \
+    grep -q "^PASS $$name" $$log || { echo "$$name: FAILED, see $$log"; status=1; }; \
+    test "$$(cat $(ROTATION_BUILD)/$$name.status 2>/dev/null)" = 0 || \
+      { echo "$$name: simulator exit status $$(cat $(ROTATION_BUILD)/$$name.status 2>/dev/null)"; status=1; }; \
+  done; \
+  exit $$status
+
+.PHONY: rotation-period-wrap rotation-period-wrap-control
 
 rotation-period-wrap: $(addprefix rotation-run-,$(ROTATION_WRAP_RUNS))
-	@status=0; \
-	for name in $(ROTATION_WRAP_RUNS); do \
-	  log=$(ROTATION_BUILD)/$$name.log; \
-	  echo "$$name: $$(cat $(ROTATION_BUILD)/$$name.seconds 2>/dev/null) s"; \
-	  grep -h -e '^rotation period ' -e '^rotation_wrap: \(slot\|longest\|progress\|events\|[0-9]*: every\)' $$log || true; \
-	  grep -q '^rotation period ' $$log || { echo "$$name: no rotation period line"; status=1; }; \
-	  grep -q "^PASS $$name" $$log || { echo "$$name: FAILED, see $$log"; status=1; }; \
-	  test "$$(cat $(ROTATION_BUILD)/$$name.status 2>/dev/null)" = 0 || \
-	    { echo "$$name: simulator exit status $$(cat $(ROTATION_BUILD)/$$name.status 2>/dev/null)"; status=1; }; \
-	done; \
-	exit $$status
+	@$(call rotation_wrap_summary,$(ROTATION_WRAP_RUNS))
+
+rotation-period-wrap-control: $(addprefix rotation-run-,$(ROTATION_WRAP_CONTROL_RUNS))
+	@$(call rotation_wrap_summary,$(ROTATION_WRAP_CONTROL_RUNS))
 
 rotation-run-rotation_wrap_%:
 	@$(call rotation_wrap_run,rotation_wrap_$*,$*)
+
+rotation-run-rotation_nowrap_%:
+	@$(call rotation_wrap_run,rotation_nowrap_$*,$*,+wrappers_off)
