@@ -2465,14 +2465,19 @@ In transparent mode one grant covers one 64-word segment, words ``64s`` to
 signature compare and the restore. The transparent patterns of a wrapper
 cover its n = ``Width + 1`` stored bits, with the check bit as bit ``Width``.
 Background k is the march background k over the n bits with its check bit
-inverted when the background has even weight, and the inverse of background k
-inverts every stored bit except data bit k when n is odd. Every pattern
-therefore has odd weight, so a test state fails the check bit at its own
-address and through a decoder fault an odd number of address bits away, and
-a word left in a test state (by an abort, a reset or a restore that did not
-take) raises ``rd_error_o`` at the user's next read of it. Backgrounds 0 and 1
-keep different bits, so every stored bit, the check bit included, is written
-both ways when both run. Words whose copy read failed its check are left out
+inverted when the background has even weight. The inverse of background k
+inverts every stored bit when n is even, and every stored bit except bit
+``Width - k`` when n is odd. Every pattern therefore has odd weight, so a
+test state fails the check bit at its own address and through a decoder fault
+an odd number of address bits away, and a word left in a test state (by an
+abort, a reset or a restore that did not take) raises ``rd_error_o`` at the
+user's next read of it. Backgrounds 0 and 1 keep different bits, so every
+stored bit, the check bit included, is written both ways when both run. With
+n odd the inverse state of background 0 holds every stored bit at the inverse
+of its content, so a pause element in that state, as in the default program,
+tests every cell for retention of the value opposite to the user's, and with
+n even the check bit keeps its content there. Words whose copy read failed
+its check are left out
 of the test and restored as read. A wrapper of 64 words is one segment. The
 segments are taken in turn, s from 0 to ``Words / 64 - 1``, and the last one
 completes a sweep (``WRAP_DONE.sweeps``). Each copy read is checked against

@@ -1314,21 +1314,23 @@ set misses its target or fails its harness. They are not part of CI.
      - 99%
      - ``make campaign-march-wrap-stages``
    * - transparent, default program with its pause
-     - 1,936 of 2,000 (96.80%), 64 of 64 row faults
+     - 1,941 of 2,000 (97.05%), 64 of 64 row faults
      - 95%
      - ``make campaign-tte-wrap``
    * - transparent, pauses skipped
-     - 1,775 of 2,000 (88.75%)
+     - 1,778 of 2,000 (88.90%)
      - none, the mode of a busy user
      - ``make campaign-tte-wrap-nopause``
 
-The 64 transparent misses with the pause are two retention faults, five
-intra-word couplings, nine two-cell decoder faults and 48 inter-word
-couplings. The retention misses sit on data bit 0 and on the check bit,
-which the inverse of background 0, the state held through the pause, leaves
-at the user's values. The intra-word misses couple data bits 0 and 1 or 1
-and 2, which no inverse drives to the triggering combination for those
-contents. In the nine decoder misses the faulty address reaches two cells
+The 59 transparent misses with the pause are two intra-word couplings,
+nine two-cell decoder faults and 48 inter-word couplings. The intra-word
+misses are idempotent couplings from data bit 62 to bit 63 and from bit 63
+to the check bit. Bit 63 is the bit that the inverse of background 1 leaves
+uninverted, so the writes that move the aggressor of either pair leave out
+one combination of the two bits. With these backgrounds, and the inverse of
+background 0 inverting every bit for the pause, some neighbouring pair
+misses a combination whichever bit background 1 keeps. In the nine decoder
+misses the faulty address reaches two cells
 whose partner lies in an earlier segment, and the combined read happened to
 pass its parity. Sixteen inter-word faults change a victim in a segment
 already swept, which the check bit flags at the user's next read and the

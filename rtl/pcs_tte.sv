@@ -468,11 +468,9 @@ module pcs_tte
 
     // every test state has odd weight against the stored word, so that it fails the check
     // bit at its own address and through every decoder fault an odd distance away; an odd
-    // count of stored bits leaves bit k uninverted in the inverse of background k
-    always_comb begin
-      kept_bit = '0;
-      kept_bit[32'(bg_q)] = keep_one_q;
-    end
+    // count of stored bits leaves bit width - k uninverted in the inverse of background k,
+    // the check bit under background 0, so that the pause holds every bit inverted
+    assign kept_bit = keep_one_q ? (check_bit_q >> bg_q) : '0;
     assign inverse_mask = mask_q ^ kept_bit;
     assign pattern = (WideBgTable[bg_q] & mask_q) ^ (fix_q[bg_q] ? check_bit_q : '0) ^
         (op_q.invert ? inverse_mask : '0);

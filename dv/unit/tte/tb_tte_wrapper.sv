@@ -121,8 +121,8 @@ module tb_tte_wrapper;
 
   // transparent test patterns of the wrapper word as the interface specification gives them:
   // background k over the width + 1 stored bits, its check bit inverted when the background
-  // has even weight; its inverse complements every stored bit except bit k when the count
-  // of stored bits is odd
+  // has even weight; its inverse complements every stored bit except bit width - k when the
+  // count of stored bits is odd
   function automatic bus_word_t spec_pattern(int unsigned width, int unsigned bg, bit inverse);
     bus_word_t   pattern;
     int unsigned ones;
@@ -135,7 +135,7 @@ module tb_tte_wrapper;
     if (ones % 2 == 0) pattern[width] = !pattern[width];
     if (inverse) begin
       for (int unsigned index = 0; index <= width; index++) begin
-        if (!((width + 1) % 2 == 1 && index == bg)) pattern[index] = !pattern[index];
+        if (!((width + 1) % 2 == 1 && index == width - bg)) pattern[index] = !pattern[index];
       end
     end
     return pattern;
