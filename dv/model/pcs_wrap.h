@@ -114,6 +114,8 @@ int pcs_wrap_check_bit(int wrapper, int addr, long long data);
 int pcs_wrap_march_run(int wrapper, int skip_pause, long long cycle);
 int pcs_wrap_segment_run(int wrapper, int segment, int skip_pause, long long cycle);
 long long pcs_wrap_outcome(int wrapper, int which);
+/* transparent background k or its inverse over the stored bits, in two halves as above */
+long long pcs_wrap_pattern(int wrapper, int background, int inverse, int half);
 int pcs_wrap_fail_word(int wrapper, int index);
 
 /* bus judge at the block's pins: operations issued, read data, then the pins, once per cycle */

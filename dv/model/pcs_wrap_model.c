@@ -318,8 +318,8 @@ static void array_write(wrap_t *wrap, int addr, wword_t word) {
   }
 }
 
-/* programs over width + 1 bits: background k has bit i equal to bit k-1 of i, the inverse every
-   stored bit inverted */
+/* march backgrounds over width + 1 bits: background k has bit i equal to bit k-1 of i, the inverse
+   every stored bit inverted */
 static wword_t background(const wrap_t *wrap, int index) {
   wword_t pattern = 0;
   int bit_index;
@@ -329,6 +329,24 @@ static wword_t background(const wrap_t *wrap, int index) {
     }
   }
   return pattern;
+}
+
+/* transparent patterns, every one of odd weight over the n = width + 1 stored bits */
+static wword_t transparent_background(const wrap_t *wrap, int index) {
+  wword_t pattern = background(wrap, index);
+  if (!parity(pattern)) {
+    pattern ^= bit_of(wrap->width);
+  }
+  return pattern;
+}
+
+/* with n odd, bit width - k keeps the background's value */
+static wword_t transparent_inverse(const wrap_t *wrap, int index) {
+  wword_t flipped = stored_mask(wrap);
+  if (((wrap->width + 1) & 1) != 0) {
+    flipped &= ~bit_of(wrap->width - index);
+  }
+  return transparent_background(wrap, index) ^ flipped;
 }
 
 /* fast column counts the column (low address bits) fastest, fast row the row */
@@ -445,8 +463,8 @@ static int march_run(wrap_t *wrap, const unsigned *elements, unsigned ctrl, int 
   return wrap->pass;
 }
 
-/* one transparent segment: copy reads with the check bit, the program on the test states, compare,
-   and the restore of every word from the copy */
+/* one transparent segment: copy reads with the check bit, the program on the test states of the
+   words whose copy read passed, compare, and the restore of every word from the copy */
 static int segment_run(wrap_t *wrap, const unsigned *elements, unsigned ctrl, int segment, int skip_pause,
                        long long cycle) {
   int last = (int)(ctrl & 0xFu);
@@ -481,6 +499,7 @@ static int segment_run(wrap_t *wrap, const unsigned *elements, unsigned ctrl, in
   }
   for (bg = 0; bg < WRAP_BACKGROUNDS; bg++) {
     wword_t pattern;
+    wword_t inverse;
     int element_index;
     if (!((backgrounds >> bg) & 1)) {
       continue;
@@ -488,7 +507,8 @@ static int segment_run(wrap_t *wrap, const unsigned *elements, unsigned ctrl, in
     if (first_background < 0) {
       first_background = bg;
     }
-    pattern = background(wrap, bg);
+    pattern = transparent_background(wrap, bg);
+    inverse = transparent_inverse(wrap, bg);
     for (element_index = 0; element_index <= last; element_index++) {
       unsigned element = elements[element_index];
       unsigned count;
@@ -509,7 +529,12 @@ static int segment_run(wrap_t *wrap, const unsigned *elements, unsigned ctrl, in
         for (op = 0; op < count; op++) {
           int write = (element >> (PCS_ELEM_OP_WRITE_SHIFT0 + PCS_ELEM_OP_STRIDE * op)) & 1u;
           int invert = (element >> (PCS_ELEM_OP_INVERT_SHIFT0 + PCS_ELEM_OP_STRIDE * op)) & 1u;
-          wword_t state = copy[position] ^ (invert ? (~pattern & stored_mask(wrap)) : pattern);
+          wword_t state = copy[position] ^ (invert ? inverse : pattern);
+          /* the cycle stays counted, so retention times do not depend on the copy reads */
+          if (failed_copy[position]) {
+            wrap->now++;
+            continue;
+          }
           if (write) {
             array_write(wrap, base + position, state);
           } else if (array_read(wrap, base + position) != state) {
@@ -897,6 +922,14 @@ int pcs_wrap_segment_run(int wrapper, int segment, int skip_pause, long long cyc
   wrap_t *wrap = wrapper_at(wrapper, "segment");
   if (wrap == NULL) return 0;
   return segment_run(wrap, wraps.program[1], wraps.program_ctrl[1], segment, skip_pause, cycle);
+}
+
+long long pcs_wrap_pattern(int wrapper, int index, int inverse, int half) {
+  wrap_t *wrap = wrapper_at(wrapper, "pattern");
+  wword_t pattern;
+  if (wrap == NULL || index < 0 || index >= WRAP_BACKGROUNDS) return 0;
+  pattern = inverse ? transparent_inverse(wrap, index) : transparent_background(wrap, index);
+  return (long long)(uint64_t)(half ? (pattern >> 64) : pattern);
 }
 
 long long pcs_wrap_outcome(int wrapper, int which) {

@@ -162,6 +162,139 @@ static void check_transparent(void) {
   pcs_wrap_clear_faults(2);
 }
 
+/* transparent patterns over n = width + 1 stored bits, worked out by hand from the rule */
+typedef struct {
+  int width;
+  int background;
+  int inverse;
+  unsigned long long low;
+  unsigned long long high;
+} pattern_case_t;
+
+static const pattern_case_t pattern_cases[] = {
+    {64, 0, 0, 0x0000000000000000ull, 1}, {64, 0, 1, 0xFFFFFFFFFFFFFFFFull, 1},
+    {64, 1, 0, 0xAAAAAAAAAAAAAAAAull, 1}, {64, 1, 1, 0xD555555555555555ull, 0},
+    {64, 6, 0, 0xFFFFFFFF00000000ull, 1}, {64, 6, 1, 0x04000000FFFFFFFFull, 0},
+    {48, 1, 0, 0x1AAAAAAAAAAAAull, 0},    {48, 1, 1, 0x0D55555555555ull, 0},
+    {8, 3, 0, 0x1F0ull, 0},               {8, 3, 1, 0x02Full, 0},
+    {33, 0, 0, 0x200000000ull, 0},        {33, 0, 1, 0x1FFFFFFFFull, 0},
+    {33, 1, 0, 0x2AAAAAAAAull, 0},        {33, 1, 1, 0x155555555ull, 0},
+    {33, 2, 0, 0x2CCCCCCCCull, 0},        {33, 2, 1, 0x133333333ull, 0},
+};
+
+static void check_patterns(void) {
+  int index;
+  int width;
+  for (index = 0; index < (int)(sizeof(pattern_cases) / sizeof(pattern_cases[0])); index++) {
+    const pattern_case_t *entry = &pattern_cases[index];
+    pcs_wrap_geometry(3, 6, entry->width, 3);
+    EXPECT_EQ("pattern, bits 63:0", pcs_wrap_pattern(3, entry->background, entry->inverse, 0), entry->low);
+    EXPECT_EQ("pattern, bit 64", pcs_wrap_pattern(3, entry->background, entry->inverse, 1), entry->high);
+  }
+
+  /* every test state fails the check bit, and the inverse differs from the background in every
+     stored bit but width - k when n is odd */
+  for (width = 8; width <= 64; width++) {
+    int background;
+    pcs_wrap_geometry(3, 6, width, 3);
+    for (background = 0; background < 7; background++) {
+      unsigned long long low = (unsigned long long)pcs_wrap_pattern(3, background, 0, 0);
+      unsigned long long high = (unsigned long long)pcs_wrap_pattern(3, background, 0, 1);
+      unsigned long long inverse_low = (unsigned long long)pcs_wrap_pattern(3, background, 1, 0);
+      unsigned long long inverse_high = (unsigned long long)pcs_wrap_pattern(3, background, 1, 1);
+      unsigned long long kept_low = ~(low ^ inverse_low);
+      unsigned long long kept_high = ~(high ^ inverse_high) & 1ull;
+      int kept = width & 1 ? -1 : width - background;
+      unsigned long long data = width == 64 ? low : low & ((1ull << width) - 1);
+      int check = (int)((width == 64 ? high : low >> width) & 1ull);
+      int march_bit;
+      int bit;
+      if (width < 63) kept_low &= (1ull << (width + 1)) - 1;
+      if (width < 64) kept_high = 0;
+      EXPECT_EQ("odd weight of the background", __builtin_parityll(low) ^ __builtin_parityll(high), 1);
+      EXPECT_EQ("odd weight of the inverse", __builtin_parityll(inverse_low) ^ __builtin_parityll(inverse_high), 1);
+      EXPECT_EQ("bits the inverse keeps", __builtin_popcountll(kept_low) + __builtin_popcountll(kept_high),
+                kept < 0 ? 0 : 1);
+      if (kept >= 0) {
+        long long kept_bit = kept == 64 ? (long long)kept_high : (long long)((kept_low >> kept) & 1);
+        EXPECT_EQ("bit the inverse keeps", kept_bit, 1);
+      }
+      for (bit = 0; bit < width; bit++) {
+        march_bit = background != 0 && ((bit >> (background - 1)) & 1);
+        EXPECT_EQ("data bit of the march background", (long long)((low >> bit) & 1ull), march_bit);
+      }
+      march_bit = background != 0 && ((width >> (background - 1)) & 1);
+      EXPECT_EQ("check bit fixed by the weight", check,
+                march_bit ^ !(__builtin_parityll(data) ^ march_bit));
+    }
+  }
+  pcs_wrap_geometry(3, 6, 48, 3);
+}
+
+/* the default transparent program on one segment of wrapper 3, with the pause held */
+static void check_transparent_patterns(void) {
+  int check;
+
+  /* n odd: the inverse of background 0 held through the pause inverts the check bit */
+  pcs_wrap_clear_faults(3);
+  pcs_wrap_geometry(3, 6, 48, 3);
+  fill(3, 2990000);
+  pcs_wrap_user_write(3, 9, 0x123456789ABCll, 3000000);
+  check = pcs_wrap_check_bit(3, 9, 0x123456789ABCll);
+  pcs_wrap_add_fault(3, MARCH_FAULT_RETENTION, 9, 48, 9, 48, 0, !check, 20000);
+  EXPECT_EQ("check bit retention through the pause, n odd", pcs_wrap_segment_run(3, 0, 0, 3000010), 0);
+  EXPECT_EQ("check bit retention, signature", pcs_wrap_outcome(3, WRAP_OUT_MISMATCH), 1);
+  EXPECT_EQ("check bit retention, copy read clean", pcs_wrap_outcome(3, WRAP_OUT_COPY_FAILS), 0);
+  pcs_wrap_user_write(3, 9, 0x123456789ABCll, 3100000);
+  EXPECT_EQ("check bit retention, pause skipped", pcs_wrap_segment_run(3, 0, 1, 3100010), 1);
+  pcs_wrap_clear_faults(3);
+
+  /* n even: the check bit keeps the user's value through the pause, so a cell that loses that
+     value is found and one that loses the other is not; a full inverse would find the other */
+  pcs_wrap_geometry(3, 6, 47, 3);
+  fill(3, 3190000);
+  pcs_wrap_user_write(3, 9, 0x123456789ABCll, 3200000);
+  check = pcs_wrap_check_bit(3, 9, 0x123456789ABCll);
+  pcs_wrap_add_fault(3, MARCH_FAULT_RETENTION, 9, 47, 9, 47, 0, check, 20000);
+  EXPECT_EQ("check bit retention of the user's value, n even", pcs_wrap_segment_run(3, 0, 0, 3200010), 0);
+  EXPECT_EQ("retention of the user's value, copy read clean", pcs_wrap_outcome(3, WRAP_OUT_COPY_FAILS), 0);
+  pcs_wrap_clear_faults(3);
+  pcs_wrap_user_write(3, 9, 0x123456789ABCll, 3300000);
+  pcs_wrap_add_fault(3, MARCH_FAULT_RETENTION, 9, 47, 9, 47, 0, !check, 20000);
+  EXPECT_EQ("check bit retention of the inverse, n even", pcs_wrap_segment_run(3, 0, 0, 3300010), 1);
+  pcs_wrap_clear_faults(3);
+  pcs_wrap_geometry(3, 6, 48, 3);
+  fill(3, 3400000);
+
+  /* idempotent coupling from data bit 62 rising onto bit 63, both 0 in the word: bit 63 is the
+     bit that the inverse of background 1 keeps, so no write moves bit 62 up with bit 63 at 0, and
+     the segment passes where a full inverse would fail it */
+  pcs_wrap_clear_faults(0);
+  fill(0, 3990000);
+  pcs_wrap_user_write(0, 20, 0x0123456789ABCDEFll & ~(3ll << 62), 4000000);
+  pcs_wrap_add_fault(0, MARCH_FAULT_COUPLING_IDEMPOTENT, 20, 62, 20, 63, 1, 1, 0);
+  EXPECT_EQ("coupling onto the kept bit", pcs_wrap_segment_run(0, 0, 1, 4000010), 1);
+  EXPECT_EQ("coupling onto the kept bit leaves the word",
+            pcs_wrap_user_read(0, 20, 4100000), 0x0123456789ABCDEFll & ~(3ll << 62));
+  pcs_wrap_clear_faults(0);
+
+  /* the same coupling with bit 63 at 1 is found in background 0 */
+  pcs_wrap_user_write(0, 20, (0x0123456789ABCDEFll & ~(3ll << 62)) | (1ll << 63), 4200000);
+  pcs_wrap_add_fault(0, MARCH_FAULT_COUPLING_IDEMPOTENT, 20, 62, 20, 63, 1, 1, 0);
+  EXPECT_EQ("coupling with bit 63 at 1", pcs_wrap_segment_run(0, 0, 1, 4200010), 0);
+  pcs_wrap_clear_faults(0);
+
+  /* a word whose copy read fails is left out of the test: a stuck cell in it adds no mismatch */
+  pcs_wrap_user_write(0, 30, 0x55ll, 4300000);
+  pcs_wrap_poke(0, 30, 0x55ll ^ 1ll, pcs_wrap_check_bit(0, 30, 0x55ll), 4300001);
+  pcs_wrap_add_fault(0, MARCH_FAULT_STUCK_AT, 30, 40, 30, 40, 0, 0, 0);
+  EXPECT_EQ("failed copy read fails the segment", pcs_wrap_segment_run(0, 0, 1, 4300010), 0);
+  EXPECT_EQ("failed copy read counted", pcs_wrap_outcome(0, WRAP_OUT_COPY_FAILS), 1);
+  EXPECT_EQ("failed word left out of the test", pcs_wrap_outcome(0, WRAP_OUT_MISMATCH), 0);
+  EXPECT_EQ("failed word restored as read", pcs_wrap_peek(0, 30, 0), 0x55ll ^ 1ll);
+  pcs_wrap_clear_faults(0);
+}
+
 /* the bus judge on a short grant of wrapper 3 in march mode */
 static void pins(int own, int ack, int rvalid, int err, long long cycle) { pcs_wrap_pins(own, ack, rvalid, err, cycle); }
 
@@ -240,6 +373,8 @@ int pcs_wrap_selftest(void) {
   check_descriptors();
   check_march();
   check_transparent();
+  check_patterns();
+  check_transparent_patterns();
   check_judge();
   pcs_wrap_configure(4);
   pcs_model_wrap_hooks(NULL);
