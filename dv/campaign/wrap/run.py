@@ -4,10 +4,10 @@
 The simulator command is called as
     COMMAND BUILD_DIR TOP FILE_LIST SEED [PLUSARGS...]
 once for each chunk of faults. The run fails on a harness failure, a crash, a
-missing result, bus stages other than those asked for, or, in march mode, a
-verdict or fail log that differs from the C wrapper model. A detection rate
-below the target is printed as a missed target and fails the run only with
---require-target.
+missing result, bus stages other than those asked for, a verdict that differs
+from the C wrapper model or, in march mode, a fail log that differs from it.
+A detection rate below the target is printed as a missed target and fails the
+run only with --require-target.
 
 A march fault is detected when the march reports a failing word. A
 transparent fault is detected only by the engine's own reports in one sweep
@@ -224,7 +224,6 @@ def main():
 
     per_class = {name: [0, 0] for name in CLASSES}
     disagreements = []
-    model_notes = []
     flagged_later = []
     silent = []
     cycles = 0
@@ -258,7 +257,11 @@ def main():
         else:
             model_detects = int(match.group("model_copy")) != 0 or int(match.group("model_mismatch")) != 0
             if name != ROW_CLASS and model_detects != detected:
-                model_notes.append(index)
+                disagreements.append(
+                    f"fault {index} ({text}): model {'detects' if model_detects else 'passes'} "
+                    f"(copy {match.group('model_copy')}, mismatch {match.group('model_mismatch')}), "
+                    f"engine {'detects' if detected else 'passes'} (signature {match.group('signature')}, "
+                    f"copy {match.group('copy')})")
             flagged = int(match.group("flagged"))
             wrong = int(match.group("wrong"))
             if not detected and name != ROW_CLASS:
@@ -295,8 +298,6 @@ def main():
               f"{100.0 * (detected_total + len(flagged_later)) / max(total, 1):.2f}%")
         print(f"misses with a word read wrong without the flag at the next functional read: {len(silent)}"
               + (": " + " ".join(str(index) for index in silent) if silent else ""))
-        print(f"faults where the C model's segment run, on plain backgrounds and a full inverse, gives "
-              f"another verdict (not judged): {len(model_notes)}")
     target = TARGETS[args.mode]
     missed = rate < target
     if missed:
