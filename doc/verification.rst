@@ -696,7 +696,9 @@ and writes it every slot, keeps its own copy, and fails the test on any read
 that differs from the copy while contents-lost is clear and the read error
 flag is low. A bus judge in the C model follows the pins: the wrapper served
 next, grants, timeouts, drain windows, every protocol error with its report,
-and every march operation against the model's run of the program. Wrapper 3
+every march operation against the model's run of the program, and the verdict
+and reports of every transparent segment against the model's run of the
+segment on the specified transparent patterns. Wrapper 3
 holds its 3,136 bits in flops, so the memory model's faults reach wrappers 0
 to 2 only.
 
@@ -1284,7 +1286,10 @@ A march fault counts as detected by a ``march_fail`` report of the wrapper
 (the march keeps its pauses), and the reports are compared with the C
 model's fail list. A transparent fault counts as detected by a signature
 mismatch or a copy read that fails its check bit during one sweep of the 16
-segments. The user's data is held 43,000 cycles, longer than any retention
+segments, and the verdict is compared with the C model's run of the same 16
+segments on the specified transparent patterns, so that a fault on which the
+two differ fails the run. Row faults are not modelled and are not compared.
+The user's data is held 43,000 cycles, longer than any retention
 time, before the sweep, and after the sweep every word is read through the
 user port. Check bit failures at those reads are printed apart and not
 counted.
