@@ -148,6 +148,7 @@ module pcs_wrap_test_bus
   sched_e                                                        state_q;
   logic          [              IdWidth-1:0]                     pointer_q;
   logic          [              IdWidth-1:0]                     current_q;
+  wrap_mode_e                                                    current_mode_q;
   logic          [          NumWrappers-1:0]                     own_q;
   logic          [          NumWrappers-1:0][    DrainWidth-1:0] drain_q;
   wrap_cfg_t     [          NumWrappers-1:0]                     active_q;
@@ -173,7 +174,6 @@ module pcs_wrap_test_bus
   logic                                                          keep_out_q;
 
   // current wrapper
-  wrap_mode_e                                                    current_mode;
   logic                                                          current_ack;
   logic                                                          current_rvalid;
   mtb_data_t                                                     current_rdata;
@@ -214,7 +214,6 @@ module pcs_wrap_test_bus
     end
   end
 
-  assign current_mode = active_slot[current_q].mode;
   assign current_ack = ack_slot[current_q];
   assign current_rvalid = rvalid_slot[current_q];
   assign current_rdata = rdata_slot[current_q];
@@ -355,7 +354,7 @@ module pcs_wrap_test_bus
   mtb_addr_t engine_addr;
   mtb_data_t engine_data;
 
-  assign tte_mode = current_mode == WrapTransparent;
+  assign tte_mode = current_mode_q == WrapTransparent;
   assign tte_rd_gnt_o = testing && tte_mode && tte_rd_req_i;
   assign tte_wr_gnt_o = testing && tte_mode && tte_wr_req_i && !tte_rd_req_i;
 
@@ -462,6 +461,7 @@ module pcs_wrap_test_bus
       state_q <= SchIdle;
       pointer_q <= '0;
       current_q <= '0;
+      current_mode_q <= WrapOff;
       own_q <= '0;
       grant_count_q <= '0;
       release_count_q <= '0;
@@ -487,6 +487,7 @@ module pcs_wrap_test_bus
           if (candidate) begin
             state_q <= SchRequest;
             current_q <= pointer_q;
+            current_mode_q <= cfg_wrap_i[pointer_q].mode;
             grant_count_q <= grant_limit;
             aborted_q <= 1'b0;
             reported_q <= 1'b0;

@@ -1,31 +1,35 @@
 module pcs_wrap_test_checker
   import pcs_pkg::*;
 #(
-    parameter int unsigned NumWrappers = 4
+    parameter  int unsigned NumWrappers = 4,
+    localparam int unsigned IdWidth     = (NumWrappers > 1) ? $clog2(NumWrappers) : 1
 ) (
-    input logic                           clk_i,
-    input logic                           rst_ni,
-    input logic                           mtb_valid_o,
-    input mtb_id_t                        mtb_id_o,
-    input mtb_op_e                        mtb_op_o,
-    input mtb_addr_t                      mtb_addr_o,
-    input mtb_data_t                      mtb_wdata_o,
-    input logic                           mtb_keep_o,
-    input logic      [   NumWrappers-1:0] mtb_own_o,
-    input logic      [   NumWrappers-1:0] ack_q,
-    input logic                           tte_rd_gnt_o,
-    input logic                           tte_wr_gnt_o,
-    input logic                           tracker_push,
-    input logic                           tracker_pop,
-    input logic                           tracker_flush,
-    input logic                           tracker_empty,
-    input logic                           tracker_full,
-    input mtb_addr_t                      head_addr,
-    input logic                           head_descriptor,
-    input logic                           march_rsp_o,
-    input logic                           tte_rsp_o,
-    input logic      [SegmentIdWidth-1:0] segment_o,
-    input logic                           tte_start_o
+    input logic                            clk_i,
+    input logic                            rst_ni,
+    input logic                            mtb_valid_o,
+    input mtb_id_t                         mtb_id_o,
+    input mtb_op_e                         mtb_op_o,
+    input mtb_addr_t                       mtb_addr_o,
+    input mtb_data_t                       mtb_wdata_o,
+    input logic                            mtb_keep_o,
+    input logic       [   NumWrappers-1:0] mtb_own_o,
+    input logic       [   NumWrappers-1:0] ack_q,
+    input logic                            tte_rd_gnt_o,
+    input logic                            tte_wr_gnt_o,
+    input logic                            tracker_push,
+    input logic                            tracker_pop,
+    input logic                            tracker_flush,
+    input logic                            tracker_empty,
+    input logic                            tracker_full,
+    input mtb_addr_t                       head_addr,
+    input logic                            head_descriptor,
+    input logic                            march_rsp_o,
+    input logic                            tte_rsp_o,
+    input logic       [SegmentIdWidth-1:0] segment_o,
+    input logic                            tte_start_o,
+    input logic       [       IdWidth-1:0] current_q,
+    input wrap_mode_e                      current_mode_q,
+    input wrap_cfg_t  [   NumWrappers-1:0] active_q
 );
 
   localparam int unsigned DrainHold = MtbDrainCycles + 1;
@@ -57,6 +61,11 @@ module pcs_wrap_test_checker
   a_op_owned :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       mtb_valid_o |-> 32'(mtb_id_o) < NumWrappers && own_all[mtb_id_o]);
+
+  // the mode of the grant is the latched mode of the current wrapper
+  a_current_mode :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      32'(current_q) < NumWrappers |-> current_mode_q == active_q[current_q].mode);
 
   // request flops: the fields are zero without an operation
   a_fields_zero :
@@ -189,5 +198,8 @@ bind pcs_wrap_test_bus pcs_wrap_test_checker #(
     .march_rsp_o    (march_rsp_o),
     .tte_rsp_o      (tte_rsp_o),
     .segment_o      (segment_o),
-    .tte_start_o    (tte_start_o)
+    .tte_start_o    (tte_start_o),
+    .current_q      (current_q),
+    .current_mode_q (current_mode_q),
+    .active_q       (active_q)
 );
