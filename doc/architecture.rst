@@ -679,31 +679,35 @@ ideal clocks. The last runs gave:
      - full size (16 channels)
      - layout size (4 channels)
    * - cells
-     - 345,721
-     - 145,299
+     - 370,348
+     - 165,715
    * - registers
-     - 60,349
-     - 30,826
+     - 65,674
+     - 36,141
    * - macros
-     - 834
-     - 234
+     - 836
+     - 236
    * - worst setup slack, ideal clocks, slow corner
-     - +245.0 ps, from the transparent test engine's segment register to the
-       segment buffer
-     - not reported by the layout's synthesis step
+     - +155.2 ps, from the wrapper test controller's current wrapper to its
+       response tracker
+     - +188.2 ps
    * - worst setup slack, layout estimate, slow corner
-     - +124 ps
-     - +20 ps
+     - +155 ps
+     - +206 ps
    * - worst hold slack, ideal clocks, fast corner
-     - -0.6 ps, on a bank macro's write enable, before any hold repair
-     - not reported
+     - +1.7 ps, before any hold repair
+     - +1.7 ps
 
 Synthesis trades spare time for area, so the thinnest paths are long but not
 deep in logic, and small edits of the text move single paths by 200 ps and
 more. The requirement is therefore at least 100 ps with ideal clocks, a
 margin that such moves do not use up. In the last full-size run the worst
-endpoint with ideal clocks is the segment buffer, from the transparent test
-engine's segment register (+245.0 ps). The first run after the zoom work
+endpoint with ideal clocks is the wrapper test controller's response tracker,
+from its current wrapper (+155.2 ps). The run before it gave +21.7 ps, from
+the current wrapper through the mode select and the transparent engine's
+grant to its word skip flag, which the latched grant mode below removed.
+Before the wrapper work the worst endpoint was the segment buffer, from the
+transparent test engine's segment register (+245.0 ps). The first run after the zoom work
 gave +73.3 ps, from the APB reference address through the arbiter's grants
 to the transparent test engine's background and inverse registers, which the
 last change below removed. Runs during the power gating work showed the transparent test
@@ -731,6 +735,9 @@ Longer paths were shortened as follows:
   stored word without waiting for the write grant, which already enables
   that register.
 * The repair allocator keeps a registered count of free entries.
+* The wrapper test controller latches the mode of a grant with its current
+  wrapper, so the transparent engine's grants do not wait for the select of
+  the wrapper's configuration.
 * The pace expiry of the bank map is a registered flag, with the pace in
   force one stage earlier.
 
