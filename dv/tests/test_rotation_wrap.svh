@@ -179,6 +179,14 @@ function automatic string period_mode_name(int mode);
   return mode == WrapModeMarch ? "march" : mode == WrapModeTransparent ? "transparent" : "off";
 endfunction
 
+// a string, since a choice between two literals is padded to the longer one by Verilator
+function automatic string period_with(bit wrappers_on);
+  if (wrappers_on) begin
+    return "with";
+  end
+  return "without";
+endfunction
+
 task automatic test_rotation_wrap();
   longint slot_cycles;
   longint cycle_limit;
@@ -403,7 +411,7 @@ task automatic test_rotation_wrap();
   // every bank needs its tests for a period to be measured at all
   verdict = period_fewest() < tests_wanted || over_target ? "FAIL" : "PASS";
   $display("rotation period %0.2f slots at %0d-cycle slots %s wrapper tests: %s against %0d slots",
-           slots, slot_cycles, wrappers_on ? "with" : "without", verdict, PeriodTarget);
+           slots, slot_cycles, period_with(wrappers_on), verdict, PeriodTarget);
   if (over_target) begin
     tb_error("rotation period over the target");
   end
