@@ -50,6 +50,7 @@ help:
 	@echo "  campaign-march-wrap, campaign-tte-wrap  both campaigns on a 1,024 x 64 wrapper (-ci: fixed subsets)"
 	@echo "  campaign-tte-wrap-nopause  the transparent wrapper campaign with the pause elements skipped"
 	@echo "  rotation-period the rotation period on the real engines at two slot lengths, two spares and one, and with gated spares"
+	@echo "  rotation-period-wrap  the same at the top level with traffic and the four wrappers under test (-control: wrappers off)"
 	@echo "  synth           synthesis and timing of the full size at 425 MHz"
 	@echo "  pnr             synthesis, place and route, equivalence and report at four channels"
 	@echo "  gate-smoke      the smoke test on the synthesized netlist (gate-reset: reset from X)"
