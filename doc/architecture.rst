@@ -836,7 +836,7 @@ an M4 track. The macro placer places every macro, flipped or not, with its
 pins on the tracks, so no step of the layout's own moves them.
 
 The last layout met every criterion: every net routed, no router
-violation, and setup and hold slack of +372 and +28 ps at WC and +1,202 and
-+9 ps at BC on the extracted parasitics, with the routed netlist proved
+violation, and setup and hold slack of +524 and +40 ps at WC and +1,254 and
++12 ps at BC on the extracted parasitics, with the routed netlist proved
 equal to the RTL from the two-cycle reset. The figures are in the tools
 README, section Layout results.
