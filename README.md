@@ -235,6 +235,9 @@ names the make target that printed it.
 | the same with one spare left, counted from the retirement of bank 33 at its first test (17 stuck words) | 40 slots | 67.06 slots at 200 us slots (missed), 33.87 slots at 400 us slots | missed at 200 us, met at 400 us | `make rotation-period` |
 | the same with spares gated and the pace register at its largest (65,535), which the slot measure holds to one slot | 40 slots | 36.81 slots at 200 us slots (spares off or retained 3.8% of their spare time, because the pace of one slot is shorter than a test); 36.00 slots at 1 ms slots, spares off or retained 77.2% of their spare time (54.3% to 81.3% by bank) | met | `make rotation-period` |
 | the same on the bank map bench, 0.85-slot tests | 40 slots | 34.82 slots | met | `make test TESTS=tb_bank_map` |
+| longest interval between two completed tests of one bank at the top level, 16 channels with events in about 8% of cycles and all four wrappers under test with their pauses (modes swapped halfway), default program, gating off | 40 slots | 34.86 slots at 200 us slots, 18.76 at 400 us (the same to 0.01 slot under Verilator); with every wrapper off the same to within 47 cycles, and 34.81 and 18.74 without the buffer fill at boot, as on the rotation bench | met | `make rotation-period-wrap`, `make rotation-period-wrap-control` |
+| wrapper test progress, same runs | no `WRAP_DONE` count still for 1,000,000 cycles, no failure | 15 to 17 tests or segments per wrapper, longest wait 628,680 cycles, no failure, grant timeout or protocol error | met | `make rotation-period-wrap` |
+| events lost or miscounted, same runs | none | 0 of 7,461,777 accepted events (200 us slots) and 0 of 7,762,322 (400 us) | met | `make rotation-period-wrap` |
 | detection of the default program, 2,000 single faults | 99% | 100% (2,000 of 2,000), no miss, on the RTL of this release with the wake check | met | `make campaign-march` |
 | detection of the transparent test, 2,000 single faults | 95% | 99.5% (1,990 of 2,000) on the RTL of this release, every miss printed (the ten of the known issues below), every reader and store check passed, no read of test data without an uncorrectable flag; 38 two-cell decoder faults counted as combined reads | met | `make campaign-tte` |
 | longest APB reference read wait under continuous readout | 64 cycles | 7 cycles | met | `make test TESTS=dr8_ref_wait` |
@@ -249,11 +252,11 @@ names the make target that printed it.
 | events lost or miscounted with spares gated at a pace of 8,192 cycles, 16 channels, stress traffic | none | 0 in 352 packets over 400,000 cycles, 31 gatings | met | `make test TESTS=pwr_stress` |
 | readout throughput, 1,024-word packet with `tready` high | one beat per cycle | 1,024 cycles | met | `make test TESTS=readout` |
 | transparent test, one segment with the default program | | 45,297 cycles locked, 42,500 of them the pause (a sweep of 256 segments takes about 11.6 million cycles) |  | `make test TESTS=tb_tte` |
-| full-size synthesis at the slow corner, with the wrapper test controller and the bus logic of four wrappers | 425 MHz, at least 100 ps setup slack with ideal clocks | 371,084 cells (65,672 registers), 836 macros, +138.3 ps setup with ideal clocks, +167 ps by the layout estimate, +2.1 ps hold at the fast corner before hold repair, measured on the RTL of the wrapper feature before its last controller fixes; the first run, on the first connection of the controller, gave +73.3 ps on a path from the controller's current wrapper through its transparent engine's grant | met | `make synth` |
-| layout-size synthesis at the slow corner | 425 MHz | +31 ps by the estimate, 236 macros (the wrapper transparent engine's segment buffer adds two), on the first connection of the wrapper test controller | met by the estimate | `make pnr` |
-| layout at four channels, two spares and four wrappers' bus logic | every net routed, no router DRC violation, no negative slack at WC and BC | 0 router DRC violations, 0 unrouted nets, setup +593.4 and +1,293.9 ps, hold +40.5 and +11.5 ps at WC and BC on parasitics extracted from the routed layout; 249,793 cells and 236 macros at 32.7% of the core, on the first connection of the wrapper test controller | met | `make pnr` |
-| equivalence of the routed netlist with the RTL | proved | no answer in two attempts (1,458 s and 2,318 s), with no difference found, 2,189 registers without a partner and 76 undecided points, among them the wrapper march engine's read queue; the netlist before the wrapper feature was proved | not met | `make pnr` |
-| synthesized layout-size netlist | passes `smoke`, control outputs known after reset from X (the bus request and ownership outputs among them) | both pass on the netlist of the same run | met | `make gate-smoke`, `make gate-reset` |
+| full-size synthesis at the slow corner, with the wrapper test controller and the bus logic of four wrappers | 425 MHz, at least 100 ps setup slack with ideal clocks | 370,348 cells (65,674 registers), 836 macros, +155.2 ps setup with ideal clocks (the wrapper test controller's response tracker, from its current wrapper), +155 ps by the layout estimate, +1.7 ps hold at the fast corner before hold repair; the run before the grant mode was latched gave +21.7 ps, from the current wrapper through the mode select and the transparent engine's grant to its word skip flag, and the first run, on the first connection of the controller, +73.3 ps | met | `make synth` |
+| layout-size synthesis at the slow corner | 425 MHz | 165,734 cells (36,152 registers), 236 macros, +53 ps by the estimate of the layout's synthesis step; +188.2 ps with ideal clocks and +206 ps by the estimate in the synthesis of the layout size | met | `make pnr`, `make synth-pcs_mbist.4` |
+| layout at four channels, two spares and four wrappers' bus logic | every net routed, no router DRC violation, no negative slack at WC and BC | 0 router DRC violations, 0 unrouted nets, setup +523.8 and +1,253.5 ps, hold +39.7 and +12.3 ps at WC and BC on parasitics extracted from the routed layout; 235,929 cells and 236 macros at 32.2% of the core | met | `make pnr` |
+| equivalence of the routed netlist with the RTL | proved | proved in 62 s from the two-cycle reset (`rst_ni` low for two cycles, which the checker marks as a key that narrows the claim), with the 236 macros compared at their pins; on the first connection of the wrapper test controller two attempts gave no answer (1,458 s and 2,318 s) | met, from the reset | `make pnr` |
+| synthesized layout-size netlist | passes `smoke`, control outputs known after reset from X (the bus request and ownership outputs among them) | both pass on the netlist of the same run (8 s and 3 s) | met | `make gate-smoke`, `make gate-reset` |
 | one 1,024 x 64 memory wrapper, synthesis at the slow corner | 425 MHz | 1,380 cells (231 registers), 32 macros, 7,534.8 um2, +476 ps setup with ideal clocks, +128 ps by the layout estimate on the read check path to `rd_error_o`, +2.1 ps hold at the fast corner | met | `make synth` |
 | the same wrapper laid out from its own config and SDC | every net routed, no router DRC violation, no negative slack at WC and BC, routed netlist equal to the RTL | 0 router DRC violations, 0 unrouted nets, setup +273.7 and +1,019.2 ps, hold +69.3 and +25.4 ps at WC and BC, 7,709 cells at 31.8% of the core, equivalence proved | met | `make pnr` |
 | mutants | 30 drawn, a survivor killed by a new test or proved equivalent, at most two waived; later draws add rows | 96 rows: 88 killed by their tests, 8 proved equivalent (m006, m020, m055, m077, m083 and m089 by the equivalence checker, m069 and m088 by eqy), none waived, none listed as a known issue | met | `make mutants` |
@@ -266,7 +269,7 @@ names the make target that printed it.
 | alarm latency of wrapper errors at `fault_o` | 16 cycles | march failure 7 cycles from the first failing answer at the pins, signature 6, copy read check 4, read check 5, protocol errors 4 to 5 | met | `make test TESTS=wrap_faults,wrap_check_bit,wrap_protocol` |
 | events lost or miscounted, 4 channels at the stress traffic with rotation, scrubbing, the reference sweep and all four wrappers under test | none | none over 350,000 cycles, and every user read of the four buffers equal to the user's copy | met | `make test TESTS=wrap_stress` |
 | detection of the default march program on a 1,024 x 64 wrapper through the bus, 2,000 single faults | 99% | 100% (2,000 of 2,000), 64 of 64 row faults, reports equal to the C model | met | `make campaign-march-wrap` |
-| detection of the transparent test on a 1,024 x 64 wrapper through the bus, 2,000 single faults | 95% | 96.80% (1,936 of 2,000) with the program's pause, every miss printed; 88.75% with the pauses skipped (`make campaign-tte-wrap-nopause`) | met | `make campaign-tte-wrap` |
+| detection of the transparent test on a 1,024 x 64 wrapper through the bus, 2,000 single faults | 95% | 97.05% (1,941 of 2,000) with the program's pause, every miss printed; 88.90% (1,778) with the pauses skipped (`make campaign-tte-wrap-nopause`) | met | `make campaign-tte-wrap` |
 | line and branch coverage of the RTL, every test of the list | 90% each | 99.5% lines, 99.3% branches, every cover point of the test plan hit | met | `make coverage` |
 
 ## Known issues
@@ -276,14 +279,13 @@ names the make target that printed it.
 | the 40-slot rotation target with one spare left | measured 67.06 slots at 200 us slots (33.87 at 400 us). With one spare, tests run one at a time, and 33 tests of 157,716 cycles take 61.2 slots of 200 us before any exchange waits, so only a shorter program could meet the target, and shorter retention pauses would miss retention faults |
 | ten transparent-test campaign misses | eight intra-word coupling faults between neighbouring check bits and a retention fault in check bit 49, left masked because the even-weight patterns keep bit 54 equal to bit 53 in background 1 and leave one check bit uninverted in each inverse, and a retention fault in segment 0 that leaks the content's own value after the copy read; the 95% target is met (99.5%) |
 | reads through a two-cell decoder fault | a decoder fault that reads two cells at once returns their AND or OR, which the code does not always flag, whether one of the cells holds a transparent test state or live data, so such a read can return wrong data as clean or corrected; the specification states this limit, and the last `make campaign-tte` saw it in 38 of its 333 decoder faults. A read that reaches one cell through a one-bit address difference decodes uncorrectable, also in a test state (`secded`, `tte_read_through`, and the transparent campaign, which fails on any unflagged read of test data) |
-| equivalence of the routed block with the RTL gave no answer | the checker stopped undecided (exit 2) in two attempts on the layout with the wrapper test controller, after 1,458 s and 2,318 s, with 2,189 registers without a partner; a longer budget or synthesis that keeps those registers was not tried; the wrapper alone is proved |
-| layout figures of the block are of the first connection of the wrapper test controller | the later fixes of the controller (fail log reports, segment number through a mode change) and of the march engine's read queue were synthesized at full size but not laid out again |
-| the rotation period was not measured again with wrapper tests running | the wrapper test controller has its own engines and shares no bank, port or budget with the rotation, but `make rotation-period` runs on the bank map bench without it, and no top-level run of 40 slots with wrappers was made |
-| transparent wrapper test pattern gaps | with the program's pause, retention faults on data bit 0 and the check bit and intra-word couplings of data bits 0 and 1 or 1 and 2 are missed (7 of 2,000 in `make campaign-tte-wrap`), because the inverse of background k leaves data bit k uninverted and the pause runs in background 0; choosing the uninverted bit by background and address order would reach them and was not built; faults whose victim lies in a segment already swept wait for the next sweep or the user's read check |
+| the routed block is proved equal to the RTL only from its two-cycle reset | the check names `rst_ni` low for two cycles, as the interface specification asks, so it says nothing of a netlist started without that reset; the wrapper alone is proved from any power-up |
+| the top-level rotation period run is narrow | one seed per slot length, two spares, no faults, gating, resets or repair, the reference store's transparent test and the scrubber off (their reset settings), no bus stages, a user that always grants within 60 cycles, and traffic in about 8% of cycles; wrappers 0 and 2 complete no transparent sweep in the run |
+| transparent wrapper test pattern gaps | with the program's pause, two intra-word idempotent couplings are missed (data bit 62 to 63 and 63 to the check bit, 2 of 2,000 in `make campaign-tte-wrap`), because the inverse of background 1 leaves bit Width - 1 uninverted; with the march backgrounds and an inverse of background 0 that inverts every bit for the pause, some neighbouring pair always lacks one value combination, whichever bit is kept; with an odd width the check bit keeps its content through the pause; faults whose victim lies in a segment already swept wait for the next sweep or the user's read check |
 | the wrapper campaigns run only under the simulator, with one set of stages | a memory filled by backdoor writes and unequal stages of 2, 1, 3, 2 and 1; other stage counts are run by the top-level tests |
 | wrapper 3 of the testbench (64 x 48) is held in flops | the memory model's faults reach wrappers 0 to 2 only, because arrays of 4,096 bits or less stay in flops |
 | the C model's transparent verdict of a wrapper uses plain backgrounds | it differs from the engine's odd-weight patterns on a few faults, so the top-level tests judge the transparent engine by its reports, keep bit and a read-back of every word, and the campaign by the engine's reports |
-| hold before hold repair at full size | +2.1 ps at the fast corner with ideal clocks, so close to zero that it rests on the layout's hold repair, which the layout at four channels does (+40.5 and +11.5 ps at WC and BC); the full size is not laid out |
+| hold before hold repair at full size | +1.7 ps at the fast corner with ideal clocks, so close to zero that it rests on the layout's hold repair, which the layout at four channels does (+39.7 and +12.3 ps at WC and BC); the full size is not laid out |
 | the campaigns run only under the simulator | they are not built under Verilator, so they add no coverage |
 | fast-row order inside a transparent-test segment | the element format defines fast row over 1,024 words; the segment order (0, 32, 1, 33, ...) is the engine's reading |
 | aliasing reference addresses in other segments are not checked by the transparent test | only addresses that differ in one to three bits are guaranteed to decode uncorrectable |
