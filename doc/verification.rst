@@ -1322,6 +1322,11 @@ set misses its target or fails its harness. They are not part of CI.
      - 1,941 of 2,000 (97.05%), 64 of 64 row faults
      - 95%
      - ``make campaign-tte-wrap``
+   * - transparent, no stages and four on every group
+     - 1,941 of 2,000 (97.05%) and 64 of 64 row faults at each set, the
+       same faults detected
+     - 95%
+     - ``make campaign-tte-wrap-stages``
    * - transparent, pauses skipped
      - 1,778 of 2,000 (88.90%)
      - none, the mode of a busy user
@@ -1347,6 +1352,9 @@ The march reports the same failing words for every fault with no stages,
 with the default counts and with four on every group. A test takes 157,798
 cycles with no stages, 157,810 with the default counts and 157,822 with four
 on every group, and each set of 2,064 faults took under two minutes on two
+processes. The transparent campaign detects the same faults at both sets. A
+sweep with the pause takes 724,150 cycles with no stages and 724,782 with
+four on every group, and each transparent set took about 18 minutes on two
 processes. ``campaign-march-wrap-ci`` (24 faults and 2 row faults) and
 ``campaign-tte-wrap-ci`` (60 faults and 2 row faults, with the pause) run in
 CI.
