@@ -1550,8 +1550,6 @@ Not verified
   first test and one seed. It misses the 40-slot target at 200 us slots
   (67.06 slots) and meets it at 400 us slots (33.87 slots), as listed in the
   known issues. No top-level test measures it.
-* The spare that takes an exchange is now the one tested first, which closes
-  the case of a spare left ready and untested with a short program;
 * ``rotation_wrap`` measures the period at the top level with two spares
   only, one seed per slot length, without faults, gating, resets, the
   reference store's transparent test or the scrubber, and with no stages on
@@ -1560,6 +1558,8 @@ Not verified
   sampler queued ahead of it (a few hundred cycles). Wrappers 0 and 2 cover
   10 or 11 of their 16 and 64 segments in transparent mode before the swap,
   so neither completes a transparent sweep.
+* The spare that takes an exchange is now the one tested first, which closes
+  the case of a spare left ready and untested with a short program;
   ``tb_bank_map_gate`` uses both spares alternately with such a program. The
   case is not rerun at the top level at seed 37 of ``rotation``.
 * The power tests judge the pace and the spare choice from register reads,
