@@ -49,6 +49,7 @@ help:
 	@echo "  campaign-tte    the 2,000-fault campaign of the transparent test (campaign-tte-ci: a fixed subset)"
 	@echo "  campaign-march-wrap, campaign-tte-wrap  both campaigns on a 1,024 x 64 wrapper (-ci: fixed subsets)"
 	@echo "  campaign-tte-wrap-nopause  the transparent wrapper campaign with the pause elements skipped"
+	@echo "  campaign-march-wrap-stages, campaign-tte-wrap-stages  both wrapper campaigns with no bus stages and with four on every group"
 	@echo "  rotation-period the rotation period on the real engines at two slot lengths, two spares and one, and with gated spares"
 	@echo "  rotation-period-wrap  the same at the top level with traffic and the four wrappers under test (-control: wrappers off)"
 	@echo "  synth           synthesis and timing of the full size at 425 MHz"

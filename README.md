@@ -269,6 +269,7 @@ names the make target that printed it.
 | alarm latency of wrapper errors at `fault_o` | 16 cycles | march failure 7 cycles from the first failing answer at the pins, signature 6, copy read check 4, read check 5, protocol errors 4 to 5 | met | `make test TESTS=wrap_faults,wrap_check_bit,wrap_protocol` |
 | events lost or miscounted, 4 channels at the stress traffic with rotation, scrubbing, the reference sweep and all four wrappers under test | none | none over 350,000 cycles, and every user read of the four buffers equal to the user's copy | met | `make test TESTS=wrap_stress` |
 | detection of the default march program on a 1,024 x 64 wrapper through the bus, 2,000 single faults | 99% | 100% (2,000 of 2,000), 64 of 64 row faults, reports equal to the C model | met | `make campaign-march-wrap` |
+| the same two campaigns with no bus stages and with four on every group | 99% and 95% | march 100% (2,000 of 2,000) at both, failing words equal for every fault at the three stage sets; transparent 97.05% (1,941 of 2,000) at both, the same verdict on every fault | met | `make campaign-march-wrap-stages`, `make campaign-tte-wrap-stages` |
 | detection of the transparent test on a 1,024 x 64 wrapper through the bus, 2,000 single faults | 95% | 97.05% (1,941 of 2,000) with the program's pause, every miss printed, 64 of 64 row faults, every verdict equal to the C model's; 88.90% (1,778) with the pauses skipped (`make campaign-tte-wrap-nopause`) | met | `make campaign-tte-wrap` |
 | line and branch coverage of the RTL, every test of the list | 90% each | 99.5% lines, 99.3% branches, every cover point of the test plan hit | met | `make coverage` |
 
@@ -283,7 +284,8 @@ names the make target that printed it.
 | the top-level rotation period run is narrow | one seed per slot length, two spares, no faults, gating, resets or repair, the reference store's transparent test and the scrubber off (their reset settings), no bus stages, a user that always grants within 60 cycles, and traffic in about 8% of cycles; wrappers 0 and 2 complete no transparent sweep in the run |
 | transparent wrapper test pattern gaps | with the program's pause, two intra-word idempotent couplings are missed (data bit 62 to 63 and 63 to the check bit, 2 of 2,000 in `make campaign-tte-wrap`), because the inverse of background 1 leaves bit Width - 1 uninverted; with the march backgrounds and an inverse of background 0 that inverts every bit for the pause, some neighbouring pair always lacks one value combination, whichever bit is kept; with an odd width the check bit keeps its content through the pause; faults whose victim lies in a segment already swept wait for the next sweep or the user's read check |
 | the transparent patterns of a wrapper of odd width are checked only in the C model's selftest | every wrapper of the testbench and the campaigns has an even width, so the stored bit count is odd there; row faults are not modelled, so the campaign compares only the single faults' verdicts with the model |
-| the wrapper campaigns run only under the simulator, with one set of stages | a memory filled by backdoor writes and unequal stages of 2, 1, 3, 2 and 1; other stage counts are run by the top-level tests |
+| the wrapper campaigns run only under the simulator | the memory is filled by backdoor writes; the full campaigns run with no bus stages, with four on every group (`make campaign-march-wrap-stages`, `make campaign-tte-wrap-stages`, outside CI) and with the unequal set 2, 1, 3, 2 and 1; other unequal sets are run only by the top-level tests, and CI runs the subsets at the unequal set alone |
+| reads of a wrapper through a two-cell decoder fault | the check bit is one parity bit, so a read that returns the AND or OR of two words can pass it; in 9 of the 2,000 faults of `make campaign-tte-wrap` a word is read wrong without the read error flag at the next functional read |
 | wrapper 3 of the testbench (64 x 48) is held in flops | the memory model's faults reach wrappers 0 to 2 only, because arrays of 4,096 bits or less stay in flops |
 | hold before hold repair at full size | +1.7 ps at the fast corner with ideal clocks, so close to zero that it rests on the layout's hold repair, which the layout at four channels does (+39.7 and +12.3 ps at WC and BC); the full size is not laid out |
 | the campaigns run only under the simulator | they are not built under Verilator, so they add no coverage |
