@@ -269,8 +269,8 @@ names the make target that printed it.
 | alarm latency of wrapper errors at `fault_o` | 16 cycles | march failure 7 cycles from the first failing answer at the pins, signature 6, copy read check 4, read check 5, protocol errors 4 to 5 | met | `make test TESTS=wrap_faults,wrap_check_bit,wrap_protocol` |
 | events lost or miscounted, 4 channels at the stress traffic with rotation, scrubbing, the reference sweep and all four wrappers under test | none | none over 350,000 cycles, and every user read of the four buffers equal to the user's copy | met | `make test TESTS=wrap_stress` |
 | detection of the default march program on a 1,024 x 64 wrapper through the bus, 2,000 single faults | 99% | 100% (2,000 of 2,000), 64 of 64 row faults, reports equal to the C model | met | `make campaign-march-wrap` |
-| the same two campaigns with no bus stages and with four on every group | 99% and 95% | march 100% (2,000 of 2,000) at both, failing words equal for every fault at the three stage sets; transparent 97.05% (1,941 of 2,000) at both, the same verdict on every fault | met | `make campaign-march-wrap-stages`, `make campaign-tte-wrap-stages` |
 | detection of the transparent test on a 1,024 x 64 wrapper through the bus, 2,000 single faults | 95% | 97.05% (1,941 of 2,000) with the program's pause, every miss printed, 64 of 64 row faults, every verdict equal to the C model's; 88.90% (1,778) with the pauses skipped (`make campaign-tte-wrap-nopause`) | met | `make campaign-tte-wrap` |
+| both wrapper campaigns above with no bus stages and with four on every group | 99% and 95% | march 100% (2,000 of 2,000) at both, failing words equal for every fault at the three stage sets; transparent 97.05% (1,941 of 2,000) at both, the same verdict on every fault | met | `make campaign-march-wrap-stages`, `make campaign-tte-wrap-stages` |
 | line and branch coverage of the RTL, every test of the list | 90% each | 99.5% lines, 99.3% branches, every cover point of the test plan hit | met | `make coverage` |
 
 ## Known issues
