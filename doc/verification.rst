@@ -925,9 +925,10 @@ faster at ``-O0`` (6 s against 24 s for one file). A file with any other code
 stays at ``-O1``, and a top-level build in which no file qualifies fails. For
 every build the log gives the number of files at ``-O0``, the front end's
 peak memory and the CPU time, and it gives the CPU time of every test and of
-the whole run. In the CI run below, 68 of the 120 fast C++ files of the
-16-channel build were compiled at ``-O0``, and the front ends peaked at 1.0 GB
-(16 channels) and 0.6 GB (4 channels).
+the whole run. In the test step of the last CI run, 89 of the 149 fast C++
+files of the 16-channel build and 81 of the 120 of the 4-channel build were
+compiled at ``-O0``, and the front ends peaked at 1.2 GB (16 channels) and
+0.9 GB (4 channels).
 
 The top-level front ends start in a fixed order, the 16-channel build first.
 They run together only where the run has at least 8 jobs and the available
@@ -962,8 +963,8 @@ engine (four lines and two branches), the controller's scheduler and bus
 master (two lines and two branches), the register block and its read view (two each),
 the bank map's power unit (two branches), and one branch each in the role
 assignment at boot, the error logger and the power controller. The coverage
-step took 23 minutes (1,405 s) beside the other CI steps on six cores, with
-5,398 CPU-seconds, of which 2,663 were C++ compiles.
+step took 38 minutes (2,265 s) beside the other CI steps on six cores, with
+8,493 CPU-seconds, of which 4,450 were C++ compiles.
 
 ``make formal`` proves with SymbiYosys, without a depth bound, the bank map's
 role invariants, the exclusivity of the two march engines and the exchange

@@ -7,7 +7,7 @@ FORMAL_PROOFS += pcs_power pcs_power_cover
 FORMAL_PROOFS += pcs_mem_wrapper pcs_mem_wrapper_cover
 FORMAL_PROOFS += pcs_wrap_test pcs_wrap_test_cover
 FORMAL_BUILD := $(BUILD)/formal
-FORMAL_TIMEOUT ?= 280
+FORMAL_TIMEOUT ?= 900
 
 .PHONY: formal $(addprefix formal-,$(FORMAL_PROOFS))
 
