@@ -10,12 +10,6 @@ lint_off -rule DECLFILENAME -file "*syn/fakeregfile_64x64_stub.sv"
 lint_off -rule UNUSEDSIGNAL -file "*syn/fakeregfile_64x64_stub.sv"
 lint_off -rule UNDRIVEN -file "*syn/fakeregfile_64x64_stub.sv"
 
-// the raw reference word and the transparent test and scrub configuration serve the
-// transparent test engine and the scrubber, which are not built yet
-lint_off -rule UNUSEDSIGNAL -file "*rtl/if/pcs_ref_if.sv" -match "*rsp_word*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/if/pcs_cfg_if.sv" -match "*tte_*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/if/pcs_cfg_if.sv" -match "*scrub_*"
-
 // the window of a bin map is aligned by a package function that takes the whole map and reads
 // only its window and fine width
 lint_off -rule UNUSEDSIGNAL -file "*rtl/pcs_pkg.sv" -match "*'map'*"
