@@ -20,15 +20,15 @@ SYNTH_DONT_USE = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 
 SYNTH_ENV = SYNTH_LIBS="$(call synth_corner_libs,SS)" SYNTH_FAST_LIBS="$(call synth_corner_libs,FF)" \
   SYNTH_LEFS="$(SYNTH_LEFS)" SYNTH_SDC=$(SYNTH_SDC) SYNTH_DONT_USE="$(SYNTH_DONT_USE)" \
-  SYNTH_BLACKBOX=fakeregfile_64x64 SYNTH_THREADS=$(JOBS) SYNTH_CHECK_IDEAL=$(SYNTH_CHECK_IDEAL)
+  SYNTH_BLACKBOX=fakeregfile_64x64 SYNTH_THREADS=$(JOBS) SYNTH_IDEAL_MARGIN_PS=$(SYNTH_IDEAL_MARGIN_PS)
 
 # the memory wrapper is delivered alone, with its own constraints
 SYNTH_SDC = syn/constraints.sdc
 synth-pcs_mem_wrapper: SYNTH_SDC = syn/wrapper/constraints.sdc
 
-# the full size must also meet the clock with ideal clocks before buffering
-SYNTH_CHECK_IDEAL = 0
-synth-pcs_mbist.16: SYNTH_CHECK_IDEAL = 1
+# the full size must also keep 100 ps of setup slack with ideal clocks before buffering
+SYNTH_IDEAL_MARGIN_PS =
+synth-pcs_mbist.16: SYNTH_IDEAL_MARGIN_PS = 100
 
 .PHONY: synth synth-units clean-synth
 

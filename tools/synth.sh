@@ -2,7 +2,7 @@
 # synthesis and timing of one build: synth.sh OUT_DIR TOP [NAME=VALUE...] -- FILE_LIST...
 # fails on an error, negative setup slack, an unmapped cell, a latch or a combinational loop
 # the setup verdict is the layout estimate's; the slack with ideal clocks is before any buffering or sizing,
-# so it fails the run only where SYNTH_CHECK_IDEAL is 1 (the full size)
+# so it fails the run only where SYNTH_IDEAL_MARGIN_PS is set (the full size), when below that margin
 set -euo pipefail
 out=$1
 top=$2
@@ -65,12 +65,16 @@ macro_area=$(awk '$NF == "fakeregfile_64x64" { print $2 }' "$out/cells.txt" 2>/d
 for figure in cells registers area estimate ideal sta_hold; do
   [[ "${!figure}" =~ ^-?[0-9]+(\.[0-9]+)?$ ]] || failures+=("no $figure in the reports")
 done
-negative() { awk -v value="$1" 'BEGIN { exit !(value < 0) }'; }
-if [[ "$estimate" =~ ^-?[0-9] ]] && negative "$estimate"; then
+below() { awk -v value="$1" -v limit="$2" 'BEGIN { exit !(value < limit) }'; }
+if [[ "$estimate" =~ ^-?[0-9] ]] && below "$estimate" 0; then
   failures+=("setup missed by the layout estimate")
 fi
-if [ "${SYNTH_CHECK_IDEAL:-0}" = 1 ] && [[ "$ideal" =~ ^-?[0-9] ]] && negative "$ideal"; then
-  failures+=("setup missed with ideal clocks")
+margin=${SYNTH_IDEAL_MARGIN_PS:-}
+if [ -n "$margin" ]; then
+  [[ "$margin" =~ ^[0-9]+(\.[0-9]+)?$ ]] || failures+=("margin with ideal clocks is not a number: $margin")
+  if [[ "$ideal" =~ ^-?[0-9] ]] && [[ "$margin" =~ ^[0-9] ]] && below "$ideal" "$margin"; then
+    failures+=("setup slack with ideal clocks below the required $margin ps")
+  fi
 fi
 
 # every instance must be a library cell, and none a latch
