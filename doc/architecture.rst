@@ -666,8 +666,9 @@ Timing
 (wires, clock tree and buffers at the ports), and with ideal clocks before any
 buffering or sizing, where every high-fanout net is still driven by one cell.
 Synthesis aims at 95% of the period, because the timing with ideal clocks
-sees the unbuffered fanout that the estimate counts as buffered. The full
-size must meet the clock by both, and ``make synth`` fails otherwise.
+sees the unbuffered fanout that the estimate counts as buffered. ``make
+synth`` fails when the full size misses the clock by the estimate or keeps
+less than 100 ps of setup slack with ideal clocks.
 ``make synth-pcs_mbist.4`` builds the layout size (4 channels), which fails
 only on the estimate but reports both. Hold is timed at the fast corner with
 ideal clocks. The last runs gave:
@@ -701,19 +702,9 @@ ideal clocks. The last runs gave:
 Synthesis trades spare time for area, so the thinnest paths are long but not
 deep in logic, and small edits of the text move single paths by 200 ps and
 more. The requirement is therefore at least 100 ps with ideal clocks, a
-margin that such moves do not use up. In the last full-size run the worst
-endpoint with ideal clocks is the wrapper test controller's response tracker,
-from its current wrapper (+155.2 ps). The run before it gave +21.7 ps, from
-the current wrapper through the mode select and the transparent engine's
-grant to its word skip flag, which the latched grant mode below removed.
-Before the wrapper work the worst endpoint was the segment buffer, from the
-transparent test engine's segment register (+245.0 ps). The first run after the zoom work
-gave +73.3 ps, from the APB reference address through the arbiter's grants
-to the transparent test engine's background and inverse registers, which the
-last change below removed. Runs during the power gating work showed the transparent test
-engine's element register (+62 ps), the register read multiplexer (+70 ps),
-the error counters and the bank injection path into the CAM copy (+5 to
-+113 ps) as their thinnest paths, and each was restructured as below.
+margin that such moves do not use up. The worst endpoint with ideal clocks
+is the wrapper test controller's response tracker, from its current wrapper
+(+155.2 ps).
 
 Longer paths were shortened as follows:
 

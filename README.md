@@ -251,7 +251,7 @@ names the make target that printed it.
 | events lost or miscounted with spares gated at a pace of 8,192 cycles, 16 channels, stress traffic | none | 0 in 352 packets over 400,000 cycles, 31 gatings | met | `make test TESTS=pwr_stress` |
 | readout throughput, 1,024-word packet with `tready` high | one beat per cycle | 1,024 cycles | met | `make test TESTS=readout` |
 | transparent test, one segment with the default program | | 45,297 cycles locked, 42,500 of them the pause (a sweep of 256 segments takes about 11.6 million cycles) |  | `make test TESTS=tb_tte` |
-| full-size synthesis at the slow corner, with the wrapper test controller and the bus logic of four wrappers | 425 MHz, at least 100 ps setup slack with ideal clocks | 370,348 cells (65,674 registers), 836 macros, +155.2 ps setup with ideal clocks (the wrapper test controller's response tracker, from its current wrapper), +155 ps by the layout estimate, +1.7 ps hold at the fast corner before hold repair; the run before the grant mode was latched gave +21.7 ps, from the current wrapper through the mode select and the transparent engine's grant to its word skip flag, and the first run, on the first connection of the controller, +73.3 ps | met | `make synth` |
+| full-size synthesis at the slow corner, with the wrapper test controller and the bus logic of four wrappers | 425 MHz, at least 100 ps setup slack with ideal clocks, below which `make synth` fails | 370,348 cells (65,674 registers), 836 macros, +155.2 ps setup with ideal clocks (the wrapper test controller's response tracker, from its current wrapper), +155 ps by the layout estimate, +1.7 ps hold at the fast corner before hold repair | met | `make synth` |
 | layout-size synthesis at the slow corner | 425 MHz | 165,734 cells (36,152 registers), 236 macros, +53 ps by the estimate of the layout's synthesis step; +188.2 ps with ideal clocks and +206 ps by the estimate in the synthesis of the layout size | met | `make pnr`, `make synth-pcs_mbist.4` |
 | layout at four channels, two spares and four wrappers' bus logic | every net routed, no router DRC violation, no negative slack at WC and BC | 0 router DRC violations, 0 unrouted nets, setup +523.8 and +1,253.5 ps, hold +39.7 and +12.3 ps at WC and BC on parasitics extracted from the routed layout; 235,929 cells and 236 macros at 32.2% of the core | met | `make pnr` |
 | equivalence of the routed netlist with the RTL | proved | proved in 62 s from the two-cycle reset (`rst_ni` low for two cycles, which the checker marks as a key that narrows the claim), with the 236 macros compared at their pins; on the first connection of the wrapper test controller two attempts gave no answer (1,458 s and 2,318 s) | met, from the reset | `make pnr` |
@@ -270,6 +270,7 @@ names the make target that printed it.
 | detection of the default march program on a 1,024 x 64 wrapper through the bus, 2,000 single faults | 99% | 100% (2,000 of 2,000), 64 of 64 row faults, reports equal to the C model | met | `make campaign-march-wrap` |
 | detection of the transparent test on a 1,024 x 64 wrapper through the bus, 2,000 single faults | 95% | 97.05% (1,941 of 2,000) with the program's pause, every miss printed, 64 of 64 row faults, every verdict equal to the C model's; 88.90% (1,778) with the pauses skipped (`make campaign-tte-wrap-nopause`) | met | `make campaign-tte-wrap` |
 | both wrapper campaigns above with no bus stages and with four on every group | 99% and 95% | march 100% (2,000 of 2,000) at both, failing words equal for every fault at the three stage sets; transparent 97.05% (1,941 of 2,000) at both, the same verdict on every fault | met | `make campaign-march-wrap-stages`, `make campaign-tte-wrap-stages` |
+| lint of the full size, the layout size and the memory wrapper, with the bound checkers | no warning, every waiver with its reason | no warning from Verilator `-Wall` or slang at any of the three builds, 81 files under `rtl/` formatted | met | `make lint` |
 | line and branch coverage of the RTL, every test of the list | 90% each | 99.5% lines, 99.3% branches, every cover point of the test plan hit | met | `make coverage` |
 
 ## Known issues
