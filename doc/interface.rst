@@ -330,8 +330,8 @@ When an accepted event hits a word:
 * uncorrectable: the word is written back as the poison encoding of its data
   bits as read, the bin is not incremented, the event is a poisoned hit and
   the error is logged once as class ``bank_ue``, which raises the alarm.
-* poisoned: the word stays poisoned and unchanged, the event is a poisoned hit
-  and nothing is logged.
+* poisoned: the word is written back as read, so it stays poisoned, the event
+  is a poisoned hit and nothing is logged.
 
 Events close together on one word are counted exactly as if each had been
 applied in order. A bit flip that strikes a word while an event on it is in
@@ -357,9 +357,15 @@ that begins enabled without an accumulate bank is dropped. The
 channel reports an overrun: ``CH_OVERRUNS`` increments, a report of class
 ``overrun`` is logged (memory = R, address = channel) and the overrun
 interrupt is raised. Every event of a dropped slot is rejected with reason
-"no bank". Two slots are never mixed in one bank. The decision uses the
-state of R as it stood in the cycle before the boundary, so R finishing in
-the boundary cycle itself still gives an overrun.
+"no bank". Two slots are never mixed in one bank. R counts as read out and
+cleared from the later of the cycle in which the last beat of its packet is
+taken and the cycle in which its last clearing write is visible. The decision
+uses the state of R as it stood in the cycle before the boundary, so R
+finishing in the boundary cycle itself still gives an overrun. With
+``m_axis_tready`` held high and no wait for a reference read, the first
+boundary that takes R is 1, 511 or 767 cycles after the last beat of a packet
+of 4,096, 2,048 or 1,024 bins, and a boundary one cycle earlier is an
+overrun.
 
 Readout stream
 --------------
@@ -430,9 +436,9 @@ reference word, so a reference word that decodes as poisoned is logged as
 A reference word written over APB while its packet is being sent may appear
 in the packet with its old or its new value.
 
-After the packet, the bank is cleared (all 1,024 words, also those beyond the
-slot's length). Only then is it "read out and cleared", which a later
-boundary needs to reuse it.
+The bank is cleared behind the read, all 1,024 words, also those beyond the
+slot's length. A later boundary reuses it only once it is read out and
+cleared (see Slot boundaries and banks).
 
 Bin maps and zoom histograms
 ----------------------------
@@ -584,6 +590,10 @@ hold:
   waiting or in progress;
 * its channel has no boundary in that cycle.
 
+An armed readout bank is idle for the exchange from the cycle after the one
+in which a boundary would first take it, so a boundary in that cycle takes it
+and it stays armed.
+
 An accumulate bank that is armed is therefore exchanged after its channel's
 next boundary, once its slot has been read out and cleared. In the exchange,
 the spare chosen for the arming (see Pace and spare choice) takes the armed
@@ -635,9 +645,10 @@ registers. Writing them changes
 nothing in operation until a commit. Writing ``COMMIT`` with a channel mask
 marks those channels pending (``COMMIT_PENDING``). Each pending channel takes
 its ``CH_CFG`` at its own next boundary, and the global values are put in
-force at the next boundary of the lowest channel in the mask. Engines latch
-the global values only between bank tests, segments or scrub reads, and the
-wrapper test controller at the start of each request to a wrapper.
+force at the next boundary of the lowest channel in the mask. A commit with
+an empty mask has no effect. Engines latch the global values only between
+bank tests, segments or scrub reads, and the wrapper test controller at the
+start of each request to a wrapper.
 
 An APB write that completes in cycle c (``psel_i``, ``penable_i`` and
 ``pready_o`` high) is seen by every boundary whose slot start is in cycle
@@ -706,8 +717,9 @@ All eight wrapper blocks are mapped in every build.
      - ``STATUS``
      - RO
      - see fields
-     - [0] init_done, [1] no_spare, [2] global_pending, [11:8] ready banks,
-       [15:12] banks in testing, [21:16] retired banks
+     - [0] init_done, [1] no_spare (no bank ready or in testing),
+       [2] global_pending, [11:8] ready banks, [15:12] banks in testing,
+       [21:16] retired banks
    * - 0x00C
      - ``TEST_CTRL``
      - SH
@@ -870,8 +882,9 @@ All eight wrapper blocks are mapped in every build.
      - ``ROT_STATUS``
      - RO
      - 0
-     - [5:0] armed bank, [6] armed, [7] no_spare, [13:8] chosen spare,
-       [14] a spare is chosen, [31:16] tests_done
+     - [5:0] armed bank, [6] armed, [7] no_spare (no bank ready or in
+       testing), [13:8] chosen spare, [14] a spare is chosen, [31:16]
+       tests_done
    * - 0x310
      - ``PACE_STATUS``
      - RO
@@ -1528,7 +1541,8 @@ of cycles and must not raise ``fuse_ack_i`` while ``fuse_req_o`` is low; an
 acknowledge in such a cycle is ignored. When 256 cycles pass with
 ``fuse_req_o`` high and no acknowledge, the request is dropped, a fuse error
 with reason 3 is reported at that word's address, and the load ends. The
-records loaded so far stay, later words are not read, and boot goes on.
+records loaded so far stay, later words are not read, and boot goes on. A
+timeout counts in neither field of ``BOOT_FUSE``.
 
 Boot sequence
 ~~~~~~~~~~~~~
@@ -1626,10 +1640,11 @@ roles in bank order. With ``P`` passing banks and
 go to channels 0 to ``L - 1``, the lower of each pair as accumulate bank and
 the upper as readout bank. The remaining passing banks become spares, ready
 when the boot test ran and in testing otherwise. Channels ``L`` and above get
-no bank. They reject every event with reason "no bank" and never take part in
-rotation. When a channel gets no bank or no spare remains, a ``no_spare``
-report raises the no-spare alarm. Without retirements the assignment is the
-initial assignment given under Reset and initialization.
+no bank. They reject the events of every enabled slot with reason "no bank",
+report no overrun and never take part in rotation. When a channel gets no
+bank or no spare remains, a ``no_spare`` report raises the no-spare alarm.
+Without retirements the assignment is the initial assignment given under
+Reset and initialization.
 
 Boot registers
 ~~~~~~~~~~~~~~
@@ -2095,7 +2110,10 @@ dropped, and ``mtb_err_o[0]`` pulses once for that cycle. User accesses in
 every other cycle are performed, including those between the rise of
 ``test_req_o`` and the acknowledge. While ``rst_ni`` of the wrapper is low no
 access is performed, a read returns zero data with ``rd_error_o`` low, and
-nothing is reported.
+nothing is reported. The check of a read in the last cycle before the
+wrapper's reset is not reported, although ``rd_error_o`` shows it in the next
+cycle. The check of a read two cycles before the reset is reported on
+``mtb_err_o[1]`` in the first cycle of the reset.
 
 Ownership
 ~~~~~~~~~
@@ -2133,9 +2151,10 @@ and from that cycle on the array is on the test port. The user must hold
      - user (the user must drop the acknowledge)
 
 ``test_req_o`` rises only when the wrapper has seen ``mtb_own_i`` low since
-its last grant ended, or since its reset, and has seen ``test_ack_i`` low since
-``test_req_o`` last fell. The grant ends in the cycle in which the release
-takes effect, the wrapper sees ``mtb_own_i`` low, or ``test_ack_i`` is low.
+its last grant ended, or since its reset ended, and has seen ``test_ack_i``
+low since ``test_req_o`` last fell. The grant ends in the cycle in which the
+release takes effect, the wrapper sees ``mtb_own_i`` low, or ``test_ack_i`` is
+low.
 ``test_req_o``, ``owned_o`` and ``mtb_ack_o`` fall in the next cycle, and from
 that cycle on the array is back on the user's ports, so a user access in it is
 performed. A user access in the cycle in which the user drops its
@@ -2531,9 +2550,10 @@ A reset of the block drops every ``mtb_own_o`` bit and ``mtb_valid_o`` at its
 first edge, clears every wrapper register, and starts the drain window of
 every wrapper when it ends. A reset of a wrapper alone returns the array to
 the user at once, sets ``lost_o`` and drops ``mtb_ack_o``; after it the
-wrapper ignores ``mtb_own_i`` until it has seen it low, so a request that
-was high before the reset never starts a grant. Test operations still in
-flight then reach a wrapper that is not owned and are ignored.
+wrapper ignores ``mtb_own_i`` until it has seen it low in a cycle after the
+reset, so a request that was high before the reset never starts a grant.
+Test operations still in flight then reach a wrapper that is not owned and
+are ignored.
 
 .. list-table::
    :header-rows: 1
@@ -2846,7 +2866,7 @@ Interrupt bits in ``IRQ_STATUS``:
 
 Alarm and interrupt bits are sticky. The no-spare alarm is set by its
 report, which is logged once when rotation stops, so after a W1C clear it
-stays clear while ``STATUS.no_spare`` still shows the condition. A W1C clear in the same cycle as a new
+stays clear while ``STATUS.no_spare`` is still set. A W1C clear in the same cycle as a new
 cause leaves the bit set. ``irq_o`` is high while any bit of ``IRQ_STATUS``
 and ``IRQ_ENABLE`` are both set, during boot as well, so a cause during boot
 can be seen at ``irq_o`` while ``fault_o`` shows the fault code.
@@ -2880,6 +2900,8 @@ Collisions
        before the slot start, and for the next slot otherwise
    * - boundary and exchange of a bank of that channel
      - no exchange in that cycle, the bank stays armed
+   * - boundary in the first cycle that can take an armed readout bank
+     - the boundary takes it, and it stays armed
    * - overrun and armed exchange
      - the armed readout bank is not idle until read out and cleared, and it
        stays armed

@@ -296,3 +296,4 @@ names the make target that printed it.
 | CI on two cores was not measured at the present tree | the last two-core run, of an earlier tree, took 69 minutes, of which the coverage step took 58; the last six-core run took 45 minutes against 25 at that earlier tree, and `.ci/run` was not run again after the formal limit was raised; the coverage step is the longest path, and a larger test list uses up the margin there first |
 | mutant m069 is proved by eqy, not by the flow's equivalence checker | the checker gave no answer on it in eight attempts, on the whole top at one channel (1,800 s) and on the top at one, two and four channels with up to 14 units kept as black boxes (up to 1,688 s), though it proves the same pattern on a small design in under a second; eqy proves it on the router and register block as the top connects them, at one channel and two spares |
 | a bank in testing with a power error waits for the next test start to be retired | while rotation is off no test starts, so such a bank stays in testing until rotation is on again; the specification states it |
+| the duplicated, compared rotation controller is not built | it is later work of the requirements and comes after the memory wrapper test, so the block has one rotation controller and no second copy checks its decisions |
