@@ -936,7 +936,7 @@ memory holds 2 GB for each. The heavy builds compile one at a time for every
 four jobs, and the unit builds at most half the jobs at once. A build has a
 limit of 3,600 s and an instrumented run 1,800 s (``COVERAGE_TIMEOUT``).
 
-The last run, of ``.ci/run`` from a fresh clone on six cores, included every
+The last run, of ``.ci/run`` from a fresh clone on eight cores, included every
 test of the list, the wrapper tests among them, and measured the RTL as
 below, with every cover point of the test plan hit.
 
@@ -948,12 +948,12 @@ below, with every cover point of the test plan hit.
      - total
      - share
    * - line
-     - 921
-     - 934
+     - 920
+     - 933
      - 98.6%
    * - branch
-     - 1,255
-     - 1,268
+     - 1,257
+     - 1,270
      - 99.0%
 
 Every line and branch of the memory wrapper and of the wrapper test
@@ -963,8 +963,9 @@ engine (four lines and two branches), the controller's scheduler and bus
 master (two lines and two branches), the register block and its read view (two each),
 the bank map's power unit (two branches), and one branch each in the role
 assignment at boot, the error logger and the power controller. The coverage
-step took 38 minutes (2,265 s) beside the other CI steps on six cores, with
-8,493 CPU-seconds, of which 4,450 were C++ compiles.
+step took 13 minutes beside the other CI steps on eight cores and 46 minutes
+on two, with 4,178 and 4,340 CPU-seconds, of which about 1,990 were C++
+compiles.
 
 ``make formal`` proves with SymbiYosys, without a depth bound, the bank map's
 role invariants, the exclusivity of the two march engines and the exchange

@@ -145,24 +145,18 @@ helper threads doubled its CPU time for a tenth less wall time (on an idle
 machine, `make test TESTS=pwr_reset JOBS=1` took 46.6 CPU-seconds in 21.5 s
 without the hold and 24.3 CPU-seconds in 24.4 s with it).
 
-The last run was of `.ci/run` from a fresh clone of main at the tree with
-the wrapper's layout and its transparent pattern fix, with an empty HOME,
-timed by `time` around the script, confined to the cores 2 to 7 of an 8-core
-machine (`taskset -c 2-7`) and started without rumur, which it installed. It
-passed every step but one formal run: 142 tests, 98.6% of lines and 99.0% of
-branches with every cover point hit, 96 mutant rows (88 killed, 8 proved
-equivalent), 15 of the 16 formal runs and the four campaign subsets. The
-reference arbiter's cover run ran past the formal limit of 280 s, which has
-since been raised to 900 s (`formal/README.rst`); that run alone then passed
-(`make formal-pcs_ref_arbiter_cover`). `.ci/run` was not run again after that
-change. The coverage step took 38 minutes (2,265 s, 8,493 CPU-seconds). The
-two-core figure is of an earlier run, of the tree with the wrapper tests
-before the m069 harness took the wrapper status port.
+The last runs were of `.ci/run` from fresh clones of main with the present
+RTL, tests and scripts, with an empty HOME, timed by `time` around the
+script, one after the other on an idle 8-core machine. The first used every core and started without rumur, which
+it installed. The second was confined to two cores (`taskset -c 0,1`). Both
+passed every step: 142 tests, 98.6% of lines and 99.0% of branches with every
+cover point hit, 96 mutant rows (88 killed, 8 proved equivalent), the 16
+formal runs and the four campaign subsets.
 
 | machine | wall time | CPU time, user and system |
 |---|---|---|
-| six cores | 45 minutes (2,706 s) | 259 CPU-minutes |
-| two cores (`taskset -c 0,1`), earlier tree | 69 minutes (4,167 s) | 131 CPU-minutes |
+| eight cores | 17 minutes (1,040 s) | 120 CPU-minutes |
+| two cores (`taskset -c 0,1`) | 61 minutes (3,642 s) | 121 CPU-minutes |
 
 `.ci/run` takes the tools below from PATH and the flow scripts from
 `FLOW_HOME`, which must name the OpenROAD flow scripts' `flow` folder, whose
@@ -293,7 +287,6 @@ names the make target that printed it.
 | aliasing reference addresses in other segments are not checked by the transparent test | only addresses that differ in one to three bits are guaranteed to decode uncorrectable |
 | router ownership changes other than testing are enforced one cycle after the role table changes | the testing guard uses the live table, and the checker flags any request to a bank the engine does not own |
 | Verilator's gate optimization is off for the top-level testbench | it cut the build from over 30 minutes to about 6, and Verilator warns that it may cause ordering problems; `pwr_pg4_off` and `pwr_live_toggle`, which once failed under Verilator only, were traced to the tests' own register sampling, which missed an arming and a choice that lasted one cycle, not to ordering, and both now pass under both simulators (see the verification document) |
-| CI on two cores was not measured at the present tree | the last two-core run, of an earlier tree, took 69 minutes, of which the coverage step took 58; the last six-core run took 45 minutes against 25 at that earlier tree, and `.ci/run` was not run again after the formal limit was raised; the coverage step is the longest path, and a larger test list uses up the margin there first |
 | mutant m069 is proved by eqy, not by the flow's equivalence checker | the checker gave no answer on it in eight attempts, on the whole top at one channel (1,800 s) and on the top at one, two and four channels with up to 14 units kept as black boxes (up to 1,688 s), though it proves the same pattern on a small design in under a second; eqy proves it on the router and register block as the top connects them, at one channel and two spares |
 | a bank in testing with a power error waits for the next test start to be retired | while rotation is off no test starts, so such a bank stays in testing until rotation is on again; the specification states it |
 | the duplicated, compared rotation controller is not built | it is later work of the requirements and comes after the memory wrapper test, so the block has one rotation controller and no second copy checks its decisions |
